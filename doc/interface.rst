@@ -1,0 +1,514 @@
+Interface
+=========
+
+Hoyos-SD has one clock ``i_clk`` and one synchronous active-low reset
+``i_rst_n``. Every port below is sampled on the rising edge of ``i_clk``.
+Channel estimates and data samples arrive on two AXI4-Stream slave ports,
+LLRs leave on one AXI4-Stream master port, and the host reaches the
+registers and RU tables through an APB4 slave.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - direction
+     - description
+   * - ``i_clk``
+     - 1
+     - in
+     - clock, 533 MHz
+   * - ``i_rst_n``
+     - 1
+     - in
+     - synchronous reset, active low
+   * - ``i_ch_tvalid``, ``o_ch_tready``
+     - 1
+     - in, out
+     - channel-estimate handshake
+   * - ``i_ch_tdata``
+     - 400
+     - in
+     - 16 coefficients and the noise-variance code
+   * - ``i_ch_tuser``
+     - 1
+     - in
+     - first beat of a channel set
+   * - ``i_ch_tlast``
+     - 1
+     - in
+     - last beat of a channel set
+   * - ``i_data_tvalid``, ``o_data_tready``
+     - 1
+     - in, out
+     - data handshake
+   * - ``i_data_tdata``
+     - 96
+     - in
+     - four complex samples
+   * - ``i_data_tuser``
+     - 36
+     - in
+     - tone and symbol flags, phase and slope
+   * - ``i_data_tlast``
+     - 1
+     - in
+     - tone 4,095 of a symbol
+   * - ``o_llr_tvalid``, ``i_llr_tready``
+     - 1
+     - out, in
+     - LLR handshake
+   * - ``o_llr_tdata``
+     - 384
+     - out
+     - four lanes of 12 LLRs
+   * - ``o_llr_tkeep``
+     - 48
+     - out
+     - one bit per LLR byte
+   * - ``o_llr_tuser``
+     - 74
+     - out
+     - tone tag
+   * - ``o_llr_tlast``
+     - 1
+     - out
+     - tone 4,095 of a symbol
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - 1
+     - in
+     - APB4 control
+   * - ``i_paddr``
+     - 12
+     - in
+     - byte address, bits 1:0 ignored
+   * - ``i_pwdata``, ``o_prdata``
+     - 32
+     - in, out
+     - APB4 data
+   * - ``i_pstrb``
+     - 4
+     - in
+     - byte strobes
+   * - ``i_pprot``
+     - 3
+     - in
+     - ignored
+   * - ``o_pready``, ``o_pslverr``
+     - 1
+     - out
+     - APB4 response
+   * - ``o_irq``
+     - 1
+     - out
+     - level-sensitive interrupt request
+
+Channel-estimate port
+^^^^^^^^^^^^^^^^^^^^^
+
+One beat carries one tone. Coefficient ``H[r][c]`` (receive chain ``r``,
+stream ``c``) occupies bits ``24*(4r + c) + 23 : 24*(4r + c)``, with the real
+part in the low 12 bits and the imaginary part in the high 12 bits, both two's
+complement. Bits 399:384 hold the noise-variance code. A channel set is 4,096
+beats in tone order. ``i_ch_tuser`` is set on its first beat and
+``i_ch_tlast`` on its 4,096th.
+
+Data port
+^^^^^^^^^
+
+Sample ``r`` occupies bits ``24r + 23 : 24r``, real part low. A symbol is
+4,096 beats in ascending tone order, tone 0 first. The TUSER fields are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - name
+     - meaning
+   * - 0
+     - skip
+     - pilot or null tone, no LLRs
+   * - 1
+     - start
+     - first tone of a symbol
+   * - 2
+     - mark
+     - boundary symbol, channel bank swap (with start only)
+   * - 3
+     - ppdu
+     - first symbol of a PPDU, applies a commit (with start and mark only)
+   * - 19:4
+     - phase
+     - common phase, unsigned, 2^-16 turn (with start only)
+   * - 35:20
+     - slope
+     - phase slope, signed, 2^-24 turn per tone (with start only)
+
+Mark, ppdu, phase and slope are read only on a beat with start set. A PPDU
+start is a beat with start, mark and ppdu all set. A beat with ppdu set and
+mark clear is an ordinary symbol start.
+
+LLR port
+^^^^^^^^
+
+One beat leaves for every data beat that belongs to a symbol, skipped tones
+included. LLR ``j`` of lane ``t`` is byte ``12t + j`` of ``o_llr_tdata``,
+and TKEEP bit ``12t + j`` marks it valid. Lane ``t`` carries original stream
+``t``. The LLR values and the TKEEP rules are given in the *Numerics*
+chapter, section *LLRs*.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TUSER bits
+     - name
+     - meaning
+   * - 11:0
+     - tone
+     - tone index in the symbol
+   * - 27:12
+     - symbol
+     - symbol count since the PPDU start (0 for the PPDU-start symbol), wraps
+   * - 59:28
+     - user
+     - user ID of lane ``t`` in bits ``28 + 8t + 7 : 28 + 8t``
+   * - 63:60
+     - lane valid
+     - lane ``t`` carries LLRs of an active stream
+   * - 71:64
+     - RU index
+     - RU table entry of the tone
+   * - 72
+     - ppdu
+     - tone 0 of a PPDU-start symbol
+   * - 73
+     - no channel
+     - the tone was detected without a valid channel bank
+
+``o_llr_tlast`` is set on tone 4,095 and on the last tone of a symbol cut
+short by a framing error.
+
+Timing at the ports
+-------------------
+
+A data beat accepted in cycle ``t`` leaves as an LLR beat presented in cycle
+``t + L + S``, where ``L`` is the latency register value and ``S`` is the
+number of output stall cycles during the tone's lifetime. An output stall is
+a cycle in which ``o_llr_tvalid`` is high and ``i_llr_tready`` is low. The
+spacing of accepted data beats is preserved at the output.
+
+``o_data_tready`` is low in a cycle when any of these holds:
+
+* reset is asserted,
+* the previous cycle was an output stall,
+* the tone's channel record pair has not yet been written (a trailing read,
+  see *Architecture*, *Channel store*).
+
+A receiver that holds ``i_llr_tready`` low while ``o_llr_tvalid`` is low
+causes no stall.
+
+``o_ch_tready`` is high except in reset and in a cycle in which a data beat
+with start and mark set is accepted and swaps the channel banks. The channel
+port never waits for the output.
+
+Symbol framing
+--------------
+
+The ingress counts tones from a beat with start set. A symbol ends at the beat
+with ``i_data_tlast`` set, which must be tone 4,095.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - action
+   * - start on a beat inside a symbol
+     - framing error, the old symbol ends without a TLAST beat at the output,
+       the beat starts a new symbol as tone 0
+   * - TLAST before tone 4,095
+     - framing error, the beat is emitted with TLAST and the symbol ends
+   * - no TLAST on tone 4,095
+     - framing error, the symbol ends after tone 4,095 (emitted with TLAST)
+   * - beat outside a symbol
+     - dropped, no LLR beat, no error
+
+A channel set with TLAST before its 4,096th beat, a new first beat before its
+4,096th beat, or no TLAST on its 4,096th beat is discarded. Its bank becomes
+invalid and the framing-error flag is set. Beats after a discarded set are
+dropped until the next first beat.
+
+Channel banks
+-------------
+
+Two banks hold channel records. Their states are given in the status
+register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - state
+     - meaning
+   * - 0
+     - invalid
+     - nothing usable
+   * - 1
+     - writing
+     - a set is being written, not yet used
+   * - 2
+     - ready
+     - a complete set, not yet used
+   * - 3
+     - active
+     - serving detection
+   * - 4
+     - active writing
+     - serving detection while its set is still written
+
+The first beat of a channel set claims the bank that is not active and sets it
+to writing. A ready set in that bank is dropped. A start beat with mark set
+swaps banks when the other bank is writing or ready. Without such a set the
+active bank stays and the missing-channel flag is set. After a swap, detection
+reads the new bank behind the QR's write pointer, and a tone whose record
+pair is not yet written holds ``o_data_tready`` low until it is. Records of a
+set never serve a symbol whose swap happened before that set claimed the
+bank. A tone detected while no bank is active is emitted with zero LLRs and
+the no-channel bit, and raises the missing-channel flag.
+
+RU table
+--------
+
+Two copies of 256 entries exist. The host writes the shadow copy through the
+register window, and a commit makes it active at the next PPDU start. The
+walk over the active copy restarts at entry 0 on every symbol and moves to
+entry ``n + 1`` at the first tone ``t >= first_tone[n + 1]``, unless entry
+``n`` has its last bit set or is entry 255. The walk moves at most one entry
+per tone. Each tone uses the entry that is current after this step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - name
+     - meaning
+   * - 11:0
+     - first tone
+     - first tone of the entry
+   * - 12
+     - active
+     - tones of the entry carry LLRs
+   * - 13
+     - last
+     - last entry of the table, it covers the remaining tones
+   * - 15:14
+     - streams
+     - stream count minus one
+   * - 47:16
+     - user
+     - user ID of stream ``t`` in bits ``16 + 8t + 7 : 16 + 8t``
+   * - 59:48
+     - constellation
+     - code of stream ``t`` in bits ``48 + 3t + 2 : 48 + 3t``
+   * - 63:60
+     - reserved
+     - write 0
+
+Constellation codes are 0 BPSK, 1 QPSK, 2 16-QAM, 3 64-QAM, 4 256-QAM,
+5 1024-QAM, 6 4096-QAM and 7 reserved (read as 4096-QAM). A lane is valid
+when its tone is not skipped, its entry is active and the lane number is
+below the stream count.
+
+Registers
+---------
+
+All registers are 32 bits wide. Unlisted bits read 0 and ignore writes.
+Writes honour PSTRB on registers. A read or write of an unmapped address
+gives PSLVERR and has no effect, and its read data is 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x48534401
+     - block identifier
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - bit 0 COMMIT, write 1 to request a commit, reads 1 while it is
+       pending
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - 2:0 bank 0 state, 6:4 bank 1 state, 8 active bank, 9 active RU copy,
+       10 commit pending
+   * - 0x00C
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - 0 framing error, 1 missing channel, 2 deadline miss, 3 timer
+       overflow, 4 saturation
+   * - 0x010
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - one enable per IRQ_STATUS bit
+   * - 0x014
+     - LATENCY
+     - RO
+     - L
+     - latency in cycles
+   * - 0x020
+     - GAIN
+     - RW, shadowed
+     - 0x0400
+     - 15:0 LLR gain, unsigned Q8.8
+   * - 0x024
+     - CLIP
+     - RW, shadowed
+     - 0x7F
+     - 6:0 clip magnitude
+   * - 0x028
+     - DEADLINE
+     - RW, shadowed
+     - 0
+     - 15:0 cycles from a symbol's first accepted beat to its last LLR
+       beat, 0 disables the check
+   * - 0x100 to 0x120
+     - COUNT
+     - RO
+     - 0
+     - counters of the current PPDU
+   * - 0x140 to 0x160
+     - LAST_COUNT
+     - RO
+     - 0
+     - the same counters of the previous PPDU
+   * - 0x800 to 0xFFC
+     - RU_WINDOW
+     - RW
+     - none
+     - shadow RU entry ``n`` bits 31:0 at ``0x800 + 8n``, bits 63:32 at
+       ``0x804 + 8n``
+
+``o_irq`` is high while any bit of IRQ_STATUS is set together with its
+enable bit.
+
+Counters
+^^^^^^^^
+
+The counters are 32 bits wide and saturate. Counter ``k`` is at
+``0x100 + 4k`` and its last-PPDU copy at ``0x140 + 4k``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - counter
+     - event point
+   * - 0
+     - symbols
+     - a start beat accepted
+   * - 1
+     - output tones
+     - an LLR beat accepted
+   * - 2
+     - channel sets
+     - a set's 4,096th beat accepted without error
+   * - 3
+     - swaps
+     - a bank swap
+   * - 4
+     - framing errors
+     - a data or channel framing error
+   * - 5
+     - missing channel
+     - a mark without a set to swap in, or a tone detected without a bank
+   * - 6
+     - deadline misses
+     - a deadline passing
+   * - 7
+     - saturations
+     - an LLR beat accepted of a tone with a saturated value
+   * - 8
+     - clips
+     - an LLR beat accepted of a tone with at least one clipped LLR
+
+Input-side counters (0, 2, 3, 4 and 5) restart when the PPDU-start beat is
+accepted. Output-side counters (1, 6, 7 and 8) restart when the PPDU-start
+tone's LLR beat is accepted. At a restart the counter is copied to its
+last-PPDU register, and an event in the same cycle counts toward the new
+PPDU, so the counter loads 1.
+
+Shadowed registers and commits
+------------------------------
+
+GAIN, CLIP and DEADLINE are written into shadow copies. Writing 1 to COMMIT
+sets commit pending. At the next PPDU-start beat accepted in a later cycle
+than the one that completed the COMMIT write, the shadow values become
+active and the RU copies exchange roles, and commit pending clears in the
+same cycle. A PPDU-start beat in the same cycle as the COMMIT write does not
+apply it. Midamble marks never apply a commit.
+
+While a commit is pending, writes to the RU window, GAIN, CLIP and DEADLINE
+are refused with PSLVERR and have no effect. Reads return the shadow values.
+Each tone captures the active gain and clip value when it is accepted, and
+each symbol captures the active deadline at its first beat.
+
+APB timing
+^^^^^^^^^^
+
+Register accesses complete in the access phase with no wait state. A read of
+the RU window takes one wait state. A write to the RU window with PSTRB other
+than 0xF gives PSLVERR and has no effect.
+
+Reset
+-----
+
+While ``i_rst_n`` is low, ``o_ch_tready``, ``o_data_tready``,
+``o_llr_tvalid``, ``o_pready`` and ``o_irq`` are low, every register takes its
+reset value, both banks and both RU copies become invalid, and every tone in
+flight is discarded. A transfer can be accepted in the first cycle after
+``i_rst_n`` rises. RAM contents are not reset. Both RU copies are invalid
+after reset, and a copy becomes valid when a commit makes it active. While
+the active copy is invalid, every tone is inactive and carries no LLRs.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests in the same cycle
+     - outcome
+   * - a channel set's first beat and a marked start beat that swaps
+     - the swap happens and the channel beat is not accepted (TREADY low),
+       the set claims the new non-active bank one cycle later
+   * - a marked start beat and a ready or writing set in the other bank
+     - the swap takes that set, a ready set in the active bank is not
+       possible
+   * - a COMMIT write and a PPDU-start beat
+     - the commit waits for the next PPDU start
+   * - an RU window or shadowed register write while commit is pending
+     - PSLVERR, no effect
+   * - a counter restart and an event of that counter
+     - the event counts toward the new PPDU
+   * - an IRQ_STATUS clear and a new event of that flag
+     - the flag stays set
+   * - a channel set discarded while detection reads its bank
+     - the bank becomes invalid, the remaining tones of the symbol are
+       emitted with zero LLRs and the no-channel bit
+   * - an output stall and an accepted data beat
+     - the beat is accepted and keeps its latency rule, TREADY is low in
+       the next cycle

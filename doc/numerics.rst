@@ -1,0 +1,245 @@
+Numerics
+========
+
+Every value in the detector is an integer with a fixed scale. The bit-true
+reference model follows the rules below exactly, so any change here is a
+change of the model too. The sorted QR has its own chapter (see *QR
+arithmetic*).
+
+Conventions
+-----------
+
+``rnd(x, s)`` is round half up, ``floor((x + 2^(s-1)) / 2^s)`` for ``s > 0``
+and ``x`` for ``s = 0``. It is computed with an arithmetic right shift, so
+negative halves round toward positive infinity.
+
+``sat(x, W)`` clamps a signed value to ``[-2^(W-1), 2^(W-1) - 1]``.
+``usat(x, W)`` clamps an unsigned value to ``[0, 2^W - 1]``. Every
+saturation that changes a value raises the overflow event of the unit that
+performed it, unless this chapter says otherwise.
+
+``bl(x)`` is the bit length of a positive integer (``bl(1) = 1``).
+
+A *recip* value is a 12-bit mantissa ``m`` and a 4-bit exponent ``e`` with
+the value ``m * 2^-(e + 12)``. A normalized recip has ``2048 <= m <= 4095``.
+
+Input scales
+------------
+
+Channel coefficients and data samples are 12-bit two's complement integers.
+Their least significant bit is the unit of the detector, written LSB below.
+A data sample and a channel coefficient share this scale, so
+``y = H * x + n`` holds with ``x`` of unit average energy.
+
+The noise-variance code ``nv`` is a 16-bit unsigned integer. The code 0 is
+read as 1, and ``nv_eff = max(nv, 1)``. The noise variance per complex
+receive sample is ``sigma^2 = 16 * nv_eff`` LSB squared, so the code covers
+a noise standard deviation from 4 LSB to 1,024 LSB.
+
+Constellations
+--------------
+
+Each axis carries an M-PAM with ``M = 2^n`` and ``n`` bits, where ``n`` is 1
+for BPSK (real axis only, the imaginary axis has ``n = 0``), 1 for QPSK, and
+2 to 6 for 16-QAM to 4096-QAM. Symbols are odd integers
+``s in {-(M-1), ..., -1, +1, ..., M-1}``. The single symbol of an axis with
+``n = 0`` is 0.
+
+The normalized symbol is ``kmod * s`` with ``kmod = 1 / sqrt(Es)`` and ``Es``
+equal to 1 for BPSK and ``2 * (M^2 - 1) / 3`` for the square QAMs. The
+package holds ``kmod`` as unsigned Q1.17 (``KMOD_TABLE``) and ``sqrt(Es)`` as
+unsigned Q6.10 (``IKMOD_TABLE``). The reserved code 7 decodes as 4096-QAM.
+
+Gray labels
+-----------
+
+The PAM index of symbol ``s`` is ``i = (s + M - 1) / 2`` (0 for the most
+negative symbol). Its label is the low ``n`` bits of ``GRAY_TABLE[i]``,
+which is ``i XOR (i >> 1)``. Bit ``b_k`` of the axis (``k = 0 .. n-1``) is
+label bit ``n - 1 - k``, so ``b_0`` is the most significant. A stream's LLRs
+are numbered real axis first: ``b_0 .. b_(n-1)`` of the real axis, then
+``b_0 .. b_(n-1)`` of the imaginary axis as LLRs ``n .. 2n-1``. This is the
+per-axis mapping of IEEE 802.11-2020, 17.3.5.8, extended to 1024-QAM and
+4096-QAM as in IEEE 802.11ax and 802.11be.
+
+Channel record
+--------------
+
+The QR writes one record per tone (``record_t``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - format
+     - value
+   * - ``r_diag[i]``
+     - unsigned 16 bit
+     - ``R_ii`` in units of LSB/4, positive
+   * - ``r_offdiag[k]``
+     - complex, signed 16 bit parts
+     - ``R_ij`` for ``i < j`` in units of LSB/4, row-major order
+       (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
+   * - ``inv_r_diag[i]``
+     - recip
+     - ``1 / R_ii`` with ``R_ii`` in LSB
+   * - ``qh[i][k]``
+     - complex, signed Q1.14 parts
+     - row ``i``, column ``k`` of the top 4x4 block of ``Q^H``
+   * - ``perm[i]``
+     - 2 bit
+     - original stream of sorted column ``i``
+   * - ``inv_noise``
+     - recip
+     - ``1 / nv_eff``
+
+Column ``i`` of ``R`` is the sorted column ``i``. The sort puts the weakest
+column first, so sorted column 3 is the strongest.
+
+Derotation
+----------
+
+A symbol's first beat carries the common phase ``phi`` (16 bit unsigned,
+units of 2^-16 turn) and the slope ``slope`` (16 bit signed, units of 2^-24
+turn per tone). For tone ``t`` the angle accumulator is
+
+``A = (phi * 2^8 + slope * (t - 2048)) mod 2^24``
+
+and ``a = A >> 12`` selects one of 4,096 angles. The rotator uses
+``c = round(16384 * cos(2 pi a / 4096))`` and
+``s = round(16384 * sin(2 pi a / 4096))`` (round half away from zero, from a
+generated constant table). The derotated sample in detection units is
+
+``y'_re = sat(rnd(y_re * c + y_im * s, 10), 18)``
+``y'_im = sat(rnd(y_im * c - y_re * s, 10), 18)``
+
+which is ``y * exp(-j 2 pi a / 4096)`` in units of LSB/16.
+
+Detection units
+---------------
+
+The tree works in units of LSB/16 (``D_FRAC = 4``) for ``z``, ``R`` and
+residuals, and in units of LSB squared/256 (``PD_FRAC = 8``) for distances,
+so the square of a residual is a distance without rescaling.
+
+``z_i = sat(rnd(sum_k (qh[i][k] * y'_k), 14), 20)`` for each part, with the
+complex product written out (``re = qr*yr - qi*yi``, ``im = qr*yi + qi*yr``)
+and the sum taken exactly before the rounding.
+
+The R columns are scaled by the constellation of their stream,
+``kmod_j = KMOD_TABLE[mod(perm[j])]``:
+
+``Reff_ii = rnd(r_diag[i] * kmod_i, 15)``, ``Reff_ij = rnd(R_ij * kmod_j, 15)``
+per part. These fit 20 bits and never saturate.
+
+The reciprocal of the scaled diagonal, in units of 1/(LSB/16), comes from
+``p = m_i * IKMOD_TABLE[mod(perm[i])]`` with ``(m_i, e_i)`` from
+``inv_r_diag[i]``. With ``b = bl(p)``, the mantissa is ``p >> (b - 12)`` and
+the exponent is ``e_i + 26 - b``, a 5-bit recip (``inv_r_eff``, value
+``m * 2^-(e + 12)``). An exponent below 0 is replaced by 0 with the mantissa
+4095, and one above 31 by 31 with the mantissa unchanged.
+
+A stream beyond the tone's stream count, and the imaginary axis of a BPSK
+stream, is detected as a single symbol 0 (``n = 0``). Its R column is still
+scaled with the constellation code of its RU entry.
+
+LLR scale
+---------
+
+The LLR gain register ``G`` is unsigned Q8.8. With ``(m, e)`` the record's
+``inv_noise``, ``p = G * m`` (28 bit). With ``b = bl(p)`` the scale mantissa
+is ``p >> max(b - 16, 0)`` and the exponent is
+``e + 32 - max(b - 16, 0) - 20``, so the scale is
+``mantissa * 2^-(exponent + 20)``. A zero gain gives a zero mantissa and
+exponent 0. The scale maps a distance difference in units of LSB squared/256
+to ``G`` times the natural max-log LLR ``Delta / sigma^2``.
+
+Tree levels
+-----------
+
+Level ``l`` (0 to 7) detects sorted column ``i = 3 - floor(l / 2)``, real
+part for even ``l`` and imaginary part for odd ``l``. The path of a survivor
+holds one symbol per level. A complex symbol of column ``j`` has
+``s_j = path[2(3-j)] + j * path[2(3-j)+1]``.
+
+For a parent with path ``P`` and distance ``D``, level ``l`` first forms the
+residual
+
+``b = sat(z_i.part - I, 22)``, where ``I = sum_{j>i} (Reff_ij.re * s_j.re - Reff_ij.im * s_j.im)``
+for the real part and ``I = sum_{j>i} (Reff_ij.re * s_j.im + Reff_ij.im * s_j.re)``
+for the imaginary part, summed exactly.
+
+Center and slice, for a level with ``n > 0``, ``R = Reff_ii`` and
+``(m, e) = inv_r_eff_i``:
+
+#. ``s0 = 2 * ((b * m) >> (e + 13)) + 1`` with an arithmetic shift, then
+   clamped to ``[-(M-1), M-1]``.
+#. ``e0 = b - R * s0`` exactly.
+#. If ``|e0| > R`` and ``s0 + 2 * sign(e0)`` lies inside the constellation,
+   ``s0`` moves by ``2 * sign(e0)`` and ``e0`` by ``-2 * sign(e0) * R``.
+
+For a level with ``n = 0``, ``s0 = 0`` and ``e0 = b``.
+
+The child list of the parent is kept in compact form. Its first child is
+``s0`` with distance ``D0 = usat(D + e0^2, 32)``. The remaining children lie
+on two rays. The toward ray steps by ``2 * u`` and the away ray by ``-2 * u``,
+where ``u = +1`` if ``e0 >= 0`` and ``u = -1`` otherwise. With
+``a = |e0|``, all arithmetic exact before each saturation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ray
+     - first symbol
+     - first distance
+     - first increment
+     - children
+   * - toward
+     - ``s0 + 2u``
+     - ``usat(D + a^2 - 4Ra + 4R^2, 32)``
+     - ``usat(12R^2 - 4Ra, 32)``
+     - symbols of the constellation beyond ``s0`` in direction ``u``
+   * - away
+     - ``s0 - 2u``
+     - ``usat(D + a^2 + 4Ra + 4R^2, 32)``
+     - ``usat(12R^2 + 4Ra, 32)``
+     - symbols beyond ``s0`` in direction ``-u``
+
+Each ray count is capped at ``K - 1``. A level with ``n = 0`` has two empty
+rays. A ray advances by ``dist = usat(dist + delta, 32)``,
+``delta = usat(delta + 8R^2, 32)`` and ``sym = sym + step``. Distances along
+a ray never decrease, and the list's next child is the ray with the smaller
+next distance, the toward ray on a tie. The saturation of distances and
+increments is not an overflow event.
+
+K-best selection
+----------------
+
+A level holds one list per parent, indexed by the parent's rank (the root
+level has one parent with distance 0 and an empty path). It emits ``K``
+survivors in ascending distance. A tie goes to the lower list index, then to
+the earlier position in the list. A missing parent or an exhausted list
+gives nothing, and survivors past the last available child are invalid. A
+survivor's path is its parent's path with ``path[l] = s``.
+
+LLRs
+----
+
+Survivor 0 is the best candidate. For every bit ``b_k`` of every used axis,
+the counter-hypothesis is the lowest-ranked valid survivor whose label bit
+differs from survivor 0's. With ``Delta = D_c - D_0`` and the tone's LLR scale
+``(m, e)``, the magnitude is
+
+``mag = min(max(rnd(Delta * m, e + 20), 1), 127)``
+
+and ``mag`` is the clip register value when there is no counter-hypothesis.
+A clip value of 0 is read as 1. The LLR is ``+mag`` when survivor 0's bit is
+0 and ``-mag`` when it is 1, so a positive LLR favours 0, the sign always
+agrees with the best candidate, and a zero LLR is never emitted. The value
+-128 is never emitted.
+
+LLR ``j`` of stream ``t`` is byte ``j`` of lane ``t``. Bytes beyond ``2n`` of
+a lane, all bytes of a lane beyond the stream count, and every byte of a
+skipped, inactive or channel-less tone are 0 with their TKEEP bits low. A
+tone detected with no valid channel bank has its used lanes' TKEEP bits high
+and all LLRs 0, and its no-channel TUSER bit set.

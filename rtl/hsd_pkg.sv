@@ -1,0 +1,334 @@
+package hsd_pkg;
+
+  // shipped build
+  localparam int N_RX = 4;
+  localparam int N_STREAM = 4;
+  localparam int K_BEST = 16;
+  localparam int N_TONE = 4096;
+  localparam int PAM_MAX = 64;
+
+  // reduced layout build, kept for reference by the layout config:
+  // N_RX 2, N_STREAM 2, K_BEST 4, N_TONE 256, PAM_MAX 4 (16-QAM)
+
+  localparam int N_LEVEL = 2 * N_STREAM;
+  localparam int TONE_W = $clog2(N_TONE);
+  localparam int KIDX_W = $clog2(K_BEST);
+  localparam int BITS_AXIS_MAX = $clog2(PAM_MAX);
+  localparam int BITS_STREAM_MAX = 2 * BITS_AXIS_MAX;
+
+  // port formats
+  localparam int SAMPLE_W = 12;
+  localparam int CPLX_W = 2 * SAMPLE_W;
+  localparam int NV_W = 16;
+  localparam int LLR_W = 8;
+  localparam int LLR_MAX = 127;
+
+  localparam int CH_TDATA_W = N_RX * N_STREAM * CPLX_W + NV_W;
+  localparam int CH_TUSER_W = 1;
+  localparam int DATA_TDATA_W = N_RX * CPLX_W;
+
+  localparam int PHASE_W = 16;
+  localparam int SLOPE_W = 16;
+  localparam int DU_SKIP = 0;
+  localparam int DU_START = 1;
+  localparam int DU_MARK = 2;
+  localparam int DU_PPDU = 3;
+  localparam int DU_PHASE = 4;
+  localparam int DU_SLOPE = DU_PHASE + PHASE_W;
+  localparam int DATA_TUSER_W = DU_SLOPE + SLOPE_W;
+
+  localparam int LANE_LLR = BITS_STREAM_MAX;
+  localparam int LANE_W = LANE_LLR * LLR_W;
+  localparam int LLR_TDATA_W = N_STREAM * LANE_W;
+  localparam int LLR_TKEEP_W = LLR_TDATA_W / 8;
+
+  localparam int SYMCNT_W = 16;
+  localparam int USER_W = 8;
+  localparam int RU_ENTRIES = 256;
+  localparam int RU_IDX_W = $clog2(RU_ENTRIES);
+
+  localparam int LU_TONE = 0;
+  localparam int LU_SYMBOL = LU_TONE + TONE_W;
+  localparam int LU_USER = LU_SYMBOL + SYMCNT_W;
+  localparam int LU_LANE_VALID = LU_USER + N_STREAM * USER_W;
+  localparam int LU_RU_IDX = LU_LANE_VALID + N_STREAM;
+  localparam int LU_PPDU = LU_RU_IDX + RU_IDX_W;
+  localparam int LU_NO_CHANNEL = LU_PPDU + 1;
+  localparam int LLR_TUSER_W = LU_NO_CHANNEL + 1;
+
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+
+  // constellations
+  typedef enum logic [2:0] {
+    MOD_BPSK   = 3'd0,
+    MOD_QPSK   = 3'd1,
+    MOD_QAM16  = 3'd2,
+    MOD_QAM64  = 3'd3,
+    MOD_QAM256 = 3'd4,
+    MOD_QAM1K  = 3'd5,
+    MOD_QAM4K  = 3'd6,
+    MOD_RSVD   = 3'd7
+  } mod_e;
+
+  // the reserved code decodes as 4096-QAM
+  function automatic logic [2:0] bits_per_axis(input mod_e modulation, input logic imag_axis);
+    case (modulation)
+      MOD_BPSK: bits_per_axis = imag_axis ? 3'd0 : 3'd1;
+      MOD_QPSK: bits_per_axis = 3'd1;
+      MOD_QAM16: bits_per_axis = 3'd2;
+      MOD_QAM64: bits_per_axis = 3'd3;
+      MOD_QAM256: bits_per_axis = 3'd4;
+      MOD_QAM1K: bits_per_axis = 3'd5;
+      default: bits_per_axis = 3'd6;
+    endcase
+  endfunction
+
+  // column scale 1/sqrt(Es) per constellation, unsigned Q1.17
+  localparam int KMOD_W = 18;
+  localparam int KMOD_FRAC = 17;
+  localparam logic [KMOD_W-1:0] KMOD_TABLE[8] = '{
+    18'd131072,
+    18'd92682,
+    18'd41449,
+    18'd20225,
+    18'd10053,
+    18'd5019,
+    18'd2509,
+    18'd2509
+  };
+
+  // inverse column scale sqrt(Es), unsigned Q6.10
+  localparam int IKMOD_W = 16;
+  localparam int IKMOD_FRAC = 10;
+  localparam logic [IKMOD_W-1:0] IKMOD_TABLE[8] = '{
+    16'd1024,
+    16'd1448,
+    16'd3238,
+    16'd6636,
+    16'd13351,
+    16'd26742,
+    16'd53503,
+    16'd53503
+  };
+
+  // per-axis gray label of PAM index i (0 = most negative symbol), b0 is the msb
+  // of the low bits_per_axis bits, which holds for every constellation
+  localparam logic [BITS_AXIS_MAX-1:0] GRAY_TABLE[PAM_MAX] = '{
+    6'd0,  6'd1,  6'd3,  6'd2,  6'd6,  6'd7,  6'd5,  6'd4,
+    6'd12, 6'd13, 6'd15, 6'd14, 6'd10, 6'd11, 6'd9,  6'd8,
+    6'd24, 6'd25, 6'd27, 6'd26, 6'd30, 6'd31, 6'd29, 6'd28,
+    6'd20, 6'd21, 6'd23, 6'd22, 6'd18, 6'd19, 6'd17, 6'd16,
+    6'd48, 6'd49, 6'd51, 6'd50, 6'd54, 6'd55, 6'd53, 6'd52,
+    6'd60, 6'd61, 6'd63, 6'd62, 6'd58, 6'd59, 6'd57, 6'd56,
+    6'd40, 6'd41, 6'd43, 6'd42, 6'd46, 6'd47, 6'd45, 6'd44,
+    6'd36, 6'd37, 6'd39, 6'd38, 6'd34, 6'd35, 6'd33, 6'd32
+  };
+
+  // channel record
+  localparam int R_W = 16;
+  localparam int R_FRAC = 2;
+  localparam int Q_W = 16;
+  localparam int Q_FRAC = 14;
+  localparam int RECIP_MANT_W = 12;
+  localparam int RECIP_EXP_W = 4;
+  localparam int RECIP_W = RECIP_MANT_W + RECIP_EXP_W;
+  localparam int PERM_W = 2;
+  localparam int N_OFFDIAG = N_STREAM * (N_STREAM - 1) / 2;
+
+  typedef struct packed {
+    logic [RECIP_EXP_W-1:0]  exponent;
+    logic [RECIP_MANT_W-1:0] mantissa;
+  } recip_t;
+
+  typedef struct packed {
+    logic signed [R_W-1:0] im;
+    logic signed [R_W-1:0] re;
+  } r_cplx_t;
+
+  typedef struct packed {
+    logic signed [Q_W-1:0] im;
+    logic signed [Q_W-1:0] re;
+  } q_cplx_t;
+
+  // r_offdiag is row-major over i < j: (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
+  typedef struct packed {
+    recip_t                                  inv_noise;
+    logic [N_STREAM-1:0][PERM_W-1:0]         perm;
+    q_cplx_t [N_STREAM-1:0][N_RX-1:0]        qh;
+    recip_t [N_STREAM-1:0]                   inv_r_diag;
+    r_cplx_t [N_OFFDIAG-1:0]                 r_offdiag;
+    logic [N_STREAM-1:0][R_W-1:0]            r_diag;
+  } record_t;
+
+  localparam int REC_W = $bits(record_t);
+
+  function automatic int offdiag_index(input int row, input int col);
+    offdiag_index = row * N_STREAM - (row * (row + 1)) / 2 + (col - row - 1);
+  endfunction
+
+  // channel store tiling: two records per word on fakeram 2048x39
+  localparam int MACRO_DEPTH = 2048;
+  localparam int MACRO_WIDTH = 39;
+  localparam int STORE_WORD_W = 2 * REC_W;
+  localparam int STORE_DEPTH = N_TONE / 2;
+  localparam int STORE_MACROS_PER_BANK =
+      ((STORE_WORD_W + MACRO_WIDTH - 1) / MACRO_WIDTH) * ((STORE_DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH);
+
+  // detection fixed point, in units of the input sample lsb
+  localparam int D_FRAC = 4;
+  localparam int Z_W = 20;
+  localparam int REFF_W = 20;
+  localparam int B_W = 22;
+  localparam int SYM_W = 7;
+  localparam int PD_W = 32;
+  localparam int PD_FRAC = 8;
+  localparam logic [PD_W-1:0] PD_SAT = '1;
+
+  typedef struct packed {
+    logic signed [Z_W-1:0] im;
+    logic signed [Z_W-1:0] re;
+  } z_cplx_t;
+
+  typedef struct packed {
+    logic signed [REFF_W-1:0] im;
+    logic signed [REFF_W-1:0] re;
+  } reff_cplx_t;
+
+  // one tree level, in tree order (level 0 is the real part of sorted column N_STREAM-1)
+  typedef struct packed {
+    logic [1:0] stream;
+    logic [2:0] bits;
+  } level_cfg_t;
+
+  typedef struct packed {
+    logic                          valid;
+    logic [PD_W-1:0]               pd;
+    logic [N_LEVEL-1:0][SYM_W-1:0] path;
+  } survivor_t;
+
+  // inverse scaled diagonal, value = mantissa * 2^-(exponent + 12) per lsb/16
+  localparam int INVR_EXP_W = 5;
+
+  typedef struct packed {
+    logic [INVR_EXP_W-1:0]   exponent;
+    logic [RECIP_MANT_W-1:0] mantissa;
+  } inv_reff_t;
+
+  // one row of the scaled problem as a level sees it; r_off[j - i - 1] holds
+  // column j > i, entries past the last column are zero
+  typedef struct packed {
+    level_cfg_t                   cfg;
+    logic signed [Z_W-1:0]        z;
+    logic [REFF_W-1:0]            r_diag;
+    reff_cplx_t [N_STREAM-2:0]    r_off;
+    inv_reff_t                    inv_r;
+  } level_row_t;
+
+  // compact child list, one per parent
+  typedef struct packed {
+    logic [PD_W-1:0] distance;
+    logic [PD_W-1:0]         delta;
+    logic signed [SYM_W-1:0] symbol;
+    logic [KIDX_W-1:0]       count;
+  } ray_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [PD_W-1:0] distance;
+    logic signed [SYM_W-1:0] symbol;
+    logic                    up;
+    ray_t                    toward;
+    ray_t                    away;
+  } child_list_t;
+
+  // llr scale: value = mantissa * 2^-(exponent + LLR_SCALE_BIAS)
+  localparam int LLR_SCALE_MANT_W = 16;
+  localparam int LLR_SCALE_EXP_W = 6;
+  localparam int LLR_SCALE_BIAS = 20;
+
+  typedef struct packed {
+    logic [LLR_SCALE_EXP_W-1:0]  exponent;
+    logic [LLR_SCALE_MANT_W-1:0] mantissa;
+  } llr_scale_t;
+
+  // configuration captured per tone
+  localparam int GAIN_W = 16;
+  localparam int GAIN_FRAC = 8;
+  localparam int CLIP_W = 7;
+  localparam int DEADLINE_W = 16;
+
+  // ru table entry
+  localparam int RU_ENTRY_W = 64;
+
+  typedef struct packed {
+    logic [3:0]                     reserved;
+    mod_e [N_STREAM-1:0]            modulation;
+    logic [N_STREAM-1:0][USER_W-1:0] user;
+    logic [1:0]                     streams_minus_one;
+    logic                           last;
+    logic                           active;
+    logic [TONE_W-1:0]              first_tone;
+  } ru_entry_t;
+
+  // per-tone tag carried beside the data path to egress
+  typedef struct packed {
+    logic                            no_channel;
+    logic                            ppdu_start;
+    logic [RU_IDX_W-1:0]             ru_index;
+    logic [N_STREAM-1:0]             lane_valid;
+    logic [N_STREAM-1:0][USER_W-1:0] user;
+    logic [SYMCNT_W-1:0]             symbol;
+    logic [TONE_W-1:0]               tone;
+    logic                            last_tone;
+    logic                            skip;
+  } tone_tag_t;
+
+  // tone handed from ingress to rotate at the freeze boundary
+  typedef struct packed {
+    record_t                         record;
+    logic                            no_channel;
+    logic [CLIP_W-1:0]               clip;
+    logic [GAIN_W-1:0]               gain;
+    logic [N_STREAM-1:0]             lane_valid;
+    logic [1:0]                      streams_minus_one;
+    mod_e [N_STREAM-1:0]             modulation;
+    logic signed [SLOPE_W-1:0]       slope;
+    logic [PHASE_W-1:0]              phase;
+    logic [TONE_W-1:0]               tone;
+    logic [N_RX-1:0][CPLX_W-1:0]     y;
+  } tone_job_t;
+
+  // what the llr stage needs, carried beside the tree
+  typedef struct packed {
+    logic                      overflow;
+    logic                      no_channel;
+    logic [N_STREAM-1:0]       lane_valid;
+    logic [CLIP_W-1:0]         clip;
+    llr_scale_t                scale;
+    level_cfg_t [N_LEVEL-1:0]  cfg;
+  } llr_side_t;
+
+  typedef struct packed {
+    logic                           overflow;
+    logic                           clipped;
+    logic [LLR_TKEEP_W-1:0]         keep;
+    logic [LLR_TDATA_W-1:0]         llr;
+  } llr_beat_t;
+
+  // pipeline depths, from a unit's input register to its output
+  localparam int FREEZE_DELAY = 4;
+  localparam int INGRESS_DEPTH = 4;
+  localparam int ROTATE_DEPTH = 16;
+  localparam int ENUM_DEPTH = 16;
+  localparam int KBEST_DEPTH = 20;
+  localparam int LEVEL_DEPTH = ENUM_DEPTH + KBEST_DEPTH;
+  localparam int LLR_DEPTH = 12;
+  localparam int EGRESS_DEPTH = 2;
+  localparam int EGRESS_FIFO_DEPTH = FREEZE_DELAY + 1;
+  localparam int LATENCY =
+      INGRESS_DEPTH + ROTATE_DEPTH + N_LEVEL * LEVEL_DEPTH + LLR_DEPTH + EGRESS_DEPTH;
+  localparam int LATENCY_MAX = 400;
+  localparam int SQR_DEPTH_MAX = 300;
+
+endpackage
