@@ -132,7 +132,6 @@ package hsd_pkg;
   localparam int Q_FRAC = 14;
   localparam int RECIP_MANT_W = 12;
   localparam int RECIP_EXP_W = 4;
-  localparam int RECIP_W = RECIP_MANT_W + RECIP_EXP_W;
   localparam int PERM_W = 2;
   localparam int N_OFFDIAG = N_STREAM * (N_STREAM - 1) / 2;
 
@@ -182,7 +181,6 @@ package hsd_pkg;
   localparam int B_W = 22;
   localparam int SYM_W = 7;
   localparam int PD_W = 32;
-  localparam int PD_FRAC = 8;
   localparam logic [PD_W-1:0] PD_SAT = '1;
 
   typedef struct packed {
@@ -254,7 +252,6 @@ package hsd_pkg;
 
   // configuration captured per tone
   localparam int GAIN_W = 16;
-  localparam int GAIN_FRAC = 8;
   localparam int CLIP_W = 7;
   localparam int DEADLINE_W = 16;
 

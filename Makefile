@@ -1,0 +1,163 @@
+# tests run by make test, each a folder under dv/tb (TESTS += NAME adds one)
+TESTS :=
+
+SEED ?= 1
+COVERAGE ?= 0
+TEST_TIMEOUT ?= 300
+JOBS ?= $(shell nproc)
+VERILATOR_JOBS ?= $(JOBS)
+BUILD := build
+
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+.ONESHELL:
+.DELETE_ON_ERROR:
+.SILENT:
+
+include tools/tools.mk
+
+RTL_LIST := rtl/hsd.f
+MODEL_LIST := dv/models.f
+MODEL_DIR := dv/models
+WAIVERS := rtl/lint_waivers.vlt
+RTL_FILES := $(filter %.sv,$(shell cat $(RTL_LIST) 2>/dev/null))
+FORMAT_FILES = $(sort $(wildcard rtl/*.sv rtl/*.svh) $(shell find dv -name '*.sv' -o -name '*.svh'))
+FORMAT := verible-verilog-format --indentation_spaces 2 --column_limit 120
+OPEN_TOOLS := verilator slang verible-verilog-format yosys python3 g++ timeout
+VERILATOR_VERSION := 5.052
+
+# the whole design once its top lands, each unit alone before that
+ifneq ($(filter rtl/hsd_top.sv,$(RTL_FILES)),)
+LINT_TOPS := hsd_top
+else
+LINT_TOPS := $(basename $(notdir $(filter-out %_pkg.sv,$(RTL_FILES))))
+endif
+
+# the macro models only declare the macros, so their own warnings are waived here and in the waiver file
+LINT_LISTS := $(RTL_LIST) $(if $(LINT_TOPS),$(wildcard $(MODEL_LIST)))
+
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
+  --x-assign unique --x-initial unique -j $(VERILATOR_JOBS)
+VERILATOR_RUN_FLAGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
+ifeq ($(COVERAGE),1)
+VERILATOR_FLAGS += --coverage-line --coverage-user
+endif
+
+TEST_DIRS := $(TESTS:%=$(BUILD)/test/%)
+VECTOR_STATUS := $(TEST_DIRS:%=%/vectors.status)
+VERILATOR_STATUS := $(TEST_DIRS:%=%/verilator.status)
+FOURSTATE_STATUS := $(TEST_DIRS:%=%/fourstate.status)
+
+.PHONY: all lint test elab format format-check mutants check-tools clean FORCE test-runs
+
+all: lint test elab
+
+check-tools:
+	missing=0
+	for tool in $(OPEN_TOOLS) $(FLOW_TOOLS); do
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; missing=1; }
+	done
+	verilator --version | grep -q '^Verilator $(VERILATOR_VERSION) ' || { echo "verilator is not $(VERILATOR_VERSION)"; missing=1; }
+	exit $$missing
+
+lint:
+	mkdir -p $(BUILD)/lint
+	failed=0
+	for top in $(or $(LINT_TOPS),none); do
+	  if [ $$top = none ]; then verilator_top=; slang_top=--lint-only; else verilator_top="--top-module $$top"; slang_top="--top $$top"; fi
+	  log=$(BUILD)/lint/$$top.verilator.log
+	  if verilator --lint-only -Wall $(WAIVERS) $(LINT_LISTS:%=-f %) $$verilator_top >$$log 2>&1; then
+	    echo "lint verilator $$top: clean"
+	  else
+	    cat $$log; echo "lint verilator $$top: FAILED"; failed=1
+	  fi
+	  log=$(BUILD)/lint/$$top.slang.log
+	  if slang -Werror --suppress-warnings '$(MODEL_DIR)/*' $(LINT_LISTS:%=-f %) $$slang_top >$$log 2>&1; then
+	    echo "lint slang $$top: clean"
+	  else
+	    cat $$log; echo "lint slang $$top: FAILED"; failed=1
+	  fi
+	done
+	exit $$failed
+
+elab:
+	mkdir -p $(BUILD)/elab
+	if ! grep -qx 'rtl/hsd_top.sv' $(RTL_LIST); then
+	  echo "elab: FAILED, $(RTL_LIST) does not list rtl/hsd_top.sv, so there is no design to read yet"; exit 1
+	fi
+	if $(ELAB_COMMAND) >$(BUILD)/elab/elab.log 2>&1; then
+	  echo "elab: clean"
+	else
+	  cat $(BUILD)/elab/elab.log; echo "elab: FAILED"; exit 1
+	fi
+
+format:
+	$(FORMAT) --inplace $(FORMAT_FILES)
+
+format-check:
+	$(FORMAT) --verify --inplace $(FORMAT_FILES)
+
+mutants:
+	dv/mutants/run.sh
+
+# each run below records one status word and never stops the others
+test:
+	rm -f $(BUILD)/test/summary.txt
+	$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) --output-sync=target test-runs \
+	  || echo "test: some runs stopped early"
+	passed=0; failed=0
+	for name in $(TESTS); do
+	  verilator_status=$$(cat $(BUILD)/test/$$name/verilator.status 2>/dev/null || echo missing)
+	  fourstate_status=$$(cat $(BUILD)/test/$$name/fourstate.status 2>/dev/null || echo missing)
+	  echo "$$name: verilator $$verilator_status, four-state $$fourstate_status"
+	  if [ $$verilator_status = pass ] && [ $$fourstate_status = pass ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi
+	done
+	[ -n "$(strip $(TESTS))" ] || echo "test: FAILED, the TESTS list is empty"
+	mkdir -p $(BUILD)/test
+	echo "$$passed passed, $$failed failed" | tee $(BUILD)/test/summary.txt
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+test-runs: $(VERILATOR_STATUS) $(FOURSTATE_STATUS)
+
+FORCE:
+
+$(VECTOR_STATUS): $(BUILD)/test/%/vectors.status: FORCE
+	mkdir -p $(@D)
+	rm -f $@
+	if [ ! -f dv/tb/$*/tb.f ]; then echo "$*: dv/tb/$*/tb.f is missing" >$(@D)/vectors.log; echo missing-testbench >$@; exit 0; fi
+	if [ ! -f dv/tb/$*/gen.py ]; then echo pass >$@; exit 0; fi
+	if python3 dv/tb/$*/gen.py --out $(@D) >$(@D)/vectors.log 2>&1; then echo pass >$@; else echo vectors-error >$@; fi
+
+# status words: pass, fail, unparsed, timeout, crash, build-error, or an earlier step's error
+define classify_run
+rc=0
+timeout --kill-after=10 $(TEST_TIMEOUT) $(1) >$(2).log 2>&1 </dev/null || rc=$$?
+closings=$$(grep -cE '^[0-9]+ passed, [0-9]+ failed$$' $(2).log || true)
+if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then status=timeout
+elif [ $$rc -gt 128 ]; then status=crash
+elif [ $$rc -ne 0 ]; then status=fail
+elif [ $$closings -ne 1 ]; then status=unparsed
+else
+  read -r checks_passed _ checks_failed _ < <(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(2).log)
+  if [ $$checks_failed -eq 0 ] && [ $$checks_passed -gt 0 ]; then status=pass; else status=fail; fi
+fi
+echo $$status >$(2).status
+endef
+
+$(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.status
+	rm -f $@
+	if [ "$$(cat $<)" != pass ]; then cat $< >$@; exit 0; fi
+	if ! verilator $(VERILATOR_FLAGS) --top-module tb -Mdir $(@D)/verilator -o Vtb -f dv/tb/$*/tb.f \
+	  >$(@D)/verilator.build.log 2>&1; then
+	  echo build-error >$@; exit 0
+	fi
+	$(call classify_run,$(@D)/verilator/Vtb +vecdir=$(@D) $(VERILATOR_RUN_FLAGS) \
+	  $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(@D)/coverage.dat),$(@D)/verilator)
+
+$(FOURSTATE_STATUS): $(BUILD)/test/%/fourstate.status: $(BUILD)/test/%/vectors.status
+	rm -f $@
+	if [ "$$(cat $<)" != pass ]; then cat $< >$@; exit 0; fi
+	$(call classify_run,$(call fourstate_run,dv/tb/$*/tb.f,$(SEED)) +vecdir=$(@D),$(@D)/fourstate)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,95 @@
+#!/usr/bin/env bash
+# usage: run.sh [ID..]   every row of the table, or the rows named
+set -euo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+
+table=dv/mutants/table.tsv
+work=build/mutants
+timeout_s=${MUTANT_TIMEOUT:-300}
+
+mapfile -t rows < <(grep -v '^#' "$table" 2>/dev/null | tr '\t' '\037' || true)
+if ((${#rows[@]} == 0)); then
+  echo "run.sh: $table holds no mutants" >&2
+  exit 1
+fi
+wanted=" $* "
+
+# a copy of the repository whose rtl/ alone is real
+prepare() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  cp -r rtl "$1/rtl"
+  for entry in *; do
+    [[ $entry == rtl || $entry == build ]] || ln -s "$root/$entry" "$1/$entry"
+  done
+}
+
+# one status word from the make rule of the test's Verilator run
+run_test() {
+  make -C "$1" --no-print-directory TESTS="$2" TEST_TIMEOUT="$timeout_s" "build/test/$2/verilator.status" \
+    >"$1/make.log" 2>&1 || true
+  cat "$1/build/test/$2/verilator.status" 2>/dev/null || echo no-status
+}
+
+declare -A baseline
+mkdir -p "$work"
+results=$work/results.tsv
+: >"$results"
+killed=0
+accepted=0
+open=0
+waived=0
+
+for row in "${rows[@]}"; do
+  IFS=$'\037' read -r id file line old new test status kind <<<"$row"
+  [[ $wanted == "  " || $wanted == *" $id "* ]] || continue
+  [[ $status == waived* ]] && waived=$((waived + 1))
+  dir=$work/$id
+
+  if [[ -z $test ]]; then
+    result=no-test
+  else
+    if [[ -z ${baseline[$test]:-} ]]; then
+      prepare "$work/base-$test"
+      baseline[$test]=$(run_test "$work/base-$test" "$test")
+    fi
+    if [[ ${baseline[$test]} != pass ]]; then
+      result=baseline-${baseline[$test]}
+    else
+      prepare "$dir"
+      if ! OLD=$old NEW=$new awk -v target="$line" '
+          NR == target { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text)
+                         if (text != ENVIRON["OLD"]) exit 3
+                         match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]; hit = 1 }
+          { print }
+          END { if (!hit) exit 3 }' "$file" >"$dir/mutated.sv"; then
+        result=line-gone
+      else
+        mv "$dir/mutated.sv" "$dir/$file"
+        outcome=$(run_test "$dir" "$test")
+        case $outcome in
+          fail) result=killed ;;
+          pass) result=survived ;;
+          *) result=not-killed-$outcome ;;
+        esac
+      fi
+    fi
+  fi
+
+  if [[ $result == killed ]]; then
+    killed=$((killed + 1))
+  elif [[ $result == survived && ($status == equivalent* || $status == waived*) ]]; then
+    accepted=$((accepted + 1))
+  else
+    open=$((open + 1))
+  fi
+  printf '%s\t%s:%s\t%s\t%s\n' "$id" "$file" "$line" "${test:--}" "$result" | tee -a "$results"
+done
+
+echo "mutants: $killed killed, $accepted survived as equivalent or waived, $open open"
+if ((waived > 2)); then
+  echo "run.sh: $waived rows are waived, at most 2 may be" >&2
+  exit 1
+fi
+((open == 0 && killed + accepted > 0))

@@ -1,0 +1,1 @@
+rtl/hsd_pkg.sv
