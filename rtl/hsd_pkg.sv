@@ -88,41 +88,97 @@ package hsd_pkg;
   localparam int KMOD_W = 18;
   localparam int KMOD_FRAC = 17;
   localparam logic [KMOD_W-1:0] KMOD_TABLE[8] = '{
-    18'd131072,
-    18'd92682,
-    18'd41449,
-    18'd20225,
-    18'd10053,
-    18'd5019,
-    18'd2509,
-    18'd2509
+      18'd131072,
+      18'd92682,
+      18'd41449,
+      18'd20225,
+      18'd10053,
+      18'd5019,
+      18'd2509,
+      18'd2509
   };
 
   // inverse column scale sqrt(Es), unsigned Q6.10
   localparam int IKMOD_W = 16;
   localparam int IKMOD_FRAC = 10;
   localparam logic [IKMOD_W-1:0] IKMOD_TABLE[8] = '{
-    16'd1024,
-    16'd1448,
-    16'd3238,
-    16'd6636,
-    16'd13351,
-    16'd26742,
-    16'd53503,
-    16'd53503
+      16'd1024,
+      16'd1448,
+      16'd3238,
+      16'd6636,
+      16'd13351,
+      16'd26742,
+      16'd53503,
+      16'd53503
   };
 
   // per-axis gray label of PAM index i (0 = most negative symbol), b0 is the msb
   // of the low bits_per_axis bits, which holds for every constellation
   localparam logic [BITS_AXIS_MAX-1:0] GRAY_TABLE[PAM_MAX] = '{
-    6'd0,  6'd1,  6'd3,  6'd2,  6'd6,  6'd7,  6'd5,  6'd4,
-    6'd12, 6'd13, 6'd15, 6'd14, 6'd10, 6'd11, 6'd9,  6'd8,
-    6'd24, 6'd25, 6'd27, 6'd26, 6'd30, 6'd31, 6'd29, 6'd28,
-    6'd20, 6'd21, 6'd23, 6'd22, 6'd18, 6'd19, 6'd17, 6'd16,
-    6'd48, 6'd49, 6'd51, 6'd50, 6'd54, 6'd55, 6'd53, 6'd52,
-    6'd60, 6'd61, 6'd63, 6'd62, 6'd58, 6'd59, 6'd57, 6'd56,
-    6'd40, 6'd41, 6'd43, 6'd42, 6'd46, 6'd47, 6'd45, 6'd44,
-    6'd36, 6'd37, 6'd39, 6'd38, 6'd34, 6'd35, 6'd33, 6'd32
+      6'd0,
+      6'd1,
+      6'd3,
+      6'd2,
+      6'd6,
+      6'd7,
+      6'd5,
+      6'd4,
+      6'd12,
+      6'd13,
+      6'd15,
+      6'd14,
+      6'd10,
+      6'd11,
+      6'd9,
+      6'd8,
+      6'd24,
+      6'd25,
+      6'd27,
+      6'd26,
+      6'd30,
+      6'd31,
+      6'd29,
+      6'd28,
+      6'd20,
+      6'd21,
+      6'd23,
+      6'd22,
+      6'd18,
+      6'd19,
+      6'd17,
+      6'd16,
+      6'd48,
+      6'd49,
+      6'd51,
+      6'd50,
+      6'd54,
+      6'd55,
+      6'd53,
+      6'd52,
+      6'd60,
+      6'd61,
+      6'd63,
+      6'd62,
+      6'd58,
+      6'd59,
+      6'd57,
+      6'd56,
+      6'd40,
+      6'd41,
+      6'd43,
+      6'd42,
+      6'd46,
+      6'd47,
+      6'd45,
+      6'd44,
+      6'd36,
+      6'd37,
+      6'd39,
+      6'd38,
+      6'd34,
+      6'd35,
+      6'd33,
+      6'd32
   };
 
   // channel record
@@ -152,12 +208,12 @@ package hsd_pkg;
 
   // r_offdiag is row-major over i < j: (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
   typedef struct packed {
-    recip_t                                  inv_noise;
-    logic [N_STREAM-1:0][PERM_W-1:0]         perm;
-    q_cplx_t [N_STREAM-1:0][N_RX-1:0]        qh;
-    recip_t [N_STREAM-1:0]                   inv_r_diag;
-    r_cplx_t [N_OFFDIAG-1:0]                 r_offdiag;
-    logic [N_STREAM-1:0][R_W-1:0]            r_diag;
+    recip_t                           inv_noise;
+    logic [N_STREAM-1:0][PERM_W-1:0]  perm;
+    q_cplx_t [N_STREAM-1:0][N_RX-1:0] qh;
+    recip_t [N_STREAM-1:0]            inv_r_diag;
+    r_cplx_t [N_OFFDIAG-1:0]          r_offdiag;
+    logic [N_STREAM-1:0][R_W-1:0]     r_diag;
   } record_t;
 
   localparam int REC_W = $bits(record_t);
@@ -216,16 +272,16 @@ package hsd_pkg;
   // one row of the scaled problem as a level sees it; r_off[j - i - 1] holds
   // column j > i, entries past the last column are zero
   typedef struct packed {
-    level_cfg_t                   cfg;
-    logic signed [Z_W-1:0]        z;
-    logic [REFF_W-1:0]            r_diag;
-    reff_cplx_t [N_STREAM-2:0]    r_off;
-    inv_reff_t                    inv_r;
+    level_cfg_t                cfg;
+    logic signed [Z_W-1:0]     z;
+    logic [REFF_W-1:0]         r_diag;
+    reff_cplx_t [N_STREAM-2:0] r_off;
+    inv_reff_t                 inv_r;
   } level_row_t;
 
   // compact child list, one per parent
   typedef struct packed {
-    logic [PD_W-1:0] distance;
+    logic [PD_W-1:0]         distance;
     logic [PD_W-1:0]         delta;
     logic signed [SYM_W-1:0] symbol;
     logic [KIDX_W-1:0]       count;
@@ -233,7 +289,7 @@ package hsd_pkg;
 
   typedef struct packed {
     logic                    valid;
-    logic [PD_W-1:0] distance;
+    logic [PD_W-1:0]         distance;
     logic signed [SYM_W-1:0] symbol;
     logic                    up;
     ray_t                    toward;
@@ -259,13 +315,13 @@ package hsd_pkg;
   localparam int RU_ENTRY_W = 64;
 
   typedef struct packed {
-    logic [3:0]                     reserved;
-    mod_e [N_STREAM-1:0]            modulation;
+    logic [3:0]                      reserved;
+    mod_e [N_STREAM-1:0]             modulation;
     logic [N_STREAM-1:0][USER_W-1:0] user;
-    logic [1:0]                     streams_minus_one;
-    logic                           last;
-    logic                           active;
-    logic [TONE_W-1:0]              first_tone;
+    logic [1:0]                      streams_minus_one;
+    logic                            last;
+    logic                            active;
+    logic [TONE_W-1:0]               first_tone;
   } ru_entry_t;
 
   // per-tone tag carried beside the data path to egress
@@ -283,34 +339,34 @@ package hsd_pkg;
 
   // tone handed from ingress to rotate at the freeze boundary
   typedef struct packed {
-    record_t                         record;
-    logic                            no_channel;
-    logic [CLIP_W-1:0]               clip;
-    logic [GAIN_W-1:0]               gain;
-    logic [N_STREAM-1:0]             lane_valid;
-    logic [1:0]                      streams_minus_one;
-    mod_e [N_STREAM-1:0]             modulation;
-    logic signed [SLOPE_W-1:0]       slope;
-    logic [PHASE_W-1:0]              phase;
-    logic [TONE_W-1:0]               tone;
-    logic [N_RX-1:0][CPLX_W-1:0]     y;
+    record_t                     record;
+    logic                        no_channel;
+    logic [CLIP_W-1:0]           clip;
+    logic [GAIN_W-1:0]           gain;
+    logic [N_STREAM-1:0]         lane_valid;
+    logic [1:0]                  streams_minus_one;
+    mod_e [N_STREAM-1:0]         modulation;
+    logic signed [SLOPE_W-1:0]   slope;
+    logic [PHASE_W-1:0]          phase;
+    logic [TONE_W-1:0]           tone;
+    logic [N_RX-1:0][CPLX_W-1:0] y;
   } tone_job_t;
 
   // what the llr stage needs, carried beside the tree
   typedef struct packed {
-    logic                      overflow;
-    logic                      no_channel;
-    logic [N_STREAM-1:0]       lane_valid;
-    logic [CLIP_W-1:0]         clip;
-    llr_scale_t                scale;
-    level_cfg_t [N_LEVEL-1:0]  cfg;
+    logic                     overflow;
+    logic                     no_channel;
+    logic [N_STREAM-1:0]      lane_valid;
+    logic [CLIP_W-1:0]        clip;
+    llr_scale_t               scale;
+    level_cfg_t [N_LEVEL-1:0] cfg;
   } llr_side_t;
 
   typedef struct packed {
-    logic                           overflow;
-    logic                           clipped;
-    logic [LLR_TKEEP_W-1:0]         keep;
-    logic [LLR_TDATA_W-1:0]         llr;
+    logic                   overflow;
+    logic                   clipped;
+    logic [LLR_TKEEP_W-1:0] keep;
+    logic [LLR_TDATA_W-1:0] llr;
   } llr_beat_t;
 
   // pipeline depths, from a unit's input register to its output
@@ -323,8 +379,7 @@ package hsd_pkg;
   localparam int LLR_DEPTH = 12;
   localparam int EGRESS_DEPTH = 2;
   localparam int EGRESS_FIFO_DEPTH = FREEZE_DELAY + 1;
-  localparam int LATENCY =
-      INGRESS_DEPTH + ROTATE_DEPTH + N_LEVEL * LEVEL_DEPTH + LLR_DEPTH + EGRESS_DEPTH;
+  localparam int LATENCY = INGRESS_DEPTH + ROTATE_DEPTH + N_LEVEL * LEVEL_DEPTH + LLR_DEPTH + EGRESS_DEPTH;
   localparam int LATENCY_MAX = 400;
   localparam int SQR_DEPTH_MAX = 300;
 
