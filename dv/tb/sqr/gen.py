@@ -1,0 +1,136 @@
+#!/usr/bin/env python3
+"""Write the hsd_sqr testbench vectors and their floating-point references.
+
+in.txt holds one tone a line: the noise code, then H[r][c] real and imaginary
+parts for r, c in row-major order. ref.txt holds, a line per tone, the
+Frobenius norm of H_ext, the column order of the sort rule evaluated in float,
+a near-tie flag and the number of references, then each reference as its
+column order, R (4x4 row-major, real and imaginary parts) and the top 4x4
+block of Q^H. A tone whose sort has two remaining norms within TIE_TOLERANCE
+of each other at some step carries references for every column order.
+"""
+
+import argparse
+import itertools
+from pathlib import Path
+
+import numpy as np
+
+N = 4
+SEED = 20261220
+RANDOM_TONES = 1000
+TIE_TOLERANCE = 1e-3
+FULL_SCALE = 2047
+
+
+def extended(h, nv):
+    sigma = 4.0 * np.sqrt(max(nv, 1))
+    return np.vstack([h, sigma * np.eye(N)])
+
+
+def sorted_order(h_ext):
+    """Weakest column first, ties to the lower index, norms downdated."""
+    norms = [float(np.vdot(h_ext[:, j], h_ext[:, j]).real) for j in range(N)]
+    remaining = list(range(N))
+    basis = np.zeros((h_ext.shape[0], 0), complex)
+    order = []
+    smallest_gap = np.inf
+    for _ in range(N):
+        ranked = sorted(remaining, key=lambda j: (norms[j], j))
+        if len(ranked) > 1:
+            low, next_low = norms[ranked[0]], norms[ranked[1]]
+            if next_low > low:
+                smallest_gap = min(smallest_gap, (next_low - low) / low)
+        pick = ranked[0]
+        order.append(pick)
+        remaining.remove(pick)
+        v = h_ext[:, pick].astype(complex)
+        for _ in range(2):
+            v = v - basis @ (basis.conj().T @ v)
+        q = v / np.linalg.norm(v)
+        basis = np.hstack([basis, q[:, None]])
+        for j in remaining:
+            norms[j] -= abs(np.vdot(q, h_ext[:, j])) ** 2
+    return order, smallest_gap < TIE_TOLERANCE
+
+
+def reference(h_ext, order):
+    q, r = np.linalg.qr(h_ext[:, order], mode="complete")
+    phase = np.diag(r)[:N] / np.abs(np.diag(r)[:N])
+    r_top = r[:N, :] / phase[:, None]
+    qh_top = (q.conj().T)[:N, :N] / phase[:, None]
+    return r_top, qh_top
+
+
+def random_channel(rng):
+    condition = 10.0 ** rng.uniform(0.0, 2.0)
+    singular = np.sort(np.concatenate([[1.0, 1.0 / condition], rng.uniform(1.0 / condition, 1.0, N - 2)]))[::-1]
+    x = rng.standard_normal((N, N)) + 1j * rng.standard_normal((N, N))
+    u, _, vh = np.linalg.svd(x)
+    h = u @ np.diag(singular) @ vh
+    peak = np.max(np.abs(np.concatenate([h.real.ravel(), h.imag.ravel()])))
+    h *= rng.uniform(1500.0, FULL_SCALE) / peak
+    return quantize(h)
+
+
+def quantize(h):
+    return np.clip(np.round(h.real), -2048, 2047) + 1j * np.clip(np.round(h.imag), -2048, 2047)
+
+
+def corner_cases(rng):
+    cases = []
+    base = random_channel(rng)
+    twin = base.copy()
+    twin[:, 2] = twin[:, 1]
+    cases += [(twin, 1), (twin, 0), (twin, 300)]
+    twin = base.copy()
+    twin[:, 0] = twin[:, 3]
+    cases.append((twin, 5))
+    cases += [(random_channel(rng), 0), (random_channel(rng), 1)]
+    signs = rng.choice([-1, 1], (N, N)) + 1j * rng.choice([-1, 1], (N, N))
+    cases.append((quantize(signs * 2048), 1))
+    cases.append((quantize(signs * 2048), 65535))
+    cases.append((np.full((N, N), -2048 - 2048j), 0))
+    cases.append((np.full((N, N), 2047 + 2047j), 40000))
+    for nv in (0, 1, 65535):
+        cases.append((np.zeros((N, N), complex), nv))
+    for column in (0, 3):
+        zeroed = random_channel(rng)
+        zeroed[:, column] = 0
+        cases += [(zeroed, 1), (zeroed, 2000)]
+    cases.append((random_channel(rng), 65535))
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", type=Path, required=True)
+    args = parser.parse_args()
+    args.out.mkdir(parents=True, exist_ok=True)
+
+    rng = np.random.default_rng(SEED)
+    tones = []
+    for _ in range(RANDOM_TONES):
+        nv = 0 if rng.uniform() < 0.02 else int(2.0 ** rng.uniform(0.0, 16.0)) - 1
+        tones.append((random_channel(rng), max(nv, 0)))
+    tones += corner_cases(rng)
+
+    with open(args.out / "in.txt", "w") as vectors, open(args.out / "ref.txt", "w") as refs:
+        for h, nv in tones:
+            parts = [str(nv)] + [f"{int(v.real)} {int(v.imag)}" for v in h.ravel()]
+            vectors.write(" ".join(parts) + "\n")
+            h_ext = extended(h, nv)
+            order, near_tie = sorted_order(h_ext)
+            orders = [order] + [list(p) for p in itertools.permutations(range(N)) if near_tie and list(p) != order]
+            fields = [f"{np.linalg.norm(h_ext):.17e}"] + [str(j) for j in order] + [str(int(near_tie)), str(len(orders))]
+            for candidate in orders:
+                r, qh = reference(h_ext, candidate)
+                fields += [str(j) for j in candidate]
+                fields += [f"{v:.17e}" for z in r.ravel() for v in (z.real, z.imag)]
+                fields += [f"{v:.17e}" for z in qh.ravel() for v in (z.real, z.imag)]
+            refs.write(" ".join(fields) + "\n")
+    print(f"{len(tones)} tones written to {args.out}")
+
+
+if __name__ == "__main__":
+    main()

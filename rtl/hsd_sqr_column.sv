@@ -1,0 +1,471 @@
+module hsd_sqr_column
+  import hsd_pkg::R_W;
+  import hsd_pkg::RECIP_MANT_W;
+  import hsd_pkg::RECIP_EXP_W;
+  import hsd_pkg::recip_t;
+  import hsd_sqr_pkg::*;
+#(
+    parameter int N_RX   = hsd_pkg::N_RX,
+    parameter int REMAIN = hsd_pkg::N_STREAM
+) (
+    input  logic                                      i_clk,
+    input  elem_t  [       N_RX-1:0][REMAIN+N_RX-1:0] i_rows,
+    input  noise_t                                    i_noise,
+    output elem_t  [REMAIN+N_RX-2:0]                  o_row,
+    output elem_t  [       N_RX-1:0][REMAIN+N_RX-2:0] o_rows,
+    output logic   [        R_W-1:0]                  o_r_diag,
+    output recip_t                                    o_inv_r,
+    output logic                                      o_overflow
+);
+
+  localparam int LEVELS = $clog2(N_RX);
+  localparam int OTHERS = REMAIN + N_RX - 1;
+
+  // schedule, in cycles after the input
+  localparam int LEAF_AT = 2;
+  localparam int ALL_AT = LEAF_AT + LEVELS + 1;
+  localparam int PAIR_COEF_IN = LEAF_AT + 1 + RSQRT_DEPTH;
+  localparam int STEP_1_AT = PAIR_COEF_IN + SCALE_DEPTH;
+  localparam int FINAL_AT = STEP_1_AT + ROT_COMPLEX_DEPTH + (LEVELS - 1) * ROT_REAL_DEPTH;
+  localparam int ALL_OUT = ALL_AT + RSQRT_DEPTH;
+  localparam int FINAL_COEF_AT = ALL_OUT + SCALE_DEPTH;
+  localparam int DEPTH = FINAL_AT + ROT_NOISE_DEPTH;
+
+  if (DEPTH != column_depth(N_RX)) begin : g_depth_check
+    $error("column schedule does not match column_depth");
+  end
+
+  function automatic int node_level(input int node);
+    return LEVELS + 1 - $clog2(node + 1);
+  endfunction
+
+  function automatic int step_at(input int level);
+    return STEP_1_AT + ROT_COMPLEX_DEPTH + (level - 2) * ROT_REAL_DEPTH;
+  endfunction
+
+  // pivot column and squared magnitudes
+  elem_t [  N_RX-1:0] pivot;
+  logic  [PAIR_W-1:0] norm_r[1:2*N_RX-1];
+
+  for (genvar row = 0; row < N_RX; row++) begin : g_leaf
+    logic [2*ELEM_W-1:0] square_re_r;
+    logic [2*ELEM_W-1:0] square_im_r;
+
+    assign pivot[row] = i_rows[row][0];
+
+    always_ff @(posedge i_clk) begin
+      square_re_r <= pivot[row].re * pivot[row].re;
+      square_im_r <= pivot[row].im * pivot[row].im;
+      norm_r[N_RX+row] <= PAIR_W'(square_re_r) + PAIR_W'(square_im_r);
+    end
+  end
+
+  // pair norms, one tree level per cycle
+  for (genvar node = 1; node < N_RX; node++) begin : g_node_norm
+    always_ff @(posedge i_clk) begin
+      norm_r[node] <= norm_r[2*node] + norm_r[2*node+1];
+    end
+  end
+
+  // full norm with sigma^2 = 4096 nv_eff
+  logic   [PAIR_W-1:0] norm_all_r;
+  noise_t              noise_at_root;
+
+  hsd_sqr_delay #(
+      .WIDTH($bits(noise_t)),
+      .DEPTH(ALL_AT - 1)
+  ) u_noise_root (
+      .i_clk (i_clk),
+      .i_data(i_noise),
+      .o_data(noise_at_root)
+  );
+
+  always_ff @(posedge i_clk) begin
+    norm_all_r <= norm_r[1] + (PAIR_W'(noise_at_root.nv_eff) << NV_SQUARE_SHIFT);
+  end
+
+  // reciprocal square roots
+  logic [RS_Y_W-1:0] rsqrt[1:N_RX-1];
+  logic [RS_S_W-1:0] root[1:N_RX-1];
+  logic [RS_T_W-1:0] shift[1:N_RX-1];
+  logic [RS_Y_W-1:0] rsqrt_all;
+  logic [RS_S_W-1:0] root_all;
+  logic [RS_T_W-1:0] shift_all;
+
+  for (genvar node = 1; node < N_RX; node++) begin : g_rsqrt
+    hsd_sqr_rsqrt #(
+        .IN_W(PAIR_W)
+    ) u_rsqrt (
+        .i_clk  (i_clk),
+        .i_value(norm_r[node]),
+        .o_rsqrt(rsqrt[node]),
+        .o_sqrt (root[node]),
+        .o_shift(shift[node])
+    );
+  end
+
+  hsd_sqr_rsqrt #(
+      .IN_W(PAIR_W)
+  ) u_rsqrt_all (
+      .i_clk  (i_clk),
+      .i_value(norm_all_r),
+      .o_rsqrt(rsqrt_all),
+      .o_sqrt (root_all),
+      .o_shift(shift_all)
+  );
+
+  // first step coefficients, complex
+  elem_t [N_RX-1:0] pivot_late;
+
+  hsd_sqr_delay #(
+      .WIDTH(N_RX * $bits(elem_t)),
+      .DEPTH(PAIR_COEF_IN)
+  ) u_pivot_delay (
+      .i_clk (i_clk),
+      .i_data(pivot),
+      .o_data(pivot_late)
+  );
+
+  coef_t pair_c[N_RX/2];
+  coef_t pair_s[N_RX/2];
+
+  for (genvar pair = 0; pair < N_RX / 2; pair++) begin : g_pair_coef
+    localparam int NODE = N_RX / 2 + pair;
+
+    logic       zero;
+    logic [5:0] shift_amount;
+
+    hsd_sqr_delay #(
+        .WIDTH(1),
+        .DEPTH(PAIR_COEF_IN - LEAF_AT - 1)
+    ) u_zero_delay (
+        .i_clk (i_clk),
+        .i_data(norm_r[NODE] == '0),
+        .o_data(zero)
+    );
+
+    assign shift_amount = 6'd20 - 6'(shift[NODE]);
+
+    hsd_sqr_scale #(
+        .VALUE_W    (ELEM_W),
+        .FORCE_VALUE(COEF_W'(COEF_ONE))
+    ) u_c_re (
+        .i_clk  (i_clk),
+        .i_value(pivot_late[2*pair].re),
+        .i_rsqrt(rsqrt[NODE]),
+        .i_shift(shift_amount),
+        .i_force(zero),
+        .o_coef (pair_c[pair].re)
+    );
+
+    hsd_sqr_scale #(
+        .VALUE_W(ELEM_W)
+    ) u_c_im (
+        .i_clk  (i_clk),
+        .i_value(pivot_late[2*pair].im),
+        .i_rsqrt(rsqrt[NODE]),
+        .i_shift(shift_amount),
+        .i_force(zero),
+        .o_coef (pair_c[pair].im)
+    );
+
+    hsd_sqr_scale #(
+        .VALUE_W(ELEM_W)
+    ) u_s_re (
+        .i_clk  (i_clk),
+        .i_value(pivot_late[2*pair+1].re),
+        .i_rsqrt(rsqrt[NODE]),
+        .i_shift(shift_amount),
+        .i_force(zero),
+        .o_coef (pair_s[pair].re)
+    );
+
+    hsd_sqr_scale #(
+        .VALUE_W(ELEM_W)
+    ) u_s_im (
+        .i_clk  (i_clk),
+        .i_value(pivot_late[2*pair+1].im),
+        .i_rsqrt(rsqrt[NODE]),
+        .i_shift(shift_amount),
+        .i_force(zero),
+        .o_coef (pair_s[pair].im)
+    );
+  end
+
+  // step rows, stage_rows[v] leaves step v
+  elem_t [N_RX-1:0][OTHERS-1:0] stage_rows    [LEVELS+1];
+  logic  [LEVELS:1]             step_overflow;
+  elem_t [N_RX-1:0][OTHERS-1:0] others;
+
+  for (genvar row = 0; row < N_RX; row++) begin : g_others
+    assign others[row] = i_rows[row][REMAIN+N_RX-1:1];
+  end
+
+  hsd_sqr_delay #(
+      .WIDTH(N_RX * OTHERS * $bits(elem_t)),
+      .DEPTH(STEP_1_AT)
+  ) u_rows_delay (
+      .i_clk (i_clk),
+      .i_data(others),
+      .o_data(stage_rows[0])
+  );
+
+  // step 1, complex rotations of row pairs
+  logic [N_RX/2-1:0][OTHERS-1:0] pair_overflow;
+
+  for (genvar pair = 0; pair < N_RX / 2; pair++) begin : g_step_1
+    for (genvar col = 0; col < OTHERS; col++) begin : g_col
+      hsd_sqr_rot_complex u_rot (
+          .i_clk     (i_clk),
+          .i_c       (pair_c[pair]),
+          .i_s       (pair_s[pair]),
+          .i_upper   (stage_rows[0][2*pair][col]),
+          .i_lower   (stage_rows[0][2*pair+1][col]),
+          .o_upper   (stage_rows[1][2*pair][col]),
+          .o_lower   (stage_rows[1][2*pair+1][col]),
+          .o_overflow(pair_overflow[pair][col])
+      );
+    end
+  end
+
+  assign step_overflow[1] = |pair_overflow;
+
+  // later steps, real rotations
+  for (genvar level = 2; level <= LEVELS; level++) begin : g_step
+    localparam int SPAN = 1 << level;
+    localparam int HALF = SPAN / 2;
+    localparam int FIRST_NODE = N_RX >> level;
+
+    logic [FIRST_NODE-1:0][OTHERS-1:0] node_overflow;
+
+    for (genvar node = FIRST_NODE; node < 2 * FIRST_NODE; node++) begin : g_node
+      localparam int COEF_IN = RSQRT_DEPTH + LEAF_AT + level;
+      localparam int TOP = node * SPAN - N_RX;
+
+      logic                     zero;
+      logic        [RS_S_W-1:0] root_left;
+      logic        [RS_S_W-1:0] root_right;
+      logic        [RS_T_W-1:0] shift_left;
+      logic        [RS_T_W-1:0] shift_right;
+      logic signed [COEF_W-1:0] coef_c;
+      logic signed [COEF_W-1:0] coef_s;
+      logic signed [COEF_W-1:0] coef_c_late;
+      logic signed [COEF_W-1:0] coef_s_late;
+
+      hsd_sqr_delay #(
+          .WIDTH(1),
+          .DEPTH(COEF_IN - LEAF_AT - level)
+      ) u_zero_delay (
+          .i_clk (i_clk),
+          .i_data(norm_r[node] == '0),
+          .o_data(zero)
+      );
+
+      hsd_sqr_delay #(
+          .WIDTH(2 * (RS_S_W + RS_T_W)),
+          .DEPTH(1)
+      ) u_child_delay (
+          .i_clk (i_clk),
+          .i_data({root[2*node], root[2*node+1], shift[2*node], shift[2*node+1]}),
+          .o_data({root_left, root_right, shift_left, shift_right})
+      );
+
+      hsd_sqr_scale #(
+          .VALUE_W    (RS_S_W + 1),
+          .FORCE_VALUE(COEF_W'(COEF_ONE))
+      ) u_c (
+          .i_clk  (i_clk),
+          .i_value({1'b0, root_left}),
+          .i_rsqrt(rsqrt[node]),
+          .i_shift(6'd19 + 6'(shift_left) - 6'(shift[node])),
+          .i_force(zero),
+          .o_coef (coef_c)
+      );
+
+      hsd_sqr_scale #(
+          .VALUE_W(RS_S_W + 1)
+      ) u_s (
+          .i_clk  (i_clk),
+          .i_value({1'b0, root_right}),
+          .i_rsqrt(rsqrt[node]),
+          .i_shift(6'd19 + 6'(shift_right) - 6'(shift[node])),
+          .i_force(zero),
+          .o_coef (coef_s)
+      );
+
+      hsd_sqr_delay #(
+          .WIDTH(2 * COEF_W),
+          .DEPTH(step_at(level) - COEF_IN - SCALE_DEPTH)
+      ) u_coef_delay (
+          .i_clk (i_clk),
+          .i_data({coef_c, coef_s}),
+          .o_data({coef_c_late, coef_s_late})
+      );
+
+      for (genvar col = 0; col < OTHERS; col++) begin : g_col
+        hsd_sqr_rot_real u_rot (
+            .i_clk     (i_clk),
+            .i_c       (coef_c_late),
+            .i_s       (coef_s_late),
+            .i_upper   (stage_rows[level-1][TOP][col]),
+            .i_lower   (stage_rows[level-1][TOP+HALF][col]),
+            .o_upper   (stage_rows[level][TOP][col]),
+            .o_lower   (stage_rows[level][TOP+HALF][col]),
+            .o_overflow(node_overflow[node-FIRST_NODE][col])
+        );
+      end
+    end
+
+    // rows already finished in earlier steps
+    for (genvar row = 0; row < N_RX; row++) begin : g_hold
+      if (row % HALF != 0) begin : g_delay
+        hsd_sqr_delay #(
+            .WIDTH(OTHERS * $bits(elem_t)),
+            .DEPTH(ROT_REAL_DEPTH)
+        ) u_hold (
+            .i_clk (i_clk),
+            .i_data(stage_rows[level-1][row]),
+            .o_data(stage_rows[level][row])
+        );
+      end
+    end
+
+    assign step_overflow[level] = |node_overflow;
+  end
+
+  // last step against the noise row
+  logic        [RS_S_W-1:0] root_top;
+  logic        [RS_T_W-1:0] shift_top;
+  logic        [RS_S_W-1:0] sigma_mant;
+  logic        [RS_T_W-1:0] sigma_shift;
+  logic signed [COEF_W-1:0] final_c;
+  logic signed [COEF_W-1:0] final_s;
+  logic signed [COEF_W-1:0] final_s_neg_r;
+  logic signed [COEF_W-1:0] final_c_late;
+  logic signed [COEF_W-1:0] final_s_neg_late;
+
+  hsd_sqr_delay #(
+      .WIDTH(RS_S_W + RS_T_W),
+      .DEPTH(1)
+  ) u_top_delay (
+      .i_clk (i_clk),
+      .i_data({root[1], shift[1]}),
+      .o_data({root_top, shift_top})
+  );
+
+  hsd_sqr_delay #(
+      .WIDTH(RS_S_W + RS_T_W),
+      .DEPTH(ALL_OUT - ALL_AT + 1)
+  ) u_sigma_delay (
+      .i_clk (i_clk),
+      .i_data({noise_at_root.sqrt_mant, noise_at_root.sqrt_shift}),
+      .o_data({sigma_mant, sigma_shift})
+  );
+
+  hsd_sqr_scale #(
+      .VALUE_W(RS_S_W + 1)
+  ) u_final_c (
+      .i_clk  (i_clk),
+      .i_value({1'b0, root_top}),
+      .i_rsqrt(rsqrt_all),
+      .i_shift(6'd19 + 6'(shift_top) - 6'(shift_all)),
+      .i_force(1'b0),
+      .o_coef (final_c)
+  );
+
+  hsd_sqr_scale #(
+      .VALUE_W(RS_S_W + 1)
+  ) u_final_s (
+      .i_clk  (i_clk),
+      .i_value({1'b0, sigma_mant}),
+      .i_rsqrt(rsqrt_all),
+      .i_shift(6'd23 + 6'(sigma_shift) - 6'(shift_all)),
+      .i_force(1'b0),
+      .o_coef (final_s)
+  );
+
+  always_ff @(posedge i_clk) begin
+    final_s_neg_r <= -final_s;
+  end
+
+  hsd_sqr_delay #(
+      .WIDTH(COEF_W),
+      .DEPTH(FINAL_AT - FINAL_COEF_AT)
+  ) u_final_c_delay (
+      .i_clk (i_clk),
+      .i_data(final_c),
+      .o_data(final_c_late)
+  );
+
+  hsd_sqr_delay #(
+      .WIDTH(COEF_W),
+      .DEPTH(FINAL_AT - FINAL_COEF_AT - 1)
+  ) u_final_s_delay (
+      .i_clk (i_clk),
+      .i_data(final_s_neg_r),
+      .o_data(final_s_neg_late)
+  );
+
+  logic [OTHERS-1:0] final_overflow;
+
+  for (genvar col = 0; col < OTHERS; col++) begin : g_final
+    hsd_sqr_rot_noise u_rot (
+        .i_clk     (i_clk),
+        .i_c       (final_c_late),
+        .i_s_neg   (final_s_neg_late),
+        .i_upper   (stage_rows[LEVELS][0][col]),
+        .o_upper   (o_row[col]),
+        .o_lower   (o_rows[N_RX-1][col]),
+        .o_overflow(final_overflow[col])
+    );
+  end
+
+  for (genvar row = 1; row < N_RX; row++) begin : g_final_hold
+    hsd_sqr_delay #(
+        .WIDTH(OTHERS * $bits(elem_t)),
+        .DEPTH(ROT_NOISE_DEPTH)
+    ) u_hold (
+        .i_clk (i_clk),
+        .i_data(stage_rows[LEVELS][row]),
+        .o_data(o_rows[row-1])
+    );
+  end
+
+  // diagonal and its reciprocal
+  logic   [R_W-1:0] r_diag_r;
+  recip_t           inv_r_r;
+
+  always_ff @(posedge i_clk) begin
+    r_diag_r <= R_W'(((root_all >> shift_all) + RS_S_W'(1)) >> 1);
+    inv_r_r.mantissa <= rsqrt_all[RS_Y_W-1-:RECIP_MANT_W];
+    inv_r_r.exponent <= RECIP_EXP_W'(5'd14 - shift_all);
+  end
+
+  hsd_sqr_delay #(
+      .WIDTH(R_W + $bits(recip_t)),
+      .DEPTH(DEPTH - ALL_OUT - 1)
+  ) u_diag_delay (
+      .i_clk (i_clk),
+      .i_data({r_diag_r, inv_r_r}),
+      .o_data({o_r_diag, o_inv_r})
+  );
+
+  // overflow of every step, aligned to the output
+  logic [LEVELS:1] step_overflow_late;
+
+  for (genvar level = 1; level <= LEVELS; level++) begin : g_overflow
+    localparam int DONE_AT = (level == 1) ? STEP_1_AT + ROT_COMPLEX_DEPTH : step_at(level) + ROT_REAL_DEPTH;
+
+    hsd_sqr_delay #(
+        .WIDTH(1),
+        .DEPTH(DEPTH - DONE_AT)
+    ) u_delay (
+        .i_clk (i_clk),
+        .i_data(step_overflow[level]),
+        .o_data(step_overflow_late[level])
+    );
+  end
+
+  assign o_overflow = |step_overflow_late | |final_overflow;
+
+endmodule

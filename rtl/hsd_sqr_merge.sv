@@ -1,0 +1,63 @@
+module hsd_sqr_merge
+  import hsd_pkg::N_STREAM;
+  import hsd_pkg::R_W;
+  import hsd_pkg::Q_W;
+  import hsd_pkg::recip_t;
+  import hsd_pkg::offdiag_index;
+  import hsd_sqr_pkg::*;
+#(
+    parameter int N_RX   = hsd_pkg::N_RX,
+    parameter int COLUMN = 0
+) (
+    input  logic                              i_clk,
+    input  elem_t  [N_STREAM-COLUMN+N_RX-2:0] i_row,
+    input  logic   [                 R_W-1:0] i_r_diag,
+    input  recip_t                            i_inv_r,
+    input  logic                              i_overflow,
+    input  carry_t                            i_carry,
+    output carry_t                            o_carry
+);
+
+  localparam int OFFDIAG = N_STREAM - COLUMN - 1;
+  localparam int OUT_W = 16;
+  localparam logic signed [ELEM_W-2:0] OUT_MAX = (ELEM_W - 1)'((1 << (OUT_W - 1)) - 1);
+  localparam logic signed [ELEM_W-2:0] OUT_MIN = -(ELEM_W - 1)'(1 << (OUT_W - 1));
+
+  // sat(rnd(x, 2), 16) with its overflow flag on top
+  function automatic logic [OUT_W:0] round_sat(input logic signed [ELEM_W-1:0] value);
+    logic signed [ELEM_W-2:0] rounded;
+    rounded = (ELEM_W - 1)'(((ELEM_W + 1)'(value) + (ELEM_W + 1)'(2)) >>> 2);
+    if (rounded > OUT_MAX) return {1'b1, OUT_MAX[OUT_W-1:0]};
+    if (rounded < OUT_MIN) return {1'b1, OUT_MIN[OUT_W-1:0]};
+    return {1'b0, OUT_W'(rounded)};
+  endfunction
+
+  carry_t                                  carry_r;
+  logic   [OFFDIAG+N_RX-1:0][1:0][OUT_W:0] rounded;
+  logic   [OFFDIAG+N_RX-1:0][1:0]          saturated;
+
+  for (genvar col = 0; col < OFFDIAG + N_RX; col++) begin : g_round
+    assign rounded[col][0]   = round_sat(i_row[col].re);
+    assign rounded[col][1]   = round_sat(i_row[col].im);
+    assign saturated[col][0] = rounded[col][0][OUT_W];
+    assign saturated[col][1] = rounded[col][1][OUT_W];
+  end
+
+  always_ff @(posedge i_clk) begin
+    carry_r <= i_carry;
+    carry_r.record.r_diag[COLUMN] <= i_r_diag;
+    carry_r.record.inv_r_diag[COLUMN] <= i_inv_r;
+    for (int col = 0; col < OFFDIAG; col++) begin
+      carry_r.record.r_offdiag[offdiag_index(COLUMN, COLUMN+1+col)].re <= rounded[col][0][R_W-1:0];
+      carry_r.record.r_offdiag[offdiag_index(COLUMN, COLUMN+1+col)].im <= rounded[col][1][R_W-1:0];
+    end
+    for (int rx = 0; rx < N_RX; rx++) begin
+      carry_r.record.qh[COLUMN][rx].re <= rounded[OFFDIAG+rx][0][Q_W-1:0];
+      carry_r.record.qh[COLUMN][rx].im <= rounded[OFFDIAG+rx][1][Q_W-1:0];
+    end
+    carry_r.overflow <= i_carry.overflow | i_overflow | (|saturated);
+  end
+
+  assign o_carry = carry_r;
+
+endmodule

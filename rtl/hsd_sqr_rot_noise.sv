@@ -1,0 +1,39 @@
+module hsd_sqr_rot_noise
+  import hsd_sqr_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic signed [COEF_W-1:0] i_c,
+    input  logic signed [COEF_W-1:0] i_s_neg,
+    input  elem_t                    i_upper,
+    output elem_t                    o_upper,
+    output elem_t                    o_lower,
+    output logic                     o_overflow
+);
+
+  // the lower row is zero, so c x and -s x
+  logic signed [PROD_W-1:0] c_x_re_r;
+  logic signed [PROD_W-1:0] c_x_im_r;
+  logic signed [PROD_W-1:0] s_x_re_r;
+  logic signed [PROD_W-1:0] s_x_im_r;
+
+  always_ff @(posedge i_clk) begin
+    c_x_re_r <= i_c * i_upper.re;
+    c_x_im_r <= i_c * i_upper.im;
+    s_x_re_r <= i_s_neg * i_upper.re;
+    s_x_im_r <= i_s_neg * i_upper.im;
+  end
+
+  hsd_sqr_round #(
+      .IN_W(PROD_W)
+  ) u_round (
+      .i_clk     (i_clk),
+      .i_upper_re(c_x_re_r),
+      .i_upper_im(c_x_im_r),
+      .i_lower_re(s_x_re_r),
+      .i_lower_im(s_x_im_r),
+      .o_upper   (o_upper),
+      .o_lower   (o_lower),
+      .o_overflow(o_overflow)
+  );
+
+endmodule

@@ -1,0 +1,54 @@
+module hsd_sqr_round
+  import hsd_sqr_pkg::*;
+#(
+    parameter int IN_W = PROD_W + 2
+) (
+    input  logic                   i_clk,
+    input  logic signed [IN_W-1:0] i_upper_re,
+    input  logic signed [IN_W-1:0] i_upper_im,
+    input  logic signed [IN_W-1:0] i_lower_re,
+    input  logic signed [IN_W-1:0] i_lower_im,
+    output elem_t                  o_upper,
+    output elem_t                  o_lower,
+    output logic                   o_overflow
+);
+
+  localparam int ROUND_W = IN_W - COEF_FRAC;
+  localparam logic signed [ROUND_W-1:0] MAX = ROUND_W'((1 << (ELEM_W - 1)) - 1);
+  localparam logic signed [ROUND_W-1:0] MIN = -ROUND_W'(1 << (ELEM_W - 1));
+
+  // sat(rnd(x, 16), 18) with its overflow flag on top
+  function automatic logic [ELEM_W:0] round_sat(input logic signed [IN_W-1:0] value);
+    logic signed [ROUND_W-1:0] rounded;
+    rounded = ROUND_W'((value + IN_W'(1 << (COEF_FRAC - 1))) >>> COEF_FRAC);
+    if (rounded > MAX) return {1'b1, MAX[ELEM_W-1:0]};
+    if (rounded < MIN) return {1'b1, MIN[ELEM_W-1:0]};
+    return {1'b0, ELEM_W'(rounded)};
+  endfunction
+
+  logic  [ELEM_W:0] upper_re;
+  logic  [ELEM_W:0] upper_im;
+  logic  [ELEM_W:0] lower_re;
+  logic  [ELEM_W:0] lower_im;
+  elem_t            upper_r;
+  elem_t            lower_r;
+  logic             overflow_r;
+
+  assign upper_re = round_sat(i_upper_re);
+  assign upper_im = round_sat(i_upper_im);
+  assign lower_re = round_sat(i_lower_re);
+  assign lower_im = round_sat(i_lower_im);
+
+  always_ff @(posedge i_clk) begin
+    upper_r.re <= upper_re[ELEM_W-1:0];
+    upper_r.im <= upper_im[ELEM_W-1:0];
+    lower_r.re <= lower_re[ELEM_W-1:0];
+    lower_r.im <= lower_im[ELEM_W-1:0];
+    overflow_r <= upper_re[ELEM_W] | upper_im[ELEM_W] | lower_re[ELEM_W] | lower_im[ELEM_W];
+  end
+
+  assign o_upper = upper_r;
+  assign o_lower = lower_r;
+  assign o_overflow = overflow_r;
+
+endmodule
