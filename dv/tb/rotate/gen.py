@@ -1,0 +1,380 @@
+#!/usr/bin/env python3
+"""Vectors for the rotate testbench: tone jobs and the rows and side record each one must give."""
+
+import argparse
+from pathlib import Path
+
+import numpy as np
+
+N_RX = 4
+N_STREAM = 4
+N_LEVEL = 2 * N_STREAM
+N_OFFDIAG = N_STREAM * (N_STREAM - 1) // 2
+N_TONE = 4096
+
+
+def rnd(value, shift):
+    return value if shift == 0 else (value + (1 << (shift - 1))) >> shift
+
+
+def sat(value, width):
+    high = (1 << (width - 1)) - 1
+    low = -(1 << (width - 1))
+    if value > high:
+        return high, True
+    if value < low:
+        return low, True
+    return value, False
+
+
+def pam_size(code):
+    return [2, 2, 4, 8, 16, 32, 64, 64][code]
+
+
+def energy(code):
+    if code == 0:
+        return 1.0
+    size = pam_size(code)
+    return 2.0 * (size * size - 1) / 3.0
+
+
+# kmod as unsigned Q1.17 and sqrt(Es) as unsigned Q6.10, from the constellation energies
+KMOD = [int(np.floor(2**17 / np.sqrt(energy(code)) + 0.5)) for code in range(8)]
+IKMOD = [int(np.floor(2**10 * np.sqrt(energy(code)) + 0.5)) for code in range(8)]
+
+
+def bits_per_axis(code, imag):
+    if code == 0:
+        return 0 if imag else 1
+    return pam_size(code).bit_length() - 1
+
+
+def trig(angle):
+    value = 16384.0 * np.array([np.cos(2 * np.pi * angle / 4096), np.sin(2 * np.pi * angle / 4096)])
+    return [int(v) for v in np.sign(value) * np.floor(np.abs(value) + 0.5)]
+
+
+def offdiag_index(row, col):
+    return row * N_STREAM - row * (row + 1) // 2 + (col - row - 1)
+
+
+def rotate_model(job):
+    record = job["record"]
+    angle = (job["phase"] * 256 + job["slope"] * (job["tone"] - N_TONE // 2)) % (1 << 24) >> 12
+    cos_value, sin_value = trig(angle)
+    overflow = False
+
+    derotated = []
+    for y_re, y_im in job["y"]:
+        re, sat_re = sat(rnd(y_re * cos_value + y_im * sin_value, 10), 18)
+        im, sat_im = sat(rnd(y_im * cos_value - y_re * sin_value, 10), 18)
+        overflow |= sat_re or sat_im
+        derotated.append((re, im))
+
+    z = []
+    for i in range(N_STREAM):
+        sum_re = 0
+        sum_im = 0
+        for k in range(N_RX):
+            q_re, q_im = record["qh"][i][k]
+            y_re, y_im = derotated[k]
+            sum_re += q_re * y_re - q_im * y_im
+            sum_im += q_re * y_im + q_im * y_re
+        re, sat_re = sat(rnd(sum_re, 14), 20)
+        im, sat_im = sat(rnd(sum_im, 14), 20)
+        overflow |= sat_re or sat_im
+        z.append((re, im))
+
+    if job["no_channel"]:
+        column_stream = list(range(N_STREAM))
+    else:
+        column_stream = list(record["perm"])
+    column_mod = [job["modulation"][column_stream[j]] for j in range(N_STREAM)]
+
+    reff_diag = [rnd(record["r_diag"][i] * KMOD[column_mod[i]], 15) for i in range(N_STREAM)]
+    reff_off = {}
+    for i in range(N_STREAM):
+        for j in range(i + 1, N_STREAM):
+            re, im = record["r_offdiag"][offdiag_index(i, j)]
+            reff_off[(i, j)] = (rnd(re * KMOD[column_mod[j]], 15), rnd(im * KMOD[column_mod[j]], 15))
+
+    inv_reff = []
+    for i in range(N_STREAM):
+        mantissa, exponent = record["inv_r_diag"][i]
+        product = mantissa * IKMOD[column_mod[i]]
+        length = product.bit_length()
+        scaled = product >> (length - 12) if length >= 12 else product << (12 - length)
+        new_exponent = exponent + 26 - length
+        if new_exponent < 0:
+            inv_reff.append((4095, 0))
+            overflow = True
+        elif new_exponent > 31:
+            inv_reff.append((scaled, 31))
+            overflow = True
+        else:
+            inv_reff.append((scaled, new_exponent))
+
+    noise_mantissa, noise_exponent = record["inv_noise"]
+    product = job["gain"] * noise_mantissa
+    if product == 0:
+        scale = (0, 0)
+    else:
+        shift = max(product.bit_length() - 16, 0)
+        scale = (product >> shift, noise_exponent + 32 - shift - 20)
+
+    cfg = []
+    for level in range(N_LEVEL):
+        column = N_STREAM - 1 - level // 2
+        stream = column_stream[column]
+        if stream <= job["streams_minus_one"]:
+            bits = bits_per_axis(job["modulation"][stream], level % 2)
+        else:
+            bits = 0
+        cfg.append((stream, bits))
+
+    rows = []
+    for level in range(N_LEVEL):
+        column = N_STREAM - 1 - level // 2
+        r_off = []
+        for offset in range(N_STREAM - 1):
+            col = column + 1 + offset
+            r_off.append(reff_off[(column, col)] if col < N_STREAM else (0, 0))
+        rows.append({
+            "cfg": cfg[level],
+            "z": z[column][level % 2],
+            "r_diag": reff_diag[column],
+            "r_off": r_off,
+            "inv_r": inv_reff[column],
+        })
+
+    side = {
+        "overflow": int(overflow),
+        "no_channel": job["no_channel"],
+        "lane_valid": job["lane_valid"],
+        "clip": job["clip"],
+        "scale": scale,
+        "cfg": cfg,
+    }
+    return rows, side
+
+
+class Packer:
+    """Builds a packed vector field by field, most significant first."""
+
+    def __init__(self):
+        self.value = 0
+        self.width = 0
+
+    def put(self, value, width):
+        self.value = (self.value << width) | (value & ((1 << width) - 1))
+        self.width += width
+
+
+def pack_job(job):
+    record = job["record"]
+    p = Packer()
+    p.put(record["inv_noise"][1], 4)
+    p.put(record["inv_noise"][0], 12)
+    for j in reversed(range(N_STREAM)):
+        p.put(record["perm"][j], 2)
+    for i in reversed(range(N_STREAM)):
+        for k in reversed(range(N_RX)):
+            p.put(record["qh"][i][k][1], 16)
+            p.put(record["qh"][i][k][0], 16)
+    for i in reversed(range(N_STREAM)):
+        p.put(record["inv_r_diag"][i][1], 4)
+        p.put(record["inv_r_diag"][i][0], 12)
+    for k in reversed(range(N_OFFDIAG)):
+        p.put(record["r_offdiag"][k][1], 16)
+        p.put(record["r_offdiag"][k][0], 16)
+    for i in reversed(range(N_STREAM)):
+        p.put(record["r_diag"][i], 16)
+    p.put(job["no_channel"], 1)
+    p.put(job["clip"], 7)
+    p.put(job["gain"], 16)
+    p.put(job["lane_valid"], N_STREAM)
+    p.put(job["streams_minus_one"], 2)
+    for j in reversed(range(N_STREAM)):
+        p.put(job["modulation"][j], 3)
+    p.put(job["slope"], 16)
+    p.put(job["phase"], 16)
+    p.put(job["tone"], 12)
+    for r in reversed(range(N_RX)):
+        p.put(job["y"][r][1], 12)
+        p.put(job["y"][r][0], 12)
+    assert p.width == 1038
+    return p
+
+
+def pack_result(rows, side):
+    p = Packer()
+    for level in reversed(range(N_LEVEL)):
+        row = rows[level]
+        p.put(row["cfg"][0], 2)
+        p.put(row["cfg"][1], 3)
+        p.put(row["z"], 20)
+        p.put(row["r_diag"], 20)
+        for offset in reversed(range(N_STREAM - 1)):
+            p.put(row["r_off"][offset][1], 20)
+            p.put(row["r_off"][offset][0], 20)
+        p.put(row["inv_r"][1], 5)
+        p.put(row["inv_r"][0], 12)
+    p.put(side["overflow"], 1)
+    p.put(side["no_channel"], 1)
+    p.put(side["lane_valid"], N_STREAM)
+    p.put(side["clip"], 7)
+    p.put(side["scale"][1], 6)
+    p.put(side["scale"][0], 16)
+    for level in reversed(range(N_LEVEL)):
+        p.put(side["cfg"][level][0], 2)
+        p.put(side["cfg"][level][1], 3)
+    assert p.width == N_LEVEL * 182 + 75
+    return p
+
+
+class Stimulus:
+
+    def __init__(self, seed):
+        self.rng = np.random.default_rng(seed)
+
+    def integer(self, low, high):
+        return int(self.rng.integers(low, high + 1))
+
+    def chance(self, probability):
+        return bool(self.rng.random() < probability)
+
+    def log_signed(self, bits):
+        magnitude = self.integer(0, (1 << self.integer(0, bits - 1)) - 1)
+        return -magnitude - self.integer(0, 1) if self.chance(0.5) else magnitude
+
+    def recip(self):
+        if self.chance(0.05):
+            return (self.integer(0, 2047), self.integer(0, 15))
+        return (self.integer(2048, 4095), self.integer(0, 15))
+
+    def record(self, zero=False):
+        if zero:
+            return {
+                "r_diag": [0] * N_STREAM,
+                "r_offdiag": [(0, 0)] * N_OFFDIAG,
+                "inv_r_diag": [(0, 0)] * N_STREAM,
+                "qh": [[(0, 0)] * N_RX for _ in range(N_STREAM)],
+                "perm": [0] * N_STREAM,
+                "inv_noise": (0, 0),
+            }
+        if self.chance(0.9):
+            perm = [int(v) for v in self.rng.permutation(N_STREAM)]
+        else:
+            perm = [self.integer(0, N_STREAM - 1) for _ in range(N_STREAM)]
+        qh_bits = 16 if self.chance(0.2) else 15
+        return {
+            "r_diag": [max(1, self.integer(0, (1 << self.integer(1, 16)) - 1)) for _ in range(N_STREAM)],
+            "r_offdiag": [(self.log_signed(16), self.log_signed(16)) for _ in range(N_OFFDIAG)],
+            "inv_r_diag": [self.recip() for _ in range(N_STREAM)],
+            "qh": [[(self.log_signed(qh_bits), self.log_signed(qh_bits)) for _ in range(N_RX)]
+                   for _ in range(N_STREAM)],
+            "perm": perm,
+            "inv_noise": self.recip(),
+        }
+
+    def sample(self):
+        if self.chance(0.1):
+            return (self.rng.choice([-2048, 2047]).item(), self.rng.choice([-2048, 2047]).item())
+        return (self.log_signed(12), self.log_signed(12))
+
+    def job(self, tone=None, phase=None, slope=None):
+        no_channel = self.chance(0.05)
+        streams_minus_one = self.integer(0, N_STREAM - 1)
+        lane_valid = 0
+        if self.chance(0.85):
+            lane_valid = (1 << (streams_minus_one + 1)) - 1
+        gain = self.integer(0, 65535)
+        if self.chance(0.1):
+            gain = self.rng.choice([0, 1, 256, 1024, 65535]).item()
+        return {
+            "record": self.record(zero=no_channel and self.chance(0.7)),
+            "no_channel": int(no_channel),
+            "clip": self.integer(0, 127),
+            "gain": gain,
+            "lane_valid": lane_valid,
+            "streams_minus_one": streams_minus_one,
+            "modulation": [self.integer(0, 7) for _ in range(N_STREAM)],
+            "slope": self.log_signed(16) if slope is None else slope,
+            "phase": self.integer(0, 65535) if phase is None else phase,
+            "tone": self.integer(0, N_TONE - 1) if tone is None else tone,
+            "y": [self.sample() for _ in range(N_RX)],
+        }
+
+
+def build_jobs(stim, count):
+    jobs = []
+
+    # every angle once, tone by tone
+    for tone in range(N_TONE):
+        jobs.append(stim.job(tone=tone, phase=0, slope=4096))
+
+    # extreme phases, slopes and tones
+    for tone in (0, 1, 2047, 2048, 4094, 4095):
+        for slope in (-32768, -1, 0, 1, 32767):
+            for phase in (0, 1, 32768, 65535):
+                jobs.append(stim.job(tone=tone, phase=phase, slope=slope))
+
+    # every constellation and stream count, with low reciprocal exponents
+    for code in range(8):
+        for streams_minus_one in range(N_STREAM):
+            job = stim.job()
+            job["modulation"] = [code] * N_STREAM
+            job["streams_minus_one"] = streams_minus_one
+            job["no_channel"] = 0
+            job["record"] = stim.record()
+            job["record"]["inv_r_diag"] = [(stim.integer(2048, 4095), stim.integer(0, 2)) for _ in range(N_STREAM)]
+            jobs.append(job)
+
+    # zero reciprocal mantissas, whose exponent clamps at the top
+    for exponent in (0, 5, 6, 15):
+        job = stim.job()
+        job["no_channel"] = 0
+        job["record"] = stim.record()
+        job["record"]["inv_r_diag"] = [(0, exponent)] * N_STREAM
+        jobs.append(job)
+
+    # z at the positive limit, which only the most negative q and y reach
+    for row in range(N_STREAM):
+        job = stim.job(phase=0, slope=0)
+        job["no_channel"] = 0
+        job["record"] = stim.record()
+        job["record"]["qh"][row] = [(-32768, -32768)] * N_RX
+        job["y"] = [(-2048, -2048)] * N_RX
+        jobs.append(job)
+
+    while len(jobs) < count:
+        jobs.append(stim.job())
+    return jobs
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--count", type=int, default=7000)
+    args = parser.parse_args()
+
+    assert KMOD == [131072, 92682, 41449, 20225, 10053, 5019, 2509, 2509]
+    assert IKMOD == [1024, 1448, 3238, 6636, 13351, 26742, 53503, 53503]
+
+    stim = Stimulus(args.seed)
+    jobs = build_jobs(stim, args.count)
+    args.out.mkdir(parents=True, exist_ok=True)
+    overflow = 0
+    with open(args.out / "jobs.hex", "w") as job_file, open(args.out / "expect.hex", "w") as expect_file:
+        for job in jobs:
+            rows, side = rotate_model(job)
+            overflow += side["overflow"]
+            job_file.write(f"{pack_job(job).value:x}\n")
+            expect_file.write(f"{pack_result(rows, side).value:x}\n")
+    (args.out / "count.txt").write_text(f"{len(jobs)}\n")
+    print(f"{len(jobs)} jobs, {overflow} with saturation")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,4 @@
+rtl/hsd_pkg.sv
+rtl/hsd_sincos_table.sv
+rtl/hsd_rotate.sv
+dv/tb/rotate/tb.sv
