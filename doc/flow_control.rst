@@ -1,0 +1,179 @@
+Flow control
+============
+
+The detection pipeline has no handshake between its stages. Backpressure at
+the LLR port is handled by freezing the whole pipeline at once, a fixed number
+of cycles after the stall, and by an egress FIFO that absorbs the beats that
+leave the pipeline while the freeze is on its way. Every tone therefore keeps
+its slot in the pipeline, and the latency rule of the *Interface* chapter
+holds exactly under any pattern of ``i_llr_tready``.
+
+Stall and freeze
+----------------
+
+A stall is a cycle in which ``o_llr_tvalid`` is high and ``i_llr_tready`` is
+low. hsd_egress reports it combinationally on ``o_stall``, and hsd_timing
+registers it. For a stall in cycle ``c``:
+
+* ``o_stall_r`` is high in cycle ``c + 1``, and hsd_ingress holds
+  ``o_data_tready`` low in that cycle,
+* every frozen stage holds its contents in cycle ``c + 4`` (``FREEZE_DELAY``),
+* hsd_egress pushes nothing into its FIFO in cycle ``c + 4``.
+
+The frozen stages are the ingress boundary register, hsd_rotate, the tree
+levels and hsd_llr. The three ingress stages in front of the boundary never
+freeze. The slot refused in cycle ``c + 1`` reaches the front of the boundary
+in cycle ``c + 4``, so the freeze only ever holds back an empty slot there,
+and the channel-store read result in that slot is never lost or repeated. A
+receiver that holds ``i_llr_tready`` low while ``o_llr_tvalid`` is low causes
+no stall.
+
+The freeze leaves hsd_timing through a register tree. The stall register feeds
+one shared register, which feeds one pair of registers per consumer group, so
+each group gets its own copy with a fanout of its own. A unit can replicate
+its copy further inside.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - consumer
+   * - ``o_stall_r``
+     - ingress data ``TREADY``
+   * - ``o_freeze_ingress``
+     - ingress boundary register
+   * - ``o_freeze_rotate``
+     - hsd_rotate
+   * - ``o_freeze_tree[l]``
+     - tree level ``l`` (hsd_enum and hsd_kbest)
+   * - ``o_freeze_llr``
+     - hsd_llr
+   * - ``o_freeze_egress``
+     - egress FIFO push
+
+All copies carry the same value in every cycle.
+
+Tag delay line
+--------------
+
+The ingress boundary presents a ``tone_tag_t`` and its valid bit together with
+the tone job. hsd_timing delays both by ``ROTATE_DEPTH + N_LEVEL *
+LEVEL_DEPTH + LLR_DEPTH`` stages (316 in the shipped build), so the tag
+reaches hsd_egress in the same cycle as the tone's LLR beat from hsd_llr. The
+line is split into one segment per unit, and each segment has its own freeze
+copy. Its stages hold under the same freeze as the data path. The valid bits
+are reset, the tag bits are not.
+
+Egress slot FIFO
+----------------
+
+hsd_egress holds a FIFO of ``EGRESS_FIFO_DEPTH`` (five) slots and an output
+register that drives the LLR port. A slot is either a beat or empty, and the
+FIFO stores both kinds:
+
+* a slot is pushed in every cycle in which ``o_freeze_egress`` is low,
+* a slot is popped into the output register in every cycle without a stall,
+* an empty slot in the output register leaves ``o_llr_tvalid`` low.
+
+Reset leaves one empty slot in the FIFO and an empty output register. The
+occupancy at the start of a cycle is then one plus the number of stalls in the
+four cycles before it, because each stall removes one pop at once and one push
+four cycles later. It stays between one and five, so the FIFO never overflows
+and a pop always finds a slot. A beat that leaves hsd_llr in cycle ``T`` is
+presented in cycle ``T + 2`` when no stall intervenes (``EGRESS_DEPTH``).
+
+A data beat accepted in cycle ``t`` is therefore presented in cycle
+``t + L + S``, where ``S`` is the number of stalls in cycles ``t`` to
+``t + L + S - 1``. Tones keep their spacing, and a stall delays only the tones
+already accepted when it occurs.
+
+The output register changes only when no stall is in progress, so TVALID and
+the payload stay stable until the beat is accepted. ``o_llr_tvalid`` is forced
+low while ``i_rst_n`` is low.
+
+Lane packing
+^^^^^^^^^^^^
+
+A TKEEP bit is set only where hsd_llr keeps the byte, the lane is valid in the
+tag and the tone is not skipped. Bytes with a clear TKEEP bit go out as zero.
+The TUSER fields come from the tag as listed in the *Interface* chapter, and
+``o_llr_tlast`` is the tag's last-tone bit.
+
+Deadline timers
+---------------
+
+hsd_timing checks the deadline of every symbol with four timers that form a
+FIFO, because symbols leave in the order in which they arrive.
+
+A symbol starts when its first beat is accepted in cycle ``t0``
+(``i_symbol_start``). One cycle later hsd_timing samples ``i_deadline``, which
+is the active deadline from hsd_regs. This is the value that applies to a beat
+accepted in ``t0``, including a commit applied by that same beat. A deadline
+of 0 takes no timer. Otherwise the symbol claims the next free timer, which
+stores its expiry cycle ``t0 + D``.
+
+A symbol ends at the output when its TLAST beat is accepted. A symbol cut
+short by a framing error has no TLAST beat and ends when the first beat of
+the next symbol is accepted. One accepted beat can end two symbols in this
+way. Every symbol, timed or not, has a sequence number, so a symbol without a
+timer never stops another symbol's timer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - result
+   * - the symbol ends in cycle ``t0 + D`` or earlier
+     - no event, the timer is freed
+   * - the symbol has not ended by cycle ``t0 + D``
+     - ``o_deadline_miss`` is high in cycle ``t0 + D + 2``, the timer stays
+       until the symbol ends
+   * - four timed symbols are still in flight when a symbol claims a timer
+     - ``o_timer_overflow`` is high in cycle ``t0 + 2``, the symbol is not
+       timed
+   * - several deadlines pass in one cycle
+     - one ``o_deadline_miss`` pulse per deadline, in consecutive cycles
+
+A symbol that ends in cycle ``t0`` frees its timer in time for a symbol that
+starts in that cycle. With framed traffic at most two symbols are in flight,
+so the overflow can occur only after framing errors.
+
+Events
+------
+
+Events are one-cycle pulses. The output-side events come from hsd_egress in
+the cycle in which the beat is accepted, and the input-side events come from
+hsd_ingress in the cycle of their event point. hsd_regs counts and flags them
+in the cycle in which they arrive. A counter restart and an event in the same
+cycle count toward the new PPDU.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - source
+     - cycle
+   * - tone out
+     - hsd_egress
+     - an LLR beat accepted
+   * - saturation, clip
+     - hsd_egress
+     - an LLR beat of a tone with a saturated or clipped LLR accepted
+   * - PPDU-start tone out
+     - hsd_egress
+     - the LLR beat with the PPDU TUSER bit accepted
+   * - symbol first out, symbol last out
+     - hsd_egress
+     - an LLR beat of tone 0, or with TLAST, accepted
+   * - deadline miss, timer overflow
+     - hsd_timing
+     - as in the table of the deadline timers
+   * - PPDU-start accepted, symbol start, channel set, swap, framing error,
+       missing channel
+     - hsd_ingress
+     - the accepting cycle of the beat that causes them
+
+A commit is applied in the cycle in which ``i_ppdu_start_accept`` is high, so
+the new gain, clip value, deadline and RU copy appear on the outputs of
+hsd_regs one cycle later. hsd_ingress samples them one cycle after acceptance,
+which gives the PPDU-start tone the committed values.
