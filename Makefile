@@ -1,5 +1,5 @@
 # tests run by make test, each a folder under dv/tb (TESTS += NAME adds one)
-TESTS :=
+TESTS := sqr rotate llr egress
 
 SEED ?= 1
 COVERAGE ?= 0
@@ -147,7 +147,7 @@ endef
 $(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.status
 	rm -f $@
 	if [ "$$(cat $<)" != pass ]; then cat $< >$@; exit 0; fi
-	if ! verilator $(VERILATOR_FLAGS) --top-module tb -Mdir $(@D)/verilator -o Vtb -f dv/tb/$*/tb.f \
+	if ! verilator $(VERILATOR_FLAGS) $$(cat dv/tb/$*/verilator.flags 2>/dev/null) --top-module tb -Mdir $(@D)/verilator -o Vtb -f dv/tb/$*/tb.f \
 	  >$(@D)/verilator.build.log 2>&1; then
 	  echo build-error >$@; exit 0
 	fi

@@ -189,7 +189,9 @@ chapter, section *LLRs*.
      - the tone was detected without a valid channel bank
 
 ``o_llr_tlast`` is set on tone 4,095 and on the last tone of a symbol cut
-short by a framing error.
+short by TLAST before tone 4,095. A symbol cut short by a new start beat has
+no TLAST beat, and for the deadline check it ends when the next symbol's
+first LLR beat is accepted.
 
 Timing at the ports
 -------------------
@@ -325,7 +327,9 @@ Registers
 ---------
 
 All registers are 32 bits wide. Unlisted bits read 0 and ignore writes.
-Writes honour PSTRB on registers. A read or write of an unmapped address
+Writes honour PSTRB on registers, and writes to read-only registers are
+ignored without PSLVERR. A register read returns the value held in the
+cycle of the setup phase. A read or write of an unmapped address
 gives PSLVERR and has no effect, and its read data is 0.
 
 .. list-table::
@@ -440,7 +444,8 @@ The counters are 32 bits wide and saturate. Counter ``k`` is at
      - a deadline passing
    * - 7
      - saturations
-     - an LLR beat accepted of a tone with a saturated value
+     - an LLR beat accepted of a tone with a saturated value, or a QR
+       record with a saturated value
    * - 8
      - clips
      - an LLR beat accepted of a tone with at least one clipped LLR

@@ -136,7 +136,9 @@ The reciprocal of the scaled diagonal, in units of 1/(LSB/16), comes from
 ``p = m_i * IKMOD_TABLE[mod(perm[i])]`` with ``(m_i, e_i)`` from
 ``inv_r_diag[i]``. With ``b = bl(p)``, the mantissa is ``p >> (b - 12)`` and
 the exponent is ``e_i + 26 - b``, a 5-bit recip (``inv_r_eff``, value
-``m * 2^-(e + 12)``). An exponent below 0 is replaced by 0 with the mantissa
+``m * 2^-(e + 12)``). For ``b < 12`` the mantissa is ``p << (12 - b)``, and
+``p = 0`` gives mantissa 0 with exponent ``e_i + 26`` before the clamp. A
+normalized record never reaches either case. An exponent below 0 is replaced by 0 with the mantissa
 4095, and one above 31 by 31 with the mantissa unchanged.
 
 A stream beyond the tone's stream count, and the imaginary axis of a BPSK
@@ -240,6 +242,6 @@ agrees with the best candidate, and a zero LLR is never emitted. The value
 
 LLR ``j`` of stream ``t`` is byte ``j`` of lane ``t``. Bytes beyond ``2n`` of
 a lane, all bytes of a lane beyond the stream count, and every byte of a
-skipped, inactive or channel-less tone are 0 with their TKEEP bits low. A
+skipped or inactive tone are 0 with their TKEEP bits low. A
 tone detected with no valid channel bank has its used lanes' TKEEP bits high
 and all LLRs 0, and its no-channel TUSER bit set.
