@@ -171,7 +171,8 @@ chapter, section *LLRs*.
      - tone index in the symbol
    * - 27:12
      - symbol
-     - symbol count since the PPDU start (0 for the PPDU-start symbol), wraps
+     - symbols since the last PPDU start or reset (0 for the PPDU-start
+       symbol and for the first symbol after reset), wraps
    * - 59:28
      - user
      - user ID of lane ``t`` in bits ``28 + 8t + 7 : 28 + 8t``
@@ -271,9 +272,11 @@ register.
      - serving detection while its set is still written
 
 The first beat of a channel set claims the bank that is not active and sets it
-to writing. A ready set in that bank is dropped. A start beat with mark set
-swaps banks when the other bank is writing or ready. Without such a set the
-active bank stays and the missing-channel flag is set. After a swap, detection
+to writing. A ready set in that bank is dropped. After reset bank 0 counts as
+the active bank, so the first set claims bank 1. A start beat with mark set
+swaps banks when the other bank is writing or ready, and the bank that was
+active becomes invalid. Without such a set the active bank stays and the
+missing-channel flag is set. After a swap, detection
 reads the new bank behind the QR's write pointer, and a tone whose record
 pair is not yet written holds ``o_data_tready`` low until it is. Records of a
 set never serve a symbol whose swap happened before that set claimed the
@@ -463,7 +466,8 @@ GAIN, CLIP and DEADLINE are written into shadow copies. Writing 1 to COMMIT
 sets commit pending. At the next PPDU-start beat accepted in a later cycle
 than the one that completed the COMMIT write, the shadow values become
 active and the RU copies exchange roles, and commit pending clears in the
-same cycle. A PPDU-start beat in the same cycle as the COMMIT write does not
+same cycle. The copy that becomes the shadow holds the previous table, so
+the host writes every entry it needs before each commit. A PPDU-start beat in the same cycle as the COMMIT write does not
 apply it. Midamble marks never apply a commit.
 
 While a commit is pending, writes to the RU window, GAIN, CLIP and DEADLINE
@@ -487,7 +491,8 @@ reset value, both banks and both RU copies become invalid, and every tone in
 flight is discarded. A transfer can be accepted in the first cycle after
 ``i_rst_n`` rises. RAM contents are not reset. Both RU copies are invalid
 after reset, and a copy becomes valid when a commit makes it active. While
-the active copy is invalid, every tone is inactive and carries no LLRs.
+the active copy is invalid, every tone is inactive and carries no LLRs, and
+its RU index and user fields are 0.
 
 Requests that meet
 ------------------

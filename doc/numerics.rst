@@ -228,8 +228,8 @@ LLRs
 ----
 
 Survivor 0 is the best candidate. For every bit ``b_k`` of every used axis,
-the counter-hypothesis is the lowest-ranked valid survivor whose label bit
-differs from survivor 0's. With ``Delta = D_c - D_0`` and the tone's LLR scale
+the counter-hypothesis is the valid survivor with the lowest index whose
+label bit differs from survivor 0's. With ``Delta = D_c - D_0`` and the tone's LLR scale
 ``(m, e)``, the magnitude is
 
 ``mag = min(max(rnd(Delta * m, e + 20), 1), 127)``
