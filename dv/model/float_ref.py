@@ -1,0 +1,305 @@
+import itertools
+
+import numpy as np
+
+from dv.model.pkg import GRAY_TABLE, K_BEST, N_LEVEL, N_RX, N_STREAM, bits_per_axis, symbol_energy
+from dv.model.record import offdiag_index
+
+
+def complex_channel(h):
+    h = np.asarray(h)
+    return h[..., 0] + 1j * h[..., 1]
+
+
+def sigma_lsb(nv):
+    return 4.0 * np.sqrt(np.maximum(np.asarray(nv, dtype=np.float64), 1.0))
+
+
+def extended(h, nv):
+    """[H; sigma I] per tone, in LSB. h: (T, 4, 4, 2) or complex (T, 4, 4)."""
+    hc = complex_channel(h) if np.asarray(h).shape[-1] == 2 and not np.iscomplexobj(h) else np.asarray(h)
+    tones = hc.shape[0]
+    ext = np.zeros((tones, N_RX + N_STREAM, N_STREAM), dtype=complex)
+    ext[:, :N_RX] = hc
+    ext[:, N_RX:] = sigma_lsb(nv)[:, None, None] * np.eye(N_STREAM)
+    return ext
+
+
+def sorted_order(ext):
+    """Weakest-first column order with downdated norms, ties to the lower index (float)."""
+    tones = ext.shape[0]
+    perms = np.zeros((tones, N_STREAM), dtype=np.int64)
+    for t in range(tones):
+        a = ext[t].copy()
+        order = list(range(N_STREAM))
+        norms = [np.vdot(a[:, c], a[:, c]).real for c in range(N_STREAM)]
+        q = np.zeros_like(a)
+        for k in range(N_STREAM):
+            pick = min(range(k, N_STREAM), key=lambda p: (norms[p], p))
+            new = [pick] + [p for p in range(k, N_STREAM) if p != pick]
+            index = list(range(k)) + new
+            a = a[:, index]
+            order = [order[i] for i in index]
+            norms = [norms[i] for i in index]
+            q = q[:, index]
+            r_kk = np.linalg.norm(a[:, k])
+            q[:, k] = a[:, k] / r_kk
+            for j in range(k + 1, N_STREAM):
+                r_kj = np.vdot(q[:, k], a[:, j])
+                a[:, j] -= r_kj * q[:, k]
+                norms[j] -= abs(r_kj) ** 2
+        perms[t] = order
+    return perms
+
+
+def numpy_qr(h, nv, perm=None):
+    """NumPy QR of the sorted extended channel. Returns R (T, 4, 4) in LSB, Q^H (T, 4, 8) and perm."""
+    ext = extended(h, nv)
+    if perm is None:
+        perm = sorted_order(ext)
+    perm = np.asarray(perm)
+    tones = ext.shape[0]
+    r_out = np.zeros((tones, N_STREAM, N_STREAM), dtype=complex)
+    qh_out = np.zeros((tones, N_STREAM, N_RX + N_STREAM), dtype=complex)
+    for t in range(tones):
+        q, r = np.linalg.qr(ext[t][:, perm[t]])
+        phase = np.diag(r) / np.abs(np.diag(r))
+        r = r / phase[:, None]
+        q = q * phase[None, :]
+        r_out[t] = r
+        qh_out[t] = q.conj().T
+    return r_out, qh_out, perm
+
+
+def record_r(records):
+    """R in LSB and the top Q^H block from fixed-point records."""
+    tones = len(records)
+    r = np.zeros((tones, N_STREAM, N_STREAM), dtype=complex)
+    for i in range(N_STREAM):
+        r[:, i, i] = records.r_diag[:, i] / 4.0
+        for j in range(i + 1, N_STREAM):
+            element = records.r_off[:, offdiag_index(i, j)]
+            r[:, i, j] = (element[:, 0] + 1j * element[:, 1]) / 4.0
+    qh = (records.qh[..., 0] + 1j * records.qh[..., 1]) / 2.0**14
+    return r, qh
+
+
+def qr_error_db(records, h, nv):
+    """Per tone: ||R - R_np|| / ||H_ext|| and ||Q1^H - Q1^H_np|| / 2 in dB, with NumPy on the model's order."""
+    r_np, qh_np, _ = numpy_qr(h, nv, records.perm)
+    r_fx, qh_fx = record_r(records)
+    ext = extended(h, nv)
+    norm_ext = np.linalg.norm(ext, axis=(1, 2))
+    r_err = np.linalg.norm(r_fx - r_np, axis=(1, 2)) / norm_ext
+    q_err = np.linalg.norm(qh_fx - qh_np[:, :, :N_RX], axis=(1, 2)) / 2.0
+    return 20 * np.log10(np.maximum(r_err, 1e-300)), 20 * np.log10(np.maximum(q_err, 1e-300))
+
+
+# constellations
+def pam_points(bits):
+    pam = 1 << bits
+    return np.arange(-(pam - 1), pam, 2) if bits else np.array([0])
+
+
+def axis_labels(bits):
+    points = pam_points(bits)
+    if not bits:
+        return np.zeros((1, 0), dtype=np.int64)
+    index = (points + (1 << bits) - 1) // 2
+    gray = np.array([GRAY_TABLE[i] for i in index])
+    return np.array([[(g >> (bits - 1 - k)) & 1 for k in range(bits)] for g in gray], dtype=np.int64)
+
+
+def stream_points(modulation):
+    """Normalized points of one stream and their label bits (real axis bits first)."""
+    re_bits, im_bits = bits_per_axis(modulation, False), bits_per_axis(modulation, True)
+    kmod = 1.0 / np.sqrt(symbol_energy(modulation))
+    points, labels = [], []
+    for (re, re_label), (im, im_label) in itertools.product(
+        zip(pam_points(re_bits), axis_labels(re_bits)), zip(pam_points(im_bits), axis_labels(im_bits))
+    ):
+        points.append(kmod * (re + 1j * im))
+        labels.append(np.concatenate([re_label, im_label]))
+    return np.array(points), np.array(labels, dtype=np.int64)
+
+
+def labelled_points(modulation):
+    """Points of one stream indexed by their label (real axis bits first, b_0 most significant)."""
+    points, labels = stream_points(modulation)
+    width = labels.shape[1]
+    code = (labels * (1 << np.arange(width - 1, -1, -1))).sum(axis=1)
+    ordered = np.zeros(len(points), dtype=complex)
+    ordered[code] = points
+    return ordered, width
+
+
+def exhaustive_direct(h, y, nv, modulation, streams=N_STREAM):
+    """Brute-force max-log over every candidate vector, for small sizes only."""
+    h = np.asarray(h)[:, :, :streams]
+    points, labels = stream_points(modulation)
+    count, width = labels.shape
+    grid = np.array(list(itertools.product(range(count), repeat=streams)), dtype=np.int64)
+    x = points[grid].T
+    bits = labels[grid].reshape(len(grid), streams * width).astype(bool)
+    residual = np.asarray(y)[:, :, None] - h @ x
+    metric = (np.abs(residual) ** 2).sum(axis=1)
+    one = np.where(bits[None], metric[:, :, None], np.inf).min(axis=1)
+    zero = np.where(~bits[None], metric[:, :, None], np.inf).min(axis=1)
+    return ((one - zero) / (sigma_lsb(nv) ** 2)[:, None]).reshape(-1, streams, width)
+
+
+def exhaustive_maxlog(h, y, nv, modulation, streams=N_STREAM, chunk=256):
+    """Exact max-log LLRs Delta / sigma^2 over every candidate (positive favours 0).
+
+    h: complex (T, 4, >= streams), y: complex (T, 4), one constellation for all streams.
+    The candidates of streams 1 .. S-1 are enumerated, and stream 0, which only the first
+    row of R holds, is minimized per axis in closed form. Returns (T, streams, bits).
+    """
+    h = np.asarray(h)[:, :, :streams]
+    y = np.asarray(y)
+    tones = h.shape[0]
+    points, width = labelled_points(modulation)
+    re_bits = bits_per_axis(modulation, False)
+    count = len(points)
+    others = streams - 1
+    grid = np.array(list(itertools.product(range(count), repeat=others)), dtype=np.int64).reshape(count**others, others)
+    x_rest = points[grid]
+    sigma2 = sigma_lsb(nv) ** 2
+    out = np.zeros((tones, streams, width))
+
+    # per-axis points of stream 0 and their label bits
+    re_points = np.unique(points.real)
+    im_points = np.unique(points.imag)
+    re_labels = [[(int(c) >> (width - 1 - k)) & 1 for k in range(re_bits)] for c in [np.flatnonzero(np.isclose(points.real, v))[0] for v in re_points]]
+    im_labels = [[(int(c) >> (width - 1 - re_bits - k)) & 1 for k in range(width - re_bits)] for c in [np.flatnonzero(np.isclose(points.imag, v))[0] for v in im_points]]
+    re_labels = np.array(re_labels, dtype=bool).reshape(len(re_points), re_bits)
+    im_labels = np.array(im_labels, dtype=bool).reshape(len(im_points), width - re_bits)
+
+    def axis_terms(center, scale, axis_points, axis_labels):
+        cost = [(center - scale[:, None] * value) ** 2 for value in axis_points]
+
+        def lowest(select):
+            return np.minimum.reduce([c for c, keep in zip(cost, select) if keep])
+
+        best = lowest([True] * len(cost))
+        constrained = [(lowest(~axis_labels[:, k]), lowest(axis_labels[:, k])) for k in range(axis_labels.shape[1])]
+        return best, constrained
+
+    for start in range(0, tones, chunk):
+        part = slice(start, min(start + chunk, tones))
+        q, r = np.linalg.qr(h[part])
+        z = np.einsum("tki,tk->ti", q.conj(), y[part])
+        diag = np.real(np.einsum("tii->ti", r))
+        sign = np.where(diag < 0, -1.0, 1.0)
+        r = r * sign[:, :, None]
+        z = z * sign
+        rest = np.zeros((r.shape[0], len(grid)))
+        for row in range(1, streams):
+            c = z[:, row][:, None] - np.einsum("tj,gj->tg", r[:, row, row:], x_rest[:, row - 1 :])
+            rest += np.abs(c) ** 2
+        c0 = z[:, 0][:, None] - (np.einsum("tj,gj->tg", r[:, 0, 1:], x_rest) if others else 0)
+        c0 = np.broadcast_to(c0, rest.shape)
+        r00 = r[:, 0, 0].real
+        re_best, re_con = axis_terms(c0.real, r00, re_points, re_labels)
+        im_best, im_con = axis_terms(c0.imag, r00, im_points, im_labels)
+        total = rest + re_best + im_best
+        shaped = total.reshape((-1,) + (count,) * others)
+        codes = np.arange(count)
+        for stream in range(1, streams):
+            reduce = tuple(a for a in range(1, others + 1) if a != stream)
+            marginal = shaped.min(axis=reduce) if reduce else shaped
+            for k in range(width):
+                bit = ((codes >> (width - 1 - k)) & 1).astype(bool)
+                one = marginal[:, bit].min(axis=1)
+                zero = marginal[:, ~bit].min(axis=1)
+                out[part, stream, k] = (one - zero) / sigma2[part]
+        rest_re = rest + re_best
+        rest_im = rest + im_best
+        for k, (zero, one) in enumerate(re_con):
+            out[part, 0, k] = ((rest_im + one).min(axis=1) - (rest_im + zero).min(axis=1)) / sigma2[part]
+        for k, (zero, one) in enumerate(im_con):
+            out[part, 0, re_bits + k] = ((rest_re + one).min(axis=1) - (rest_re + zero).min(axis=1)) / sigma2[part]
+    return out
+
+
+def kbest(h, y, nv, modulation, streams=N_STREAM, k_best=K_BEST, perm=None):
+    """Float K-best on the sorted MMSE real tree. modulation (T, 4) per original stream.
+
+    Returns LLRs (T, 4, 12) as Delta / sigma^2 with +-inf where no counter-hypothesis survives,
+    a mask of used LLR slots, and the best path (T, 8) of odd integers.
+    """
+    hc = np.asarray(h)
+    y = np.asarray(y)
+    tones = hc.shape[0]
+    modulation = np.broadcast_to(np.asarray(modulation, dtype=np.int64), (tones, N_STREAM))
+    streams = np.broadcast_to(np.asarray(streams, dtype=np.int64), (tones,))
+    r, qh, perm = numpy_qr(hc, nv, perm)
+    sigma2 = sigma_lsb(nv) ** 2
+    z = np.einsum("tik,tk->ti", qh[:, :, :N_RX], y)
+    rows = np.arange(tones)
+    column_mod = np.take_along_axis(modulation, perm, axis=1)
+    kmod = 1.0 / np.sqrt(np.vectorize(symbol_energy)(column_mod))
+    reff = r * kmod[:, None, :]
+    level_bits = np.zeros((tones, N_LEVEL), dtype=np.int64)
+    for level in range(N_LEVEL):
+        column = N_STREAM - 1 - level // 2
+        axis_bits = np.vectorize(lambda m: bits_per_axis(m, level % 2 == 1))(column_mod[:, column])
+        level_bits[:, level] = np.where(perm[:, column] < streams, axis_bits, 0)
+
+    distance = np.zeros((tones, k_best))
+    valid = np.zeros((tones, k_best), dtype=bool)
+    valid[:, 0] = True
+    paths = np.zeros((tones, k_best, N_LEVEL), dtype=np.int64)
+    for level in range(N_LEVEL):
+        column = N_STREAM - 1 - level // 2
+        imag = level % 2
+        interference = np.zeros((tones, k_best), dtype=complex)
+        for j in range(column + 1, N_STREAM):
+            s_j = paths[:, :, 2 * (N_STREAM - 1 - j)] + 1j * paths[:, :, 2 * (N_STREAM - 1 - j) + 1]
+            interference += reff[:, column, j][:, None] * s_j
+        b = z[:, column][:, None] - interference
+        b = b.imag if imag else b.real
+        rr = reff[:, column, column].real[:, None, None]
+        pam = 1 << level_bits[:, level]
+        # a single-symbol axis keeps only slot 0, set to symbol 0
+        grid = np.arange(-63, 64, 2)[None, None, :]
+        single = (pam == 1)[:, None, None]
+        inside = np.where(single, grid == -63, np.abs(grid) <= (pam - 1)[:, None, None])
+        points = np.where(single, 0, grid)
+        cost = (b[:, :, None] - rr * points) ** 2
+        cost = np.where(inside & valid[:, :, None], cost, np.inf)
+        position = np.argsort(np.argsort(cost, axis=2, kind="stable"), axis=2)
+        cost = np.where(position < k_best, cost, np.inf)
+        total = distance[:, :, None] + cost
+        parent = np.broadcast_to(np.arange(k_best)[None, :, None], total.shape)
+        flat_total = total.reshape(tones, -1)
+        order = np.lexsort((position.reshape(tones, -1), parent.reshape(tones, -1), flat_total))[:, :k_best]
+        chosen_parent = order // total.shape[2]
+        symbol = np.broadcast_to(points, total.shape).reshape(tones, -1)[rows[:, None], order]
+        distance = flat_total[rows[:, None], order]
+        valid = np.isfinite(distance)
+        paths = paths[rows[:, None], chosen_parent].copy()
+        paths[:, :, level] = np.where(valid, symbol, 0)
+        distance = np.where(valid, distance, 0.0)
+
+    llr = np.zeros((tones, N_STREAM, 12))
+    used = np.zeros((tones, N_STREAM, 12), dtype=bool)
+    gray = np.array(GRAY_TABLE)
+    for level in range(N_LEVEL):
+        column = N_STREAM - 1 - level // 2
+        stream = perm[:, column]
+        bits = level_bits[:, level]
+        offset = level_bits[:, level - 1] if level % 2 else np.zeros(tones, dtype=np.int64)
+        pam = 1 << bits
+        index = np.clip((paths[:, :, level] + pam[:, None] - 1) // 2, 0, 63)
+        for k in range(int(bits.max(initial=0))):
+            active = k < bits
+            bit = (gray[index] >> np.maximum(bits - 1 - k, 0)[:, None]) & 1
+            differs = (bit != bit[:, :1]) & valid
+            found = differs.any(axis=1)
+            counter = np.argmax(differs, axis=1)
+            magnitude = np.where(found, (distance[rows, counter] - distance[:, 0]) / sigma2, np.inf)
+            value = np.where(bit[:, 0] == 0, magnitude, -magnitude)
+            llr[rows[active], stream[active], (offset + k)[active]] = value[active]
+            used[rows[active], stream[active], (offset + k)[active]] = True
+    return llr, used, paths[:, 0]

@@ -1,0 +1,591 @@
+import numpy as np
+
+from dv.model import detect as detect_unit
+from dv.model import qr as qr_unit
+from dv.model.pkg import *  # noqa: F401,F403
+from dv.model.pkg import (
+    DU_MARK,
+    DU_PHASE,
+    DU_PPDU,
+    DU_SKIP,
+    DU_SLOPE,
+    DU_START,
+    LANE_LLR,
+    LATENCY,
+    LLR_TUSER_W,
+    LU_LANE_VALID,
+    LU_NO_CHANNEL,
+    LU_PPDU,
+    LU_RU_IDX,
+    LU_SYMBOL,
+    LU_TONE,
+    LU_USER,
+    N_RX,
+    N_STREAM,
+    N_TONE,
+    RU_ENTRIES,
+    SYMCNT_W,
+)
+from dv.model.record import Records
+
+BLOCK_ID = 0x48534401
+
+# bank states
+INVALID, WRITING, READY, ACTIVE, ACTIVE_WRITING = range(5)
+
+# irq bits
+IRQ_FRAMING, IRQ_MISSING, IRQ_DEADLINE, IRQ_TIMER, IRQ_SATURATION = range(5)
+
+# counters
+C_SYMBOLS, C_TONES, C_SETS, C_SWAPS, C_FRAMING, C_MISSING, C_DEADLINE, C_SATURATIONS, C_CLIPS = range(9)
+INPUT_COUNTERS = (C_SYMBOLS, C_SETS, C_SWAPS, C_FRAMING, C_MISSING)
+OUTPUT_COUNTERS = (C_TONES, C_DEADLINE, C_SATURATIONS, C_CLIPS)
+N_COUNTERS = 9
+
+# register map
+A_ID, A_CTRL, A_STATUS, A_IRQ_STATUS, A_IRQ_ENABLE, A_LATENCY = 0x000, 0x004, 0x008, 0x00C, 0x010, 0x014
+A_GAIN, A_CLIP, A_DEADLINE = 0x020, 0x024, 0x028
+A_COUNT, A_LAST_COUNT, A_RU_WINDOW = 0x100, 0x140, 0x800
+
+RESET_GAIN = 0x0400
+RESET_CLIP = 0x7F
+
+
+class ModelError(Exception):
+    """The stimulus leaves the transaction-level model without a defined outcome."""
+
+
+# ru entries
+def ru_entry(first_tone, active=True, last=False, streams=4, users=(0, 0, 0, 0), modulation=(1, 1, 1, 1)):
+    value = (first_tone & 0xFFF) | (int(active) << 12) | (int(last) << 13) | (((streams - 1) & 3) << 14)
+    for t in range(N_STREAM):
+        value |= (users[t] & 0xFF) << (16 + 8 * t)
+        value |= (modulation[t] & 7) << (48 + 3 * t)
+    return value
+
+
+def ru_fields(value):
+    return {
+        "first_tone": value & 0xFFF,
+        "active": bool((value >> 12) & 1),
+        "last": bool((value >> 13) & 1),
+        "streams": ((value >> 14) & 3) + 1,
+        "users": [(value >> (16 + 8 * t)) & 0xFF for t in range(N_STREAM)],
+        "modulation": [(value >> (48 + 3 * t)) & 7 for t in range(N_STREAM)],
+    }
+
+
+# port beats
+class ChannelBeats:
+    def __init__(self, h, nv, first, last):
+        self.h = np.asarray(h, dtype=np.int64).reshape(-1, N_RX, N_STREAM, 2)
+        count = self.h.shape[0]
+        self.nv = np.broadcast_to(np.asarray(nv, dtype=np.int64), (count,)).copy()
+        self.first = np.broadcast_to(np.asarray(first, dtype=bool), (count,)).copy()
+        self.last = np.broadcast_to(np.asarray(last, dtype=bool), (count,)).copy()
+
+    def __len__(self):
+        return self.h.shape[0]
+
+    @staticmethod
+    def channel_set(h, nv):
+        h = np.asarray(h, dtype=np.int64).reshape(-1, N_RX, N_STREAM, 2)
+        count = h.shape[0]
+        first = np.zeros(count, dtype=bool)
+        last = np.zeros(count, dtype=bool)
+        first[0] = True
+        last[-1] = True
+        return ChannelBeats(h, nv, first, last)
+
+    def tdata(self, index):
+        value = 0
+        for r in range(N_RX):
+            for c in range(N_STREAM):
+                re, im = (int(v) & 0xFFF for v in self.h[index, r, c])
+                value |= (re | (im << 12)) << (24 * (4 * r + c))
+        return value | ((int(self.nv[index]) & 0xFFFF) << 384)
+
+    def tuser(self, index):
+        return int(self.first[index])
+
+
+class DataBeats:
+    def __init__(self, y, skip, start, mark, ppdu, phase, slope, last):
+        self.y = np.asarray(y, dtype=np.int64).reshape(-1, N_RX, 2)
+        count = self.y.shape[0]
+
+        def vector(value, dtype):
+            return np.broadcast_to(np.asarray(value, dtype=dtype), (count,)).copy()
+
+        self.skip = vector(skip, bool)
+        self.start = vector(start, bool)
+        self.mark = vector(mark, bool)
+        self.ppdu = vector(ppdu, bool)
+        self.phase = vector(phase, np.int64)
+        self.slope = vector(slope, np.int64)
+        self.last = vector(last, bool)
+
+    def __len__(self):
+        return self.y.shape[0]
+
+    @staticmethod
+    def symbol(y, skip=False, mark=False, ppdu=False, phase=0, slope=0):
+        y = np.asarray(y, dtype=np.int64).reshape(-1, N_RX, 2)
+        count = y.shape[0]
+        start = np.zeros(count, dtype=bool)
+        start[0] = True
+        last = np.zeros(count, dtype=bool)
+        last[-1] = True
+        flags = np.zeros(count, dtype=bool)
+        mark_flags, ppdu_flags = flags.copy(), flags.copy()
+        mark_flags[0], ppdu_flags[0] = mark, ppdu
+        return DataBeats(y, skip, start, mark_flags, ppdu_flags, phase, slope, last)
+
+    @staticmethod
+    def concat(parts):
+        return DataBeats(
+            *(np.concatenate([getattr(p, name) for p in parts]) for name in ("y", "skip", "start", "mark", "ppdu", "phase", "slope", "last"))
+        )
+
+    def tdata(self, index):
+        value = 0
+        for r in range(N_RX):
+            re, im = (int(v) & 0xFFF for v in self.y[index, r])
+            value |= (re | (im << 12)) << (24 * r)
+        return value
+
+    def tuser(self, index):
+        return (
+            (int(self.skip[index]) << DU_SKIP)
+            | (int(self.start[index]) << DU_START)
+            | (int(self.mark[index]) << DU_MARK)
+            | (int(self.ppdu[index]) << DU_PPDU)
+            | ((int(self.phase[index]) & 0xFFFF) << DU_PHASE)
+            | ((int(self.slope[index]) & 0xFFFF) << DU_SLOPE)
+        )
+
+
+TUSER_ALL = (1 << LLR_TUSER_W) - 1
+TUSER_ENTRY_FIELDS = (0xFFFFFFFF << LU_USER) | (0xFF << LU_RU_IDX)
+
+
+class LlrBeats:
+    """Output beats in order. tuser_mask clears the tag bits that the specification leaves open."""
+
+    def __init__(self, count=0):
+        self.llr = np.zeros((count, N_STREAM, LANE_LLR), dtype=np.int64)
+        self.keep = np.zeros((count, N_STREAM, LANE_LLR), dtype=bool)
+        self.tone = np.zeros(count, dtype=np.int64)
+        self.symbol = np.zeros(count, dtype=np.int64)
+        self.users = np.zeros((count, N_STREAM), dtype=np.int64)
+        self.lane_valid = np.zeros((count, N_STREAM), dtype=bool)
+        self.ru_index = np.zeros(count, dtype=np.int64)
+        self.ppdu = np.zeros(count, dtype=bool)
+        self.no_channel = np.zeros(count, dtype=bool)
+        self.last = np.zeros(count, dtype=bool)
+        self.tuser_mask = np.full(count, TUSER_ALL, dtype=object)
+        self.saturated = np.zeros(count, dtype=bool)
+        self.clipped = np.zeros(count, dtype=bool)
+        self.unsorted = np.zeros(count, dtype=bool)
+
+    FIELDS = ("llr", "keep", "tone", "symbol", "users", "lane_valid", "ru_index", "ppdu", "no_channel", "last", "tuser_mask", "saturated", "clipped", "unsorted")
+
+    def __len__(self):
+        return self.tone.shape[0]
+
+    @staticmethod
+    def concat(parts):
+        out = LlrBeats(0)
+        for name in LlrBeats.FIELDS:
+            setattr(out, name, np.concatenate([getattr(p, name) for p in parts]) if parts else getattr(out, name))
+        return out
+
+    def tdata(self, index):
+        value = 0
+        for t in range(N_STREAM):
+            for j in range(LANE_LLR):
+                value |= (int(self.llr[index, t, j]) & 0xFF) << (8 * (LANE_LLR * t + j))
+        return value
+
+    def tkeep(self, index):
+        value = 0
+        for t in range(N_STREAM):
+            for j in range(LANE_LLR):
+                value |= int(self.keep[index, t, j]) << (LANE_LLR * t + j)
+        return value
+
+    def tuser(self, index):
+        value = (int(self.tone[index]) << LU_TONE) | (int(self.symbol[index]) << LU_SYMBOL)
+        for t in range(N_STREAM):
+            value |= int(self.users[index, t]) << (LU_USER + 8 * t)
+            value |= int(self.lane_valid[index, t]) << (LU_LANE_VALID + t)
+        value |= int(self.ru_index[index]) << LU_RU_IDX
+        value |= int(self.ppdu[index]) << LU_PPDU
+        value |= int(self.no_channel[index]) << LU_NO_CHANNEL
+        return value
+
+
+class Bank:
+    def __init__(self):
+        self.state = INVALID
+        self.records = None
+        self.overflow = None
+
+
+class Block:
+    """Transaction-level model of the whole detector."""
+
+    def __init__(self, k_best=K_BEST):
+        self.k_best = k_best
+        self.ru_ram = [[None] * (2 * RU_ENTRIES), [None] * (2 * RU_ENTRIES)]
+        self.reset()
+
+    # reset keeps ram contents, as the hardware does
+    def reset(self):
+        self.banks = [Bank(), Bank()]
+        self.active_bank = 0
+        self.target_bank = None
+        self.ru_valid = [False, False]
+        self.active_ru = 0
+        self.shadow = {"gain": RESET_GAIN, "clip": RESET_CLIP, "deadline": 0}
+        self.active = dict(self.shadow)
+        self.commit_pending = False
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.counters = [0] * N_COUNTERS
+        self.last_counters = [0] * N_COUNTERS
+        self.deadline_known = True
+        self.in_symbol = False
+        self.tone_index = 0
+        self.symbol_count = 0
+        self.symbol_phase = 0
+        self.symbol_slope = 0
+        self.ru_pointer = 0
+        self.symbol_ppdu = False
+        self.collecting = False
+        self.set_beats = []
+        self.dropping = False
+        self.events = []
+
+    # events
+    def _count(self, counter, flag=None):
+        self.counters[counter] = min(self.counters[counter] + 1, 0xFFFFFFFF)
+        if flag is not None:
+            self.irq_status |= 1 << flag
+
+    def _restart(self, counters):
+        for k in counters:
+            self.last_counters[k] = self.counters[k]
+            self.counters[k] = 0
+
+    @property
+    def irq(self):
+        return bool(self.irq_status & self.irq_enable)
+
+    def status(self):
+        return (
+            self.banks[0].state
+            | (self.banks[1].state << 4)
+            | (self.active_bank << 8)
+            | (self.active_ru << 9)
+            | (int(self.commit_pending) << 10)
+        )
+
+    # apb
+    def write(self, address, data, strobe=0xF):
+        """Returns PSLVERR."""
+        address &= 0xFFC
+        mask = sum(0xFF << (8 * b) for b in range(4) if (strobe >> b) & 1)
+        data &= 0xFFFFFFFF
+        if address >= A_RU_WINDOW:
+            if strobe != 0xF or self.commit_pending:
+                return True
+            shadow = 1 - self.active_ru
+            self.ru_ram[shadow][(address - A_RU_WINDOW) >> 2] = data
+            return False
+        if address == A_CTRL:
+            if data & mask & 1:
+                self.commit_pending = True
+            return False
+        if address == A_IRQ_STATUS:
+            self.irq_status &= ~(data & mask & 0x1F)
+            return False
+        if address == A_IRQ_ENABLE:
+            self.irq_enable = (self.irq_enable & ~mask | data & mask) & 0x1F
+            return False
+        if address in (A_GAIN, A_CLIP, A_DEADLINE):
+            if self.commit_pending:
+                return True
+            name, width = {A_GAIN: ("gain", 0xFFFF), A_CLIP: ("clip", 0x7F), A_DEADLINE: ("deadline", 0xFFFF)}[address]
+            self.shadow[name] = (self.shadow[name] & ~mask | data & mask) & width
+            return False
+        if self._read_only(address):
+            return False
+        return True
+
+    def _read_only(self, address):
+        return address in (A_ID, A_STATUS, A_LATENCY) or A_COUNT <= address <= A_COUNT + 4 * (N_COUNTERS - 1) or A_LAST_COUNT <= address <= A_LAST_COUNT + 4 * (N_COUNTERS - 1)
+
+    def read(self, address):
+        """Returns (data, PSLVERR). Data is None where the model cannot know it."""
+        address &= 0xFFC
+        if address >= A_RU_WINDOW:
+            return self.ru_ram[1 - self.active_ru][(address - A_RU_WINDOW) >> 2], False
+        if A_COUNT <= address <= A_COUNT + 4 * (N_COUNTERS - 1):
+            k = (address - A_COUNT) >> 2
+            return (None if k == C_DEADLINE and not self.deadline_known else self.counters[k]), False
+        if A_LAST_COUNT <= address <= A_LAST_COUNT + 4 * (N_COUNTERS - 1):
+            k = (address - A_LAST_COUNT) >> 2
+            return (None if k == C_DEADLINE and not self.deadline_known else self.last_counters[k]), False
+        value = {
+            A_ID: BLOCK_ID,
+            A_CTRL: int(self.commit_pending),
+            A_STATUS: self.status(),
+            A_IRQ_STATUS: self.irq_status,
+            A_IRQ_ENABLE: self.irq_enable,
+            A_LATENCY: LATENCY,
+            A_GAIN: self.shadow["gain"],
+            A_CLIP: self.shadow["clip"],
+            A_DEADLINE: self.shadow["deadline"],
+        }.get(address)
+        if value is None:
+            return 0, True
+        return value, False
+
+    def read_mask(self, address):
+        """Bits of a read that the model predicts."""
+        address &= 0xFFC
+        if address == A_IRQ_STATUS and not self.deadline_known:
+            return 0xFFFFFFFF & ~((1 << IRQ_DEADLINE) | (1 << IRQ_TIMER))
+        return 0xFFFFFFFF
+
+    # channel port
+    def channel(self, beats):
+        for index in range(len(beats)):
+            first, last = bool(beats.first[index]), bool(beats.last[index])
+            if first:
+                if self.collecting:
+                    self._discard()
+                self._claim()
+                self.collecting = True
+                self.set_beats = [index]
+                self.set_source = beats
+            elif not self.collecting:
+                continue
+            else:
+                if self.set_source is not beats:
+                    raise ModelError("a channel set must be given in one call")
+                self.set_beats.append(index)
+            count = len(self.set_beats)
+            if last and count < N_TONE:
+                self._discard()
+            elif count == N_TONE:
+                if last:
+                    self._complete(beats)
+                else:
+                    self._discard()
+
+    def _claim(self):
+        self.target_bank = 1 - self.active_bank
+        self.banks[self.target_bank].state = WRITING
+        self.banks[self.target_bank].records = None
+
+    def _discard(self):
+        bank = self.banks[self.target_bank]
+        bank.state = INVALID
+        bank.records = None
+        self.collecting = False
+        self._count(C_FRAMING, IRQ_FRAMING)
+        self.events.append(("channel_discard", self.target_bank))
+
+    def _complete(self, beats):
+        index = np.array(self.set_beats)
+        records, overflow = qr_unit.qr(beats.h[index], beats.nv[index])
+        bank = self.banks[self.target_bank]
+        bank.records = records
+        bank.overflow = overflow
+        bank.state = ACTIVE if bank.state == ACTIVE_WRITING else READY
+        self.collecting = False
+        self._count(C_SETS)
+        if overflow.any():
+            self.irq_status |= 1 << IRQ_SATURATION
+        self.events.append(("channel_set", self.target_bank))
+
+    # data port
+    def _swap(self):
+        other = 1 - self.active_bank
+        if self.banks[other].state in (WRITING, READY):
+            if self.banks[other].state == WRITING and self.collecting:
+                raise ModelError("a swap to a set still arriving depends on timing")
+            self.banks[self.active_bank].state = INVALID
+            self.banks[self.active_bank].records = None
+            self.active_bank = other
+            self.banks[other].state = ACTIVE
+            self._count(C_SWAPS)
+            self.events.append(("swap", other))
+        else:
+            self._count(C_MISSING, IRQ_MISSING)
+            self.events.append(("missing_channel", None))
+
+    def _ppdu_start(self):
+        self._restart(INPUT_COUNTERS)
+        if self.commit_pending:
+            self.active = dict(self.shadow)
+            self.active_ru = 1 - self.active_ru
+            self.ru_valid[self.active_ru] = True
+            self.commit_pending = False
+            self.events.append(("commit", self.active_ru))
+        self.symbol_count = 0
+
+    def _ru_entry(self, n):
+        low = self.ru_ram[self.active_ru][2 * n]
+        high = self.ru_ram[self.active_ru][2 * n + 1]
+        if low is None or high is None:
+            raise ModelError(f"the RU walk reads entry {n}, which was never written")
+        return ru_fields(low | (high << 32))
+
+    def data(self, beats):
+        """Accepts data beats and returns the LLR beats they produce, in order."""
+        tags = []
+        for index in range(len(beats)):
+            start = bool(beats.start[index])
+            if start:
+                ppdu_start = bool(beats.mark[index] and beats.ppdu[index])
+                if ppdu_start:
+                    self._ppdu_start()
+                else:
+                    self.symbol_count = (self.symbol_count + 1) & ((1 << SYMCNT_W) - 1)
+                if self.in_symbol:
+                    self._count(C_FRAMING, IRQ_FRAMING)
+                    self.events.append(("framing", "start inside a symbol"))
+                self.in_symbol = True
+                self.tone_index = 0
+                self.symbol_phase = int(beats.phase[index])
+                self.symbol_slope = int(beats.slope[index])
+                self._count(C_SYMBOLS)
+                if beats.mark[index]:
+                    self._swap()
+                if self.active["deadline"]:
+                    self.deadline_known = False
+                self.ru_pointer = 0
+                self.symbol_ppdu = ppdu_start
+            elif not self.in_symbol:
+                continue
+            else:
+                self.tone_index += 1
+            tone = self.tone_index
+            last = bool(beats.last[index])
+            if last and tone != N_TONE - 1:
+                self._count(C_FRAMING, IRQ_FRAMING)
+                self.events.append(("framing", "early tlast"))
+            elif not last and tone == N_TONE - 1:
+                self._count(C_FRAMING, IRQ_FRAMING)
+                self.events.append(("framing", "missing tlast"))
+            out_last = last or tone == N_TONE - 1
+            if out_last:
+                self.in_symbol = False
+            tags.append(self._tag(beats, index, tone, start, out_last))
+        return self._detect(beats, tags)
+
+    def _tag(self, beats, index, tone, start, out_last):
+        tag = {
+            "beat": index,
+            "tone": tone,
+            "symbol": self.symbol_count,
+            "ppdu": start and self.symbol_ppdu,
+            "last": out_last,
+            "skip": bool(beats.skip[index]),
+            "phase": self.symbol_phase,
+            "slope": self.symbol_slope,
+            "gain": self.active["gain"],
+            "clip": self.active["clip"],
+            "tuser_mask": TUSER_ALL,
+        }
+
+        # ru walk
+        if self.ru_valid[self.active_ru]:
+            entry = self._ru_entry(self.ru_pointer)
+            if not entry["last"] and self.ru_pointer != RU_ENTRIES - 1:
+                following = self._ru_entry(self.ru_pointer + 1)
+                if tone >= following["first_tone"]:
+                    self.ru_pointer += 1
+                    entry = following
+            tag.update(ru_index=self.ru_pointer, users=entry["users"], modulation=entry["modulation"], streams=entry["streams"], active=entry["active"])
+        else:
+            tag.update(ru_index=0, users=[0] * N_STREAM, modulation=[0] * N_STREAM, streams=1, active=False)
+            tag["tuser_mask"] = TUSER_ALL & ~TUSER_ENTRY_FIELDS
+
+        # channel
+        bank = self.banks[self.active_bank]
+        if bank.state in (ACTIVE, ACTIVE_WRITING):
+            tag["bank"] = self.active_bank
+            tag["records"] = bank.records
+        else:
+            tag["bank"] = None
+            self._count(C_MISSING, IRQ_MISSING)
+        return tag
+
+    def _detect(self, beats, tags):
+        count = len(tags)
+        out = LlrBeats(count)
+        if not count:
+            return out
+        lane_valid = np.zeros((count, N_STREAM), dtype=bool)
+        for n, tag in enumerate(tags):
+            out.tone[n] = tag["tone"]
+            out.symbol[n] = tag["symbol"]
+            out.users[n] = tag["users"]
+            out.ru_index[n] = tag["ru_index"]
+            out.ppdu[n] = tag["ppdu"]
+            out.no_channel[n] = tag["bank"] is None
+            out.last[n] = tag["last"]
+            out.tuser_mask[n] = tag["tuser_mask"]
+            if tag["active"] and not tag["skip"]:
+                lane_valid[n, : tag["streams"]] = True
+        out.lane_valid = lane_valid
+
+        # gather each tone's record from its bank
+        records = Records.empty(count)
+        groups = {}
+        for n, tag in enumerate(tags):
+            if tag["bank"] is not None:
+                groups.setdefault(id(tag["records"]), (tag["records"], []))[1].append(n)
+        for source, rows in groups.values():
+            rows = np.array(rows)
+            tones = out.tone[rows]
+            part = source.take(tones)
+            for name in Records.FIELDS:
+                getattr(records, name)[rows] = getattr(part, name)
+
+        beat_index = np.array([tag["beat"] for tag in tags])
+        job = detect_unit.ToneJob(
+            records,
+            beats.y[beat_index],
+            [tag["phase"] for tag in tags],
+            [tag["slope"] for tag in tags],
+            out.tone,
+            [tag["modulation"] for tag in tags],
+            [tag["streams"] for tag in tags],
+            [tag["gain"] for tag in tags],
+            [tag["clip"] for tag in tags],
+            lane_valid,
+            out.no_channel,
+        )
+        result = detect_unit.detect(job, self.k_best)
+        out.llr = result.llr
+        out.keep = result.keep
+        out.saturated = result.saturated
+        out.clipped = result.clipped
+        out.unsorted = result.unsorted
+        self.last_detect = result
+
+        # output-side counters in beat order
+        for n in range(count):
+            if out.ppdu[n]:
+                self._restart(OUTPUT_COUNTERS)
+            self._count(C_TONES)
+            if out.saturated[n]:
+                self._count(C_SATURATIONS, IRQ_SATURATION)
+            if out.clipped[n]:
+                self._count(C_CLIPS)
+        return out

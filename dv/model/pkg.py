@@ -1,0 +1,199 @@
+import math
+import re
+from pathlib import Path
+
+import numpy as np
+
+# shipped build
+N_RX = 4
+N_STREAM = 4
+K_BEST = 16
+N_TONE = 4096
+PAM_MAX = 64
+N_LEVEL = 2 * N_STREAM
+N_OFFDIAG = N_STREAM * (N_STREAM - 1) // 2
+
+# port formats
+SAMPLE_W = 12
+NV_W = 16
+LLR_W = 8
+LLR_MAX = 127
+CH_TDATA_W = N_RX * N_STREAM * 2 * SAMPLE_W + NV_W
+DATA_TDATA_W = N_RX * 2 * SAMPLE_W
+PHASE_W = 16
+SLOPE_W = 16
+DU_SKIP = 0
+DU_START = 1
+DU_MARK = 2
+DU_PPDU = 3
+DU_PHASE = 4
+DU_SLOPE = DU_PHASE + PHASE_W
+DATA_TUSER_W = DU_SLOPE + SLOPE_W
+LANE_LLR = 12
+LLR_TDATA_W = N_STREAM * LANE_LLR * LLR_W
+LLR_TKEEP_W = LLR_TDATA_W // 8
+SYMCNT_W = 16
+USER_W = 8
+RU_ENTRIES = 256
+
+# llr tuser fields
+LU_TONE = 0
+LU_SYMBOL = 12
+LU_USER = 28
+LU_LANE_VALID = 60
+LU_RU_IDX = 64
+LU_PPDU = 72
+LU_NO_CHANNEL = 73
+LLR_TUSER_W = 74
+
+# record formats
+R_W = 16
+R_FRAC = 2
+Q_W = 16
+Q_FRAC = 14
+RECIP_MANT_W = 12
+RECIP_EXP_W = 4
+
+# detection fixed point
+D_FRAC = 4
+PD_FRAC = 8
+Z_W = 20
+REFF_W = 20
+B_W = 22
+PD_W = 32
+PD_SAT = (1 << PD_W) - 1
+SYM_W = 7
+KMOD_FRAC = 17
+IKMOD_FRAC = 10
+INVR_EXP_W = 5
+LLR_SCALE_MANT_W = 16
+LLR_SCALE_EXP_W = 6
+LLR_SCALE_BIAS = 20
+GAIN_W = 16
+CLIP_W = 7
+DEADLINE_W = 16
+
+# pipeline depths
+INGRESS_DEPTH = 4
+ROTATE_DEPTH = 16
+ENUM_DEPTH = 16
+KBEST_DEPTH = 20
+LLR_DEPTH = 12
+EGRESS_DEPTH = 2
+LATENCY = INGRESS_DEPTH + ROTATE_DEPTH + N_LEVEL * (ENUM_DEPTH + KBEST_DEPTH) + LLR_DEPTH + EGRESS_DEPTH
+
+# constellations
+MOD_BPSK, MOD_QPSK, MOD_QAM16, MOD_QAM64, MOD_QAM256, MOD_QAM1K, MOD_QAM4K, MOD_RSVD = range(8)
+MOD_NAMES = ["bpsk", "qpsk", "qam16", "qam64", "qam256", "qam1k", "qam4k", "rsvd"]
+
+
+def bits_per_axis(modulation, imag_axis):
+    if modulation == MOD_BPSK:
+        return 0 if imag_axis else 1
+    return min(modulation, MOD_QAM4K)
+
+
+def pam_size(modulation):
+    return 1 << bits_per_axis(modulation, False)
+
+
+def symbol_energy(modulation):
+    if modulation == MOD_BPSK:
+        return 1.0
+    pam = pam_size(modulation)
+    return 2.0 * (pam * pam - 1) / 3.0
+
+
+# tables computed from their definitions, checked against the package by the self-test
+KMOD_TABLE = [int(round(2**KMOD_FRAC / math.sqrt(symbol_energy(m)))) for m in range(8)]
+IKMOD_TABLE = [int(round(2**IKMOD_FRAC * math.sqrt(symbol_energy(m)))) for m in range(8)]
+GRAY_TABLE = [i ^ (i >> 1) for i in range(PAM_MAX)]
+BITS_RE = np.array([bits_per_axis(m, False) for m in range(8)], dtype=np.int64)
+BITS_IM = np.array([bits_per_axis(m, True) for m in range(8)], dtype=np.int64)
+KMOD_NP = np.array(KMOD_TABLE, dtype=np.int64)
+IKMOD_NP = np.array(IKMOD_TABLE, dtype=np.int64)
+GRAY_NP = np.array(GRAY_TABLE, dtype=np.int64)
+
+
+def _round_away(value):
+    return int(math.copysign(math.floor(abs(value) + 0.5), value))
+
+
+# derotation table, round half away from zero
+ROT_COS = np.array([_round_away(16384 * math.cos(2 * math.pi * a / 4096)) for a in range(4096)], dtype=np.int64)
+ROT_SIN = np.array([_round_away(16384 * math.sin(2 * math.pi * a / 4096)) for a in range(4096)], dtype=np.int64)
+
+
+# scalar helpers on python ints
+def rnd(x, s):
+    return (x + (1 << (s - 1))) >> s if s > 0 else x
+
+
+def sat(x, width):
+    low, high = -(1 << (width - 1)), (1 << (width - 1)) - 1
+    return min(max(x, low), high)
+
+
+def usat(x, width):
+    return min(max(x, 0), (1 << width) - 1)
+
+
+def bl(x):
+    return int(x).bit_length()
+
+
+def to_signed(x, width):
+    x &= (1 << width) - 1
+    return x - (1 << width) if x >> (width - 1) else x
+
+
+# vector helpers on int64 arrays
+def vrnd(x, s):
+    x = np.asarray(x, dtype=np.int64)
+    s = np.asarray(s, dtype=np.int64)
+    half = np.left_shift(np.int64(1), np.maximum(s - 1, 0))
+    return np.where(s > 0, (x + half) >> s, x)
+
+
+def vsat(x, width):
+    low, high = -(1 << (width - 1)), (1 << (width - 1)) - 1
+    x = np.asarray(x, dtype=np.int64)
+    clipped = np.clip(x, low, high)
+    return clipped, clipped != x
+
+
+def vusat(x, width):
+    return np.clip(np.asarray(x, dtype=np.int64), 0, (1 << width) - 1)
+
+
+def vbl(x):
+    # exact for values below 2^53
+    x = np.asarray(x, dtype=np.int64)
+    return np.frexp(x.astype(np.float64))[1].astype(np.int64)
+
+
+# package cross-check
+def repo_root():
+    return Path(__file__).resolve().parents[2]
+
+
+def read_package(path=None):
+    path = Path(path) if path else repo_root() / "rtl" / "hsd_pkg.sv"
+    text = path.read_text()
+    params = {}
+    for name, expr in re.findall(r"localparam\s+int\s+(\w+)\s*=\s*([^;]+);", text):
+        params[name] = expr.strip()
+    tables = {}
+    for name, body in re.findall(r"localparam\s+logic\s*\[[^\]]*\]\s*(\w+)\s*\[[^\]]*\]\s*=\s*'\{([^}]*)\}", text):
+        tables[name] = [int(v) for v in re.findall(r"\d+'d(\d+)", body)]
+    return params, tables
+
+
+def eval_package_int(params, name, _depth=0):
+    expr = params[name]
+    expr = re.sub(r"\$clog2\(([^)]*)\)", r"__clog2(\1)", expr)
+    names = set(re.findall(r"[A-Za-z_]\w*", expr)) - {"__clog2"}
+    env = {"__clog2": lambda v: max(int(v) - 1, 0).bit_length()}
+    for other in names:
+        env[other] = eval_package_int(params, other, _depth + 1)
+    return int(eval(expr.replace("/", "//"), {"__builtins__": {}}, env))

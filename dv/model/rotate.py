@@ -1,0 +1,92 @@
+import numpy as np
+
+from dv.model.pkg import (
+    IKMOD_NP,
+    KMOD_NP,
+    N_STREAM,
+    ROT_COS,
+    ROT_SIN,
+    Z_W,
+    vbl,
+    vrnd,
+    vsat,
+)
+from dv.model.record import offdiag_index
+
+
+def rotation_index(phase, slope, tone):
+    phase = np.asarray(phase, dtype=np.int64)
+    slope = np.asarray(slope, dtype=np.int64)
+    tone = np.asarray(tone, dtype=np.int64)
+    accumulator = (phase * 256 + slope * (tone - 2048)) % (1 << 24)
+    return accumulator >> 12
+
+
+def derotate(y, phase, slope, tone):
+    """y: (T, 4, 2) samples in LSB. Returns y' in LSB/16 and a saturation flag per tone."""
+    y = np.asarray(y, dtype=np.int64)
+    angle = rotation_index(phase, slope, tone)
+    c = ROT_COS[angle][:, None]
+    s = ROT_SIN[angle][:, None]
+    y_re, y_im = y[..., 0], y[..., 1]
+    out_re, sat_re = vsat(vrnd(y_re * c + y_im * s, 10), 18)
+    out_im, sat_im = vsat(vrnd(y_im * c - y_re * s, 10), 18)
+    flag = (sat_re | sat_im).any(axis=1)
+    return np.stack([out_re, out_im], axis=-1), flag
+
+
+def compute_z(qh, y_rot):
+    """qh: (T, 4, 4, 2) Q1.14, y_rot: (T, 4, 2) in LSB/16. Returns z (T, 4, 2) and a flag."""
+    q_re, q_im = qh[..., 0], qh[..., 1]
+    y_re, y_im = y_rot[:, None, :, 0], y_rot[:, None, :, 1]
+    acc_re = (q_re * y_re - q_im * y_im).sum(axis=2)
+    acc_im = (q_re * y_im + q_im * y_re).sum(axis=2)
+    z_re, sat_re = vsat(vrnd(acc_re, 14), Z_W)
+    z_im, sat_im = vsat(vrnd(acc_im, 14), Z_W)
+    flag = (sat_re | sat_im).any(axis=1)
+    return np.stack([z_re, z_im], axis=-1), flag
+
+
+def column_modulation(records, modulation):
+    """Constellation code of each sorted column: modulation (T, 4) is per original stream."""
+    return np.take_along_axis(np.asarray(modulation, dtype=np.int64), records.perm, axis=1)
+
+
+def scale_r(records, modulation):
+    """Reff in LSB/16: diagonal (T, 4) and off-diagonal (T, 6, 2), row-major over i < j."""
+    kmod = KMOD_NP[column_modulation(records, modulation)]
+    r_diag = vrnd(records.r_diag * kmod, 15)
+    r_off = np.zeros_like(records.r_off)
+    for i in range(N_STREAM):
+        for j in range(i + 1, N_STREAM):
+            k = offdiag_index(i, j)
+            r_off[:, k, :] = vrnd(records.r_off[:, k, :] * kmod[:, j : j + 1], 15)
+    return r_diag, r_off
+
+
+def inv_r_eff(records, modulation):
+    """Reciprocal of the scaled diagonal: mantissa and exponent (T, 4), and a flag per tone."""
+    ikmod = IKMOD_NP[column_modulation(records, modulation)]
+    mantissa_in = records.inv_r_diag[..., 0]
+    exponent_in = records.inv_r_diag[..., 1]
+    p = mantissa_in * ikmod
+    b = vbl(p)
+    mantissa = np.where(b >= 12, p >> np.maximum(b - 12, 0), p << np.maximum(12 - b, 0))
+    exponent = exponent_in + 26 - b
+    low = exponent < 0
+    high = exponent > 31
+    mantissa = np.where(low, 4095, mantissa)
+    exponent = np.clip(exponent, 0, 31)
+    return mantissa, exponent, (low | high).any(axis=1)
+
+
+def llr_scale(gain, inv_noise):
+    """Gain Q8.8 (T,) and inv_noise (T, 2). Returns mantissa and exponent (T,)."""
+    gain = np.asarray(gain, dtype=np.int64)
+    p = gain * inv_noise[:, 0]
+    b = vbl(p)
+    shift = np.maximum(b - 16, 0)
+    mantissa = p >> shift
+    exponent = inv_noise[:, 1] + 32 - shift - 20
+    exponent = np.where(p == 0, 0, exponent)
+    return mantissa, exponent

@@ -1,0 +1,466 @@
+import numpy as np
+
+from dv.model import float_ref
+from dv.model import hsd_model as hm
+from dv.model.pkg import N_TONE, ROT_COS, ROT_SIN
+from dv.model.rotate import rotation_index
+from dv.model.vectors import Scenario
+
+SKIPPED = np.zeros(N_TONE, dtype=bool)
+SKIPPED[:6] = True
+SKIPPED[-5:] = True
+SKIPPED[2047:2050] = True
+SKIPPED[np.arange(100, N_TONE, 256)] = True
+
+
+# stimulus helpers
+def to_ints(values):
+    out = np.stack([np.round(values.real), np.round(values.imag)], axis=-1)
+    return np.clip(out, -2048, 2047).astype(np.int64)
+
+
+def rayleigh(rng, scale, tones=N_TONE):
+    h = (rng.standard_normal((tones, 4, 4)) + 1j * rng.standard_normal((tones, 4, 4))) * scale / np.sqrt(2)
+    return to_ints(h)
+
+
+def complex_of(ints):
+    return ints[..., 0] + 1j * ints[..., 1]
+
+
+def transmit(rng, modulation, streams, tones=N_TONE):
+    """Normalized transmit vectors (T, 4), zero on streams a tone does not use, and their label bits (T, 4, 12)."""
+    modulation = np.broadcast_to(np.asarray(modulation), (tones, 4))
+    streams = np.broadcast_to(np.asarray(streams), (tones,))
+    x = np.zeros((tones, 4), dtype=complex)
+    bits = np.zeros((tones, 4, 12), dtype=np.int64)
+    for code in np.unique(modulation):
+        points, labels = float_ref.stream_points(int(code))
+        index = rng.integers(0, len(points), size=(tones, 4))
+        here = modulation == code
+        x = np.where(here, points[index], x)
+        bits[..., : labels.shape[1]] = np.where(here[..., None], labels[index], bits[..., : labels.shape[1]])
+    used = np.arange(4)[None, :] < streams[:, None]
+    return np.where(used, x, 0), np.where(used[..., None], bits, 0)
+
+
+def random_symbols(rng, modulation, streams, tones=N_TONE):
+    return transmit(rng, modulation, streams, tones)[0]
+
+
+def received(rng, h, x, noise_std=0.0, phase=0, slope=0):
+    """y = (H x + n) rotated forward, so the detector's derotation undoes the rotation."""
+    hc = complex_of(h)
+    y = np.einsum("trc,tc->tr", hc, x)
+    if noise_std:
+        y = y + (rng.standard_normal(y.shape) + 1j * rng.standard_normal(y.shape)) * noise_std / np.sqrt(2)
+    angle = rotation_index(phase, slope, np.arange(h.shape[0]))
+    rotation = (ROT_COS[angle] + 1j * ROT_SIN[angle]) / 16384
+    return to_ints(y * rotation[:, None])
+
+
+def tone_config(scenario, ppdu_start=False, tones=N_TONE):
+    """Per-tone modulation and stream count of the RU copy that the next symbol will use."""
+    model = scenario.model
+    modulation = np.zeros((tones, 4), dtype=np.int64)
+    streams = np.ones(tones, dtype=np.int64)
+    pointer = 0
+    copy = 1 - model.active_ru if model.commit_pending and ppdu_start else model.active_ru
+    saved = model.active_ru
+    model.active_ru = copy
+    for tone in range(tones):
+        entry = model._ru_entry(pointer)
+        if not entry["last"] and pointer != hm.RU_ENTRIES - 1:
+            following = model._ru_entry(pointer + 1)
+            if tone >= following["first_tone"]:
+                pointer += 1
+                entry = following
+        modulation[tone] = entry["modulation"]
+        streams[tone] = entry["streams"] if entry["active"] else 0
+    model.active_ru = saved
+    return modulation, streams
+
+
+def register_checks(scenario):
+    for address in (hm.A_CTRL, hm.A_STATUS, hm.A_IRQ_STATUS):
+        scenario.read(address)
+    for k in range(hm.N_COUNTERS):
+        scenario.read(hm.A_COUNT + 4 * k)
+        scenario.read(hm.A_LAST_COUNT + 4 * k)
+    scenario.check_irq()
+
+
+def clean_channel(rng, gain=1100.0, tones=N_TONE):
+    """One coefficient per row and column with a random phase, so noise-free decoding is exact at every size."""
+    h = np.zeros((tones, 4, 4), dtype=complex)
+    order = np.argsort(rng.random((tones, 4)), axis=1)
+    phase = np.exp(2j * np.pi * rng.random((tones, 4)))
+    h[np.arange(tones)[:, None], np.arange(4)[None, :], order] = gain * phase
+    return to_ints(h)
+
+
+def new_scenario(name, entries, gain=None):
+    scenario = Scenario(name)
+    scenario.write(hm.A_IRQ_ENABLE, 0x1F)
+    if gain is not None:
+        scenario.write(hm.A_GAIN, gain)
+    scenario.write_ru(entries)
+    scenario.commit()
+    return scenario
+
+
+def send_symbol(scenario, rng, h, noise=0.0, skip=SKIPPED, mark=False, ppdu=False, phase=0, slope=0, known=True):
+    modulation, streams = tone_config(scenario, mark and ppdu)
+    x, bits = transmit(rng, modulation, streams)
+    y = received(rng, h, x, noise, phase, slope)
+    return scenario.data(hm.DataBeats.symbol(y, skip, mark=mark, ppdu=ppdu, phase=phase, slope=slope), bits if known else None)
+
+
+def ppdu(scenario, rng, h, nv, symbols, noise, phases=None, first_mark=True):
+    scenario.channel(hm.ChannelBeats.channel_set(h, nv))
+    for number in range(symbols):
+        phase, slope = phases[number] if phases else (0, 0)
+        send_symbol(scenario, rng, h, noise, mark=number == 0 and first_mark, ppdu=number == 0, phase=phase, slope=slope)
+
+
+def all_streams(code, users=(1, 2, 3, 4)):
+    return [hm.ru_entry(0, True, True, 4, users, (code,) * 4)]
+
+
+# scenarios of the test plan
+def qpsk_ppdu(seed, name="qpsk_ppdu"):
+    rng = np.random.default_rng(seed)
+    scenario = Scenario(name)
+    for address in (hm.A_ID, hm.A_LATENCY, hm.A_STATUS, hm.A_GAIN, hm.A_CLIP, hm.A_DEADLINE):
+        scenario.read(address)
+    scenario.write(hm.A_IRQ_ENABLE, 0x1F)
+    scenario.write(hm.A_GAIN, 0x0005)
+    scenario.write_ru(all_streams(hm.MOD_QPSK))
+    scenario.commit()
+    phases = [(0, 0)] + [(int(rng.integers(0, 65536)), int(rng.integers(-300, 300))) for _ in range(3)]
+    ppdu(scenario, rng, rayleigh(rng, 300.0), 16, 4, 16.0, phases)
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def backpressure(seed):
+    return qpsk_ppdu(seed, "backpressure")
+
+
+def qam_pair(name, seed, code, noisy_scale, noisy_nv, gains):
+    rng = np.random.default_rng(seed)
+    scenario = new_scenario(name, all_streams(code), gains[0])
+    ppdu(scenario, rng, clean_channel(rng), 1, 2, 0.0, [(0, 0), (0x2000, 40)])
+    scenario.write(hm.A_GAIN, gains[1])
+    scenario.write_ru(all_streams(code))
+    scenario.commit()
+    ppdu(scenario, rng, rayleigh(rng, noisy_scale), noisy_nv, 2, 4.0 * np.sqrt(noisy_nv), [(0, 0), (0x9000, -25)])
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def qam16(seed):
+    return qam_pair("qam16", seed, hm.MOD_QAM16, 300.0, 40, (0x0001, 0x0040))
+
+
+def qam64(seed):
+    return qam_pair("qam64", seed, hm.MOD_QAM64, 350.0, 8, (0x0001, 0x0020))
+
+
+def qam4096(seed):
+    rng = np.random.default_rng(seed)
+    scenario = new_scenario("qam4096", all_streams(hm.MOD_QAM4K), 0x0020)
+    ppdu(scenario, rng, clean_channel(rng), 0, 3, 0.0, [(0, 0), (0x1000, 3), (0xF000, -3)])
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def ru_switch(seed):
+    rng = np.random.default_rng(seed)
+    entries = [
+        hm.ru_entry(0, True, False, 4, (1, 2, 3, 4), (2, 2, 2, 2)),
+        hm.ru_entry(1000, True, False, 1, (9, 0, 0, 0), (1, 0, 0, 0)),
+        hm.ru_entry(1001, True, False, 4, (5, 6, 7, 8), (1, 1, 1, 1)),
+        hm.ru_entry(1002, True, False, 1, (10, 0, 0, 0), (0, 0, 0, 0)),
+        hm.ru_entry(1003, False, False, 4, (11, 12, 13, 14), (2, 2, 2, 2)),
+        hm.ru_entry(1004, True, False, 4, (15, 16, 17, 18), (0, 1, 2, 3)),
+        hm.ru_entry(1500, True, False, 1, (19, 0, 0, 0), (3, 0, 0, 0)),
+        hm.ru_entry(1501, True, False, 4, (20, 21, 22, 23), (2, 2, 2, 2)),
+        hm.ru_entry(2000, True, False, 2, (24, 25, 0, 0), (4, 4, 0, 0)),
+        hm.ru_entry(2001, True, False, 3, (26, 27, 28, 0), (5, 6, 7, 0)),
+        hm.ru_entry(3000, True, True, 1, (29, 0, 0, 0), (6, 0, 0, 0)),
+    ]
+    scenario = new_scenario("ru_switch", entries, gain=0x0008)
+    ppdu(scenario, rng, rayleigh(rng, 350.0), 4, 2, 8.0)
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def far_point(seed):
+    rng = np.random.default_rng(seed)
+    entries = [hm.ru_entry(512 * code, True, code == 7, 4, (code,) * 4, (code,) * 4) for code in range(8)]
+    scenario = new_scenario("far_point", entries, 0x0040)
+    h = rayleigh(rng, 200.0)
+    scenario.channel(hm.ChannelBeats.channel_set(h, 2))
+
+    # full-scale samples, then points six times outside the constellation
+    signs = rng.choice([-1, 1], size=(N_TONE, 4, 2))
+    y = np.where(signs > 0, 2047, -2048)
+    scenario.data(hm.DataBeats.symbol(y, False, mark=True, ppdu=True))
+    modulation, streams = tone_config(scenario)
+    x, _ = transmit(rng, modulation, streams)
+    scenario.data(hm.DataBeats.symbol(received(rng, h, x * 6.0, 4.0), False))
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def identical_columns(seed):
+    rng = np.random.default_rng(seed)
+    entries = [
+        hm.ru_entry(0, True, False, 4, (1, 2, 3, 4), (1, 1, 1, 1)),
+        hm.ru_entry(2048, True, True, 4, (1, 2, 3, 4), (2, 2, 2, 2)),
+    ]
+    scenario = new_scenario("identical_columns", entries, 0x0001)
+    h = rayleigh(rng, 350.0)
+    h[:, :, 1] = h[:, :, 0]
+    h[::7, :, 3] = h[::7, :, 2]
+    h[::11, :, 2] = 0
+    ppdu(scenario, rng, h, 4, 2, 8.0)
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def min_noise(seed):
+    rng = np.random.default_rng(seed)
+    entries = [
+        hm.ru_entry(0, True, False, 4, (1, 2, 3, 4), (2, 2, 2, 2)),
+        hm.ru_entry(1024, True, False, 4, (1, 2, 3, 4), (4, 4, 4, 4)),
+        hm.ru_entry(2048, True, False, 4, (1, 2, 3, 4), (6, 6, 6, 6)),
+        hm.ru_entry(3072, True, True, 2, (1, 2, 0, 0), (1, 0, 0, 0)),
+    ]
+    scenario = new_scenario("min_noise", entries, 0x0001)
+    for number, nv in enumerate((0, 1, 0xFFFF)):
+        h = rayleigh(rng, 500.0)
+        if number < 2:
+            h[::5, :, 2] = 0
+        if number == 2:
+            scenario.write(hm.A_GAIN, 0x0800)
+            scenario.write_ru(entries)
+            scenario.commit()
+        scenario.channel(hm.ChannelBeats.channel_set(h, nv))
+        send_symbol(scenario, rng, h, 0.0 if nv < 2 else 1024.0, mark=True, ppdu=number != 1)
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def gain_change(seed):
+    rng = np.random.default_rng(seed)
+    table = all_streams(hm.MOD_QAM16)
+    scenario = new_scenario("gain_change", table, 0x0080)
+    h = rayleigh(rng, 300.0)
+    ppdu(scenario, rng, h, 64, 2, 32.0)
+
+    # new gain and clip for the next ppdu, committed mid-ppdu; a commit exchanges the RU copies too
+    scenario.write(hm.A_GAIN, 0x0030)
+    scenario.write(hm.A_CLIP, 0x20)
+    scenario.write_ru(table)
+    scenario.commit()
+    scenario.read(hm.A_CTRL)
+    scenario.write(hm.A_GAIN, 0x0999)
+    scenario.write(hm.A_CLIP, 0x01)
+    scenario.write(hm.A_DEADLINE, 0x0100)
+    scenario.write(hm.A_RU_WINDOW, 0)
+    scenario.read(hm.A_GAIN)
+    scenario.read(hm.A_STATUS)
+    send_symbol(scenario, rng, h, 32.0, ppdu=True)
+    send_symbol(scenario, rng, h, 32.0, mark=True, ppdu=True)
+    send_symbol(scenario, rng, h, 32.0)
+    scenario.drain()
+    register_checks(scenario)
+    scenario.read(hm.A_GAIN)
+    scenario.read(hm.A_CLIP)
+    return scenario
+
+
+def reset(seed):
+    rng = np.random.default_rng(seed)
+    scenario = Scenario("reset")
+    for address in (hm.A_ID, hm.A_CTRL, hm.A_STATUS, hm.A_IRQ_STATUS, hm.A_IRQ_ENABLE, hm.A_GAIN, hm.A_CLIP, hm.A_DEADLINE):
+        scenario.read(address)
+    scenario.write(hm.A_GAIN, 0x0005)
+    scenario.write_ru(all_streams(hm.MOD_QPSK))
+    scenario.commit()
+    h = rayleigh(rng, 300.0)
+
+    # the first marked beat meets the first channel beat: nothing to swap yet
+    modulation, streams = tone_config(scenario, True)
+    x, _ = transmit(rng, modulation, streams)
+    scenario.sync(2)
+    scenario.data(hm.DataBeats.symbol(received(rng, h, x, 16.0), SKIPPED, mark=True, ppdu=True))
+    scenario.channel(hm.ChannelBeats.channel_set(h, 16))
+    send_symbol(scenario, rng, h, 16.0, mark=True)
+    send_symbol(scenario, rng, h, 16.0, mark=True, ppdu=True)
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def midamble_swap_frozen(seed):
+    rng = np.random.default_rng(seed)
+    scenario = new_scenario("midamble_swap_frozen", all_streams(hm.MOD_QAM16), 0x0020)
+    first, second, third = (rayleigh(rng, 300.0) for _ in range(3))
+    ppdu(scenario, rng, first, 16, 1, 16.0)
+
+    # each set is written during the symbol before its midamble
+    modulation, streams = tone_config(scenario)
+    for h_now, h_next in ((first, second), (second, third)):
+        x, bits = transmit(rng, modulation, streams)
+        scenario.sync(2)
+        scenario.data(hm.DataBeats.symbol(received(rng, h_now, x, 16.0), SKIPPED), bits)
+        scenario.channel(hm.ChannelBeats.channel_set(h_next, 16))
+        send_symbol(scenario, rng, h_next, 16.0, mark=True)
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def commit_midamble(seed):
+    rng = np.random.default_rng(seed)
+    old_table = [
+        hm.ru_entry(0, True, False, 4, (1, 2, 3, 4), (1, 1, 1, 1)),
+        hm.ru_entry(2048, True, True, 2, (5, 6, 0, 0), (2, 2, 0, 0)),
+    ]
+    new_table = [
+        hm.ru_entry(0, True, False, 1, (7, 0, 0, 0), (3, 0, 0, 0)),
+        hm.ru_entry(1024, False, False, 4, (0, 0, 0, 0), (1, 1, 1, 1)),
+        hm.ru_entry(3000, True, True, 3, (8, 9, 10, 0), (2, 1, 0, 0)),
+    ]
+    scenario = new_scenario("commit_midamble", old_table, 0x0006)
+    first, second = rayleigh(rng, 300.0), rayleigh(rng, 300.0)
+    ppdu(scenario, rng, first, 16, 2, 16.0)
+    scenario.write(hm.A_GAIN, 0x0004)
+    scenario.write_ru(new_table)
+    scenario.commit()
+    scenario.channel(hm.ChannelBeats.channel_set(second, 16))
+    send_symbol(scenario, rng, second, 16.0, mark=True)
+    send_symbol(scenario, rng, second, 16.0)
+    scenario.read(hm.A_CTRL)
+    send_symbol(scenario, rng, second, 16.0, mark=True, ppdu=True)
+    send_symbol(scenario, rng, second, 16.0)
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def registers(seed):
+    scenario = Scenario("registers")
+    for address in (hm.A_ID, hm.A_CTRL, hm.A_STATUS, hm.A_IRQ_STATUS, hm.A_IRQ_ENABLE, hm.A_LATENCY, hm.A_GAIN, hm.A_CLIP, hm.A_DEADLINE):
+        scenario.read(address)
+    for address in (0x018, 0x01C, 0x02C, 0x030, 0x0FC, 0x124, 0x13C, 0x164, 0x7FC):
+        scenario.read(address)
+        scenario.write(address, 0xFFFFFFFF)
+    scenario.write(hm.A_GAIN, 0x12345678, 0x1)
+    scenario.read(hm.A_GAIN)
+    scenario.write(hm.A_GAIN, 0xABCDEF01, 0x2)
+    scenario.read(hm.A_GAIN)
+    scenario.write(hm.A_CLIP, 0xFFFFFFFF)
+    scenario.read(hm.A_CLIP)
+    scenario.write(hm.A_DEADLINE, 0x0001FFFF)
+    scenario.read(hm.A_DEADLINE)
+    scenario.write(hm.A_DEADLINE, 0)
+    scenario.write(hm.A_IRQ_ENABLE, 0xFFFFFFFF)
+    scenario.read(hm.A_IRQ_ENABLE)
+    scenario.write(hm.A_IRQ_ENABLE, 0x00000100, 0x2)
+    scenario.read(hm.A_IRQ_ENABLE)
+    scenario.write(hm.A_IRQ_STATUS, 0xFFFFFFFF)
+    scenario.write(hm.A_ID, 0)
+    scenario.write(hm.A_LATENCY, 0)
+    scenario.read(hm.A_ID)
+    scenario.read(hm.A_LATENCY)
+    scenario.write(hm.A_RU_WINDOW + 8 * 5, 0x11223344, 0x7)
+    scenario.write(hm.A_RU_WINDOW + 8 * 5, 0x11223344)
+    scenario.write(hm.A_RU_WINDOW + 8 * 5 + 4, 0x05566778)
+    scenario.read(hm.A_RU_WINDOW + 8 * 5)
+    scenario.read(hm.A_RU_WINDOW + 8 * 5 + 4)
+    scenario.write(hm.A_RU_WINDOW + 8 * 255 + 4, 0xFFFFFFFF)
+    scenario.read(hm.A_RU_WINDOW + 8 * 255 + 4)
+    scenario.write(hm.A_CTRL, 0, 0xF)
+    scenario.write(hm.A_CTRL, 1, 0xE)
+    scenario.read(hm.A_CTRL)
+    scenario.commit()
+    scenario.read(hm.A_CTRL)
+    scenario.read(hm.A_STATUS)
+    scenario.write(hm.A_RU_WINDOW, 0x1)
+    scenario.write(hm.A_CLIP, 0x3)
+    scenario.read(hm.A_CLIP)
+    scenario.read(hm.A_RU_WINDOW + 8 * 5)
+    scenario.check_irq()
+    return scenario
+
+
+def framing(seed):
+    rng = np.random.default_rng(seed)
+    scenario = Scenario("framing")
+    scenario.write(hm.A_IRQ_ENABLE, 0x03)
+    scenario.write(hm.A_GAIN, 0x0001)
+    scenario.write_ru([hm.ru_entry(0, True, True, 2, (1, 2, 0, 0), (1, 1, 0, 0))])
+    scenario.commit()
+
+    # detection before any channel set
+    y = rng.integers(-500, 500, size=(N_TONE, 4, 2))
+    scenario.data(hm.DataBeats.symbol(y, SKIPPED, mark=True, ppdu=True))
+    scenario.drain()
+    scenario.read(hm.A_IRQ_STATUS)
+    scenario.check_irq()
+    scenario.write(hm.A_IRQ_STATUS, 0x1F)
+
+    # a short channel set is discarded, then a good one
+    h = rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(h[:100], 4))
+    scenario.read(hm.A_STATUS)
+    scenario.channel(hm.ChannelBeats.channel_set(h, 4))
+    scenario.read(hm.A_STATUS)
+
+    # stray beats, a symbol cut short by a new start, an early tlast, a missing tlast
+    scenario.data(hm.DataBeats(y[:3], False, False, False, False, 0, 0, [False, True, False]))
+    modulation, streams = tone_config(scenario)
+    x, _ = transmit(rng, modulation, streams)
+    good = received(rng, h, x, 8.0)
+    cut = hm.DataBeats.symbol(good[:700], False, mark=True)
+    cut.last[-1] = False
+    scenario.data(cut)
+    scenario.data(hm.DataBeats.symbol(good[:300], False))
+    missing = hm.DataBeats.symbol(good, SKIPPED)
+    missing.last[-1] = False
+    scenario.data(missing)
+    scenario.data(hm.DataBeats(good[:2], False, False, False, False, 0, 0, False))
+    scenario.data(hm.DataBeats.symbol(good, SKIPPED))
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+SCENARIOS = {
+    "qpsk_ppdu": qpsk_ppdu,
+    "backpressure": backpressure,
+    "gain_change": gain_change,
+    "reset": reset,
+    "registers": registers,
+    "framing": framing,
+    "qam16": qam16,
+    "qam64": qam64,
+    "qam4096": qam4096,
+    "far_point": far_point,
+    "ru_switch": ru_switch,
+    "identical_columns": identical_columns,
+    "min_noise": min_noise,
+    "midamble_swap_frozen": midamble_swap_frozen,
+    "commit_midamble": commit_midamble,
+}

@@ -1,0 +1,687 @@
+import sys
+import tempfile
+import time
+import traceback
+from pathlib import Path
+
+if __package__ in (None, ""):
+    sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+import numpy as np
+
+from dv.model import detect, float_ref, llr, pkg, qr, rotate, scenarios, search, vectors
+from dv.model import hsd_model as hm
+from dv.model.record import REC_W, Records
+
+TESTS = []
+
+
+def test(function):
+    TESTS.append(function)
+    return function
+
+
+def random_channels(rng, count, low=20.0, high=600.0):
+    scale = rng.uniform(low, high, size=(count, 1, 1))
+    hc = (rng.standard_normal((count, 4, 4)) + 1j * rng.standard_normal((count, 4, 4))) * scale
+    return scenarios.to_ints(hc)
+
+
+def clean_channel(rng, count, gain=1100.0):
+    """One nonzero coefficient per row and column, with a random phase: noise-free decoding is exact."""
+    h = np.zeros((count, 4, 4), dtype=complex)
+    for t in range(count):
+        order = rng.permutation(4)
+        h[t, np.arange(4), order] = gain * np.exp(2j * np.pi * rng.random(4))
+    return scenarios.to_ints(h)
+
+
+def symbol_job(records, y, modulation, streams=4, gain=0x100, clip=127):
+    count = len(records)
+    return detect.ToneJob(records, y, 0, 0, np.arange(count) % pkg.N_TONE, modulation, streams, gain, clip, np.ones((count, 4), dtype=bool))
+
+
+# package and conventions
+@test
+def package_tables_match():
+    params, tables = pkg.read_package()
+    assert tables["KMOD_TABLE"] == pkg.KMOD_TABLE, tables["KMOD_TABLE"]
+    assert tables["IKMOD_TABLE"] == pkg.IKMOD_TABLE, tables["IKMOD_TABLE"]
+    assert tables["GRAY_TABLE"] == pkg.GRAY_TABLE
+    for name in (
+        "LATENCY", "CH_TDATA_W", "DATA_TDATA_W", "DATA_TUSER_W", "LLR_TDATA_W", "LLR_TKEEP_W", "LLR_TUSER_W",
+        "LU_SYMBOL", "LU_USER", "LU_LANE_VALID", "LU_RU_IDX", "LU_PPDU", "LU_NO_CHANNEL", "DU_PHASE", "DU_SLOPE",
+        "Z_W", "REFF_W", "B_W", "PD_W", "D_FRAC", "SYM_W", "LLR_SCALE_BIAS", "INVR_EXP_W", "GAIN_W", "CLIP_W",
+    ):
+        assert pkg.eval_package_int(params, name) == getattr(pkg, name), name
+
+
+@test
+def rounding_conventions():
+    assert pkg.rnd(-3, 1) == -1 and pkg.rnd(3, 1) == 2 and pkg.rnd(-1, 1) == 0 and pkg.rnd(5, 0) == 5
+    assert pkg.rnd(-5, 2) == -1 and pkg.rnd(-6, 2) == -1 and pkg.rnd(-7, 2) == -2
+    assert pkg.sat(200, 8) == 127 and pkg.sat(-200, 8) == -128 and pkg.usat(-1, 4) == 0 and pkg.usat(99, 4) == 15
+    rng = np.random.default_rng(1)
+    x = rng.integers(-(1 << 40), 1 << 40, size=2000)
+    s = rng.integers(0, 30, size=2000)
+    assert all(int(v) == pkg.rnd(int(a), int(b)) for v, a, b in zip(pkg.vrnd(x, s), x, s))
+    values = np.concatenate([np.arange(0, 70), rng.integers(1, 1 << 52, size=2000), 1 << np.arange(52), (1 << np.arange(1, 52)) - 1])
+    assert all(int(b) == pkg.bl(int(v)) for b, v in zip(pkg.vbl(values), values))
+
+
+@test
+def rotation_table():
+    assert pkg.ROT_COS[0] == 16384 and pkg.ROT_SIN[0] == 0
+    assert pkg.ROT_SIN[1024] == 16384 and pkg.ROT_COS[2048] == -16384 and pkg.ROT_SIN[3072] == -16384
+    a = np.arange(1, 4096)
+    assert np.array_equal(pkg.ROT_COS[a], pkg.ROT_COS[4096 - a]) and np.array_equal(pkg.ROT_SIN[a], -pkg.ROT_SIN[4096 - a])
+    exact = 16384 * np.cos(2 * np.pi * np.arange(4096) / 4096)
+    assert (np.abs(np.abs(exact) % 1 - 0.5) > 1e-6).all()
+
+
+# qr
+@test
+def rsqrt_bounds_exhaustive():
+    u = np.arange(1 << 16, 1 << 18, dtype=np.int64)
+    y, s, t = qr.vrsqrt(u, 18)
+    assert (t == 0).all()
+    assert y.min() >= 1 << 17 and y.max() <= (1 << 18) - 6, (y.min(), y.max())
+    assert s.min() >= 131069 and s.max() <= (1 << 18) - 1, (s.min(), s.max())
+    i = u >> 10
+    d = (1 << 18) - pkg.vrnd(u * qr.SQUARE_NP[i], 16)
+    assert d.min() >= -2028 and d.max() <= 2032, (d.min(), d.max())
+    relative = y * 2.0**-26 * np.sqrt(u.astype(float)) - 1
+    assert relative.min() >= -2.5e-5 and relative.max() <= 7.6e-6, (relative.min(), relative.max())
+    assert qr.rsqrt(0, 38)[:2] == (0, 0)
+    for n in (1, 2, 3, 4096, (1 << 38) - 1, 123456789):
+        y, s, t = qr.rsqrt(n, 38)
+        assert abs(y * 2.0 ** (t - 36) * np.sqrt(n) - 1) < 3e-5 and abs(s * 2.0 ** (1 - t) / np.sqrt(n) - 1) < 3e-5
+
+
+@test
+def qr_vector_matches_scalar():
+    rng = np.random.default_rng(2)
+    h = random_channels(rng, 200)
+    h[0] = 0
+    h[1] = -2048
+    h[2, :, :, :] = 2047
+    h[3, :, 1] = h[3, :, 0]
+    h[4, :, 2] = 0
+    h[5] = rng.choice([-2048, 2047], size=(4, 4, 2))
+    nv = rng.integers(0, 1 << 16, size=200)
+    nv[:6] = [0, 1, 0xFFFF, 0, 1, 0]
+    a, flag_a = qr.qr_tones(h, nv)
+    b, flag_b = qr.qr(h, nv)
+    assert a.equal(b), a.mismatches(b)
+    assert np.array_equal(flag_a, flag_b) and not flag_a.any()
+
+
+@test
+def qr_against_numpy():
+    rng = np.random.default_rng(3)
+    channels = []
+    while len(channels) < 1000:
+        hc = rng.standard_normal((4, 4)) + 1j * rng.standard_normal((4, 4))
+        u, _, vh = np.linalg.svd(hc)
+        singular = np.geomspace(1, 1 / 10 ** rng.uniform(0, 2), 4)
+        hc = u @ np.diag(singular) @ vh
+        channels.append(hc / np.abs(np.concatenate([hc.real, hc.imag])).max() * rng.uniform(200, 2047))
+    h = scenarios.to_ints(np.array(channels))
+    nv = rng.integers(0, 400, size=1000)
+    records, overflow = qr.qr(h, nv)
+    r_db, q_db = float_ref.qr_error_db(records, h, nv)
+    assert r_db.max() < -50 and q_db.max() < -50, (r_db.max(), q_db.max())
+    assert not overflow.any()
+    assert (records.r_diag >= 16).all()
+    exponents = records.inv_r_diag[..., 1]
+    assert exponents.min() >= 2 and exponents.max() <= 12
+    assert (records.inv_r_diag[..., 0] >= 2048).all() and (records.inv_r_diag[..., 0] <= 4095).all()
+    # the order may differ from a float sort only on near ties of the downdated norms
+    agree = (float_ref.sorted_order(float_ref.extended(h, nv)) == records.perm).all(axis=1).mean()
+    assert agree >= 0.99, agree
+
+
+@test
+def qr_noise_recip():
+    nv = np.arange(0, 1 << 16)
+    records, _ = qr.qr(np.zeros((len(nv), 4, 4, 2), dtype=np.int64), nv)
+    mantissa, exponent = records.inv_noise[:, 0], records.inv_noise[:, 1]
+    assert tuple(records.inv_noise[0]) == (4095, 0) and tuple(records.inv_noise[1]) == (4095, 0)
+    assert mantissa.min() >= 2048 and mantissa.max() <= 4095 and exponent.min() >= 0 and exponent.max() <= 15
+    value = mantissa * 2.0 ** -(exponent + 12.0)
+    relative = value * np.maximum(nv, 1) - 1
+    assert relative.min() >= -(2**-11) - 5e-5 and relative.max() <= 1.6e-5, (relative.min(), relative.max())
+    assert (records.r_diag >= 16).all()
+
+
+@test
+def record_pack_roundtrip():
+    assert REC_W == 856
+    rng = np.random.default_rng(4)
+    records, _ = qr.qr(random_channels(rng, 20), rng.integers(0, 1000, size=20))
+    values = [records.pack(t) for t in range(20)]
+    assert all(v < 1 << REC_W for v in values)
+    assert Records.unpack(values).equal(records)
+    assert values[0] & 0xFFFF == records.r_diag[0, 0]
+    assert values[0] >> (REC_W - 4) == records.inv_noise[0, 1]
+
+
+# rotate
+@test
+def derotation_cases():
+    rng = np.random.default_rng(5)
+    y = rng.integers(-2048, 2048, size=(64, 4, 2))
+    out, flag = rotate.derotate(y, 0, 0, np.arange(64))
+    assert np.array_equal(out, 16 * y) and not flag.any()
+    out, _ = rotate.derotate(y, 0x4000, 0, np.arange(64))
+    assert np.array_equal(out[..., 0], 16 * y[..., 1]) and np.array_equal(out[..., 1], -16 * y[..., 0])
+    assert np.array_equal(rotate.rotation_index(0, 1, [2048, 2049, 2047, 0]), [0, 0, 4095, 4095])
+    assert np.array_equal(rotate.rotation_index(0, 4096, [2049, 2047]), [1, 4095])
+    assert np.array_equal(rotate.rotation_index(0xFFFF, 0, [0]), [4095])
+    angle = 2 * np.pi * 300 / 4096
+    out, _ = rotate.derotate(y, 300 * 16, 0, np.arange(64))
+    exact = (y[..., 0] + 1j * y[..., 1]) * 16 * np.exp(-1j * angle)
+    assert np.abs(out[..., 0] + 1j * out[..., 1] - exact).max() < 2.5
+
+
+@test
+def z_and_scaling():
+    rng = np.random.default_rng(6)
+    records = Records.empty(32)
+    records.qh[:, np.arange(4), np.arange(4), 0] = 16384
+    y = rng.integers(-30000, 30000, size=(32, 4, 2))
+    z, flag = rotate.compute_z(records.qh, y)
+    assert np.array_equal(z, y) and not flag.any()
+    records.qh[:, :, :, :] = 32767
+    big, flag = rotate.compute_z(records.qh, np.full((32, 4, 2), 46000))
+    assert flag.all() and (np.abs(big) <= 1 << 19).all()
+
+    one = Records.empty(1)
+    one.r_diag[0] = [123, 16, 1000, 65535]
+    one.inv_r_diag[0] = [[2128, 4], [2048, 2], [4095, 0], [2048, 15]]
+    one.r_off[0, 0] = [-32768, 32767]
+    r_diag, r_off = rotate.scale_r(one, [[6, 6, 0, 1]])
+    assert list(r_diag[0]) == [9, 1, 4000, pkg.rnd(65535 * 92682, 15)]
+    assert list(r_off[0, 0]) == [pkg.rnd(-32768 * 2509, 15), pkg.rnd(32767 * 2509, 15)]
+    mantissa, exponent, flag = rotate.inv_r_eff(one, [[6, 6, 0, 1]])
+    assert (mantissa[0, 0], exponent[0, 0]) == (3474, 3)
+    assert (mantissa[0, 2], exponent[0, 2]) == (4095, 4)
+    p = 2048 * 53503
+    assert (mantissa[0, 1], exponent[0, 1]) == (p >> (pkg.bl(p) - 12), 2 + 26 - pkg.bl(p))
+    assert not flag[0]
+
+    low = Records.empty(1)
+    low.inv_r_diag[0] = [[4095, 0]] * 4
+    mantissa, exponent, flag = rotate.inv_r_eff(low, [[6, 6, 6, 6]])
+    assert (mantissa == 4095).all() and (exponent == 0).all() and flag[0]
+
+    # small products shift left into the mantissa, a zero product clamps the exponent
+    small = Records.empty(1)
+    small.inv_r_diag[0] = [[1, 3], [0, 2], [0, 9], [1, 0]]
+    mantissa, exponent, flag = rotate.inv_r_eff(small, [[0, 0, 0, 1]])
+    assert (mantissa[0, 0], exponent[0, 0]) == (2048, 3 + 26 - 11)
+    assert (mantissa[0, 1], exponent[0, 1]) == (0, 28) and (mantissa[0, 2], exponent[0, 2]) == (0, 31)
+    assert (mantissa[0, 3], exponent[0, 3]) == (1448 << 1, 26 - 11) and flag[0]
+
+
+@test
+def llr_scale_cases():
+    mantissa, exponent = rotate.llr_scale([0x400, 0, 1, 0xFFFF], np.array([[4095, 0], [4095, 0], [2048, 15], [4095, 0]]))
+    assert (mantissa[0], exponent[0]) == (65520, 6)
+    assert (mantissa[1], exponent[1]) == (0, 0)
+    assert (mantissa[2], exponent[2]) == (2048, 27)
+    p = 0xFFFF * 4095
+    assert (mantissa[3], exponent[3]) == (p >> (pkg.bl(p) - 16), 32 - (pkg.bl(p) - 16) - 20)
+    assert abs(65520 * 2.0**-26 - 4 / (256 * 16)) < 1e-6
+
+
+# enumeration and selection
+@test
+def child_lists_follow_schnorr_euchner():
+    # exact reciprocals: every center at every small PAM gives sorted, complete lists
+    for bits in (1, 2, 3, 4):
+        pam = 1 << bits
+        for r_diag in (1, 3, 7, 40, 1000):
+            fitting = [(m, e) for e in range(32) for m in [int(round(2 ** (e + 12) / r_diag))] if 2048 <= m <= 4095]
+            mantissa, exponent = fitting[0] if fitting else (4095, 0)
+            b = np.arange(-(pam + 2) * r_diag, (pam + 2) * r_diag + 1)[:, None]
+            lists = search.child_lists(np.zeros_like(b), b, r_diag, mantissa, exponent, bits)
+            distance, symbol, position, valid, unsorted = search.expand(lists)
+            assert not unsorted.any(), (bits, r_diag)
+            assert (valid.sum(axis=-1) == min(pam, pkg.K_BEST)).all()
+            order = np.argsort(np.where(valid, position, 99), axis=-1)
+            ranked = np.take_along_axis(np.where(valid, distance, pkg.PD_SAT + 1), order, axis=-1)
+            assert (np.diff(ranked[:, :, : min(pam, 16)], axis=-1) >= 0).all()
+            ranked_symbols = np.take_along_axis(symbol, order, axis=-1)[:, 0, : min(pam, 16)]
+            exact = np.sort(np.abs(b - r_diag * np.arange(-(pam - 1), pam, 2)[None, :]), axis=1)[:, : min(pam, 16)] ** 2
+            got = np.take_along_axis(distance, order, axis=-1)[:, 0, : min(pam, 16)]
+            assert np.array_equal(got, exact), (bits, r_diag)
+            assert (np.abs(ranked_symbols) <= pam - 1).all()
+
+
+@test
+def single_symbol_levels():
+    lists = search.child_lists(np.array([[5]]), np.array([[-7]]), 3, 2048, 0, 0)
+    distance, symbol, position, valid, unsorted = search.expand(lists)
+    assert valid.sum() == 1 and symbol[0, 0, 0] == 0 and distance[0, 0, 0] == 5 + 49
+
+
+@test
+def kbest_matches_literal_merge():
+    rng = np.random.default_rng(8)
+    count = 150
+    for modulation in range(8):
+        h = random_channels(rng, count)
+        nv = rng.integers(0, 300, size=count)
+        records, _ = qr.qr(h, nv)
+        x = scenarios.random_symbols(rng, modulation, 4, count)
+        y = scenarios.received(rng, h, x, 30.0)
+        y[: count // 3] = rng.integers(-2048, 2048, size=(count // 3, 4, 2))
+        streams = rng.integers(1, 5, size=count)
+        mods = np.full((count, 4), modulation)
+        mods[count // 2 :] = rng.integers(0, 8, size=(count - count // 2, 4))
+        job = detect.ToneJob(records, y, 0, 0, np.arange(count), mods, streams, 256, 127, np.ones((count, 4), dtype=bool))
+        setup = detect.front(job)
+        tree = search.run_tree(setup["z"], setup["r_diag"], setup["r_off"], setup["inv_mantissa"], setup["inv_exponent"], setup["bits"])
+        for t in np.flatnonzero(~tree.unsorted):
+            literal = search.search_tone(
+                setup["z"][t].tolist(), setup["r_diag"][t].tolist(), setup["r_off"][t].tolist(),
+                setup["inv_mantissa"][t].tolist(), setup["inv_exponent"][t].tolist(), setup["bits"][t].tolist(),
+            )
+            assert tree.valid[t, : len(literal)].all() and not tree.valid[t, len(literal) :].any()
+            for rank, (distance, path) in enumerate(literal):
+                assert distance == tree.distance[t, rank] and path == tree.paths[t, rank].tolist(), (modulation, t, rank)
+        assert (np.diff(np.where(tree.valid, tree.distance, pkg.PD_SAT + 1), axis=1) >= 0).all()
+
+
+@test
+def enumerator_order_holds_at_every_constellation():
+    # the property the formal proof states, on the spec's own reciprocal and scaled diagonal
+    rng = np.random.default_rng(9)
+    count = 4096
+    failures = []
+    for modulation in range(1, 7):
+        h = random_channels(rng, count, 20.0, 300.0)
+        records, _ = qr.qr(h, np.zeros(count, dtype=np.int64))
+        x = scenarios.random_symbols(rng, modulation, 4, count)
+        y = scenarios.received(rng, h, x)
+        result = detect.detect(symbol_job(records, y, modulation))
+        if result.unsorted.any():
+            failures.append((pkg.MOD_NAMES[modulation], int(result.unsorted.sum())))
+    assert not failures, f"child lists out of order (tones of {count}): {failures}"
+
+
+# llrs
+@test
+def llr_rules():
+    rng = np.random.default_rng(10)
+    count = 2000
+    for modulation in (0, 1, 2, 3, 6):
+        h = random_channels(rng, count)
+        nv = rng.integers(0, 2000, size=count)
+        records, _ = qr.qr(h, nv)
+        y = scenarios.received(rng, h, scenarios.random_symbols(rng, modulation, 4, count), 40.0)
+        streams = rng.integers(1, 5, size=count)
+        gain = rng.integers(0, 1 << 16, size=count)
+        clip = rng.integers(0, 128, size=count)
+        job = detect.ToneJob(records, y, 0, 0, np.arange(count), modulation, streams, gain, clip, np.ones((count, 4), dtype=bool))
+        setup = detect.front(job)
+        tree = search.run_tree(setup["z"], setup["r_diag"], setup["r_off"], setup["inv_mantissa"], setup["inv_exponent"], setup["bits"])
+        out = llr.generate(tree, records.perm, setup["bits"], setup["scale_mantissa"], setup["scale_exponent"], clip, job.lane_valid)
+        kept = out.llr[out.keep]
+        assert (kept != 0).all() and (kept >= -127).all() and (kept <= 127).all()
+        assert (out.llr[~out.keep] == 0).all()
+        width = pkg.BITS_RE[modulation] + pkg.BITS_IM[modulation]
+        expected_keep = (np.arange(12)[None, None, :] < width) & (np.arange(4)[None, :, None] < streams[:, None, None])
+        assert np.array_equal(out.keep, expected_keep)
+
+        # sign follows the best candidate's label bit
+        for level in range(8):
+            column = search.level_column(level)
+            stream = records.perm[:, column]
+            bits = setup["bits"][:, level]
+            offset = setup["bits"][:, level - 1] if level % 2 else 0
+            for k in range(int(bits.max(initial=0))):
+                rows = np.flatnonzero(k < bits)
+                bit = llr.label_bit(tree.paths[rows, 0, level], bits[rows], k)
+                value = out.llr[rows, stream[rows], (offset + k) if np.isscalar(offset) else offset[rows] + k]
+                assert np.array_equal(value < 0, bit == 1)
+
+
+@test
+def llr_magnitude_and_clip():
+    tree = search.TreeResult(
+        np.array([[100, 150, 5000, 0] + [0] * 12]),
+        np.array([[True, True, True, False] + [False] * 12]),
+        np.zeros((1, 16, 8), dtype=np.int64),
+        np.zeros(1, dtype=bool),
+        np.zeros(1, dtype=bool),
+    )
+    tree.paths[0, :3, 6] = [-1, 1, 3]
+    bits = np.zeros((1, 8), dtype=np.int64)
+    bits[0, 6] = 2
+    perm = np.array([[0, 1, 2, 3]])
+    mantissa, exponent = np.array([1 << 15]), np.array([0])
+    lanes = np.ones((1, 4), dtype=bool)
+
+    # b0 of -1 (gray 01) is 0 and of 1 (gray 11) is 1, so survivor 1 is the counter-hypothesis
+    out = llr.generate(tree, perm, bits, mantissa, exponent, np.array([0]), lanes)
+    assert out.llr[0, 0, 0] == pkg.rnd(50 * (1 << 15), 20) == 2
+
+    # b1 is 1 for -1 and 1, and 0 for 3 (gray 10): survivor 2, saturated
+    assert out.llr[0, 0, 1] == -127 and out.saturated[0] and not out.clipped[0]
+    assert out.keep[0, 0, :2].all() and not out.keep[0, 0, 2:].any() and not out.keep[0, 1:].any()
+
+    # no counter-hypothesis gives the clip value, 0 read as 1
+    tree.valid[0, 1:] = False
+    out = llr.generate(tree, perm, bits, mantissa, exponent, np.array([0]), lanes)
+    assert out.llr[0, 0, 0] == 1 and out.llr[0, 0, 1] == -1 and out.clipped[0] and not out.saturated[0]
+    out = llr.generate(tree, perm, bits, mantissa, exponent, np.array([77]), lanes)
+    assert out.llr[0, 0, 0] == 77 and out.llr[0, 0, 1] == -77
+    small = llr.magnitude(np.array([0, 1, 3, 1 << 30]), np.array([1 << 15]), np.array([0]))
+    assert list(small[0]) == [1, 1, 1, 127] and list(small[1]) == [False, False, False, True]
+
+
+@test
+def gray_labels():
+    assert list(llr.label(np.array([-3, -1, 1, 3]), 2)) == [0, 1, 3, 2]
+    assert list(llr.label(np.array([-1, 1]), 1)) == [0, 1]
+    assert list(llr.label(np.array([-7, -5, -3, -1, 1, 3, 5, 7]), 3)) == [0, 1, 3, 2, 6, 7, 5, 4]
+    assert llr.label(np.array([63]), 6)[0] == 32 and llr.label(np.array([-63]), 6)[0] == 0
+    assert list(llr.label_bit(np.array([-3, -1, 1, 3]), 2, 0)) == [0, 0, 1, 1]
+
+
+@test
+def noise_free_decoding_every_constellation():
+    rng = np.random.default_rng(12)
+    count = 1024
+    for modulation in range(8):
+        h = clean_channel(rng, count)
+        points, labels = float_ref.stream_points(modulation)
+        index = rng.integers(0, len(points), size=(count, 4))
+        y = scenarios.received(rng, h, points[index])
+        records, _ = qr.qr(h, np.ones(count, dtype=np.int64))
+        result = detect.detect(symbol_job(records, y, modulation))
+        width = labels.shape[1]
+        decided = (result.llr[:, :, :width] < 0).astype(int)
+        assert np.array_equal(decided, labels[index]), (modulation, int((decided != labels[index]).sum()))
+        assert not result.unsorted.any()
+
+
+@test
+def model_agrees_with_float_kbest():
+    rng = np.random.default_rng(13)
+    count = 3000
+    for modulation, noise in ((1, 60.0), (2, 25.0), (3, 10.0)):
+        h = scenarios.rayleigh(rng, 256.0, count)
+        points, labels = float_ref.stream_points(modulation)
+        index = rng.integers(0, len(points), size=(count, 4))
+        y = scenarios.received(rng, h, points[index], noise)
+        nv = np.full(count, max(int(round(noise**2 / 16)), 1))
+        records, _ = qr.qr(h, nv)
+        result = detect.detect(symbol_job(records, y, modulation))
+        reference, used, _ = float_ref.kbest(scenarios.complex_of(h), scenarios.complex_of(y), nv, modulation, perm=records.perm)
+        width = labels.shape[1]
+        agree = (np.sign(result.llr[:, :, :width]) == np.sign(reference[:, :, :width])).mean()
+        assert agree > 0.998, (modulation, agree)
+        finite = np.isfinite(reference[:, :, :width]) & (np.abs(result.llr[:, :, :width]) < 127)
+        scaled = result.llr[:, :, :width][finite]
+        expected = reference[:, :, :width][finite]
+        assert np.median(np.abs(scaled - expected)) <= 1.0, (modulation, np.median(np.abs(scaled - expected)))
+
+
+@test
+def exhaustive_reference_matches_brute_force():
+    rng = np.random.default_rng(14)
+    for modulation, streams in ((0, 4), (1, 4), (2, 3), (2, 4), (3, 2), (1, 1)):
+        count = 60
+        h = (rng.standard_normal((count, 4, 4)) + 1j * rng.standard_normal((count, 4, 4))) * 200
+        points, _ = float_ref.stream_points(modulation)
+        x = points[rng.integers(0, len(points), size=(count, streams))]
+        y = np.einsum("trc,tc->tr", h[:, :, :streams], x) + (rng.standard_normal((count, 4)) + 1j * rng.standard_normal((count, 4))) * 50
+        nv = np.full(count, 150)
+        fast = float_ref.exhaustive_maxlog(h, y, nv, modulation, streams)
+        direct = float_ref.exhaustive_direct(h, y, nv, modulation, streams)
+        assert np.abs(fast - direct).max() < 1e-6 * max(1.0, np.abs(direct).max())
+
+
+# block
+def small_table(block, entries, shadow=True):
+    for n, value in enumerate(entries):
+        assert not block.write(hm.A_RU_WINDOW + 8 * n, value & 0xFFFFFFFF)
+        assert not block.write(hm.A_RU_WINDOW + 8 * n + 4, value >> 32)
+
+
+def channel_for(rng, nv=4):
+    return hm.ChannelBeats.channel_set(scenarios.rayleigh(rng, 300.0), nv)
+
+
+def short_symbol(rng, count, **flags):
+    beats = hm.DataBeats.symbol(rng.integers(-300, 300, size=(count, 4, 2)), **flags)
+    return beats
+
+
+@test
+def registers_and_errors():
+    block = hm.Block()
+    assert block.read(hm.A_ID) == (0x48534401, False)
+    assert block.read(hm.A_LATENCY) == (pkg.LATENCY, False)
+    assert block.read(hm.A_GAIN) == (0x400, False) and block.read(hm.A_CLIP) == (0x7F, False)
+    assert block.read(hm.A_STATUS) == (0, False)
+    for address in (0x018, 0x02C, 0x124, 0x164, 0x7FC):
+        assert block.read(address) == (0, True) and block.write(address, 1)
+    assert not block.write(hm.A_GAIN, 0xFFFF1234, 0x1) and block.read(hm.A_GAIN)[0] == 0x434
+    assert block.write(hm.A_RU_WINDOW, 5, 0x7)
+    assert not block.write(hm.A_CTRL, 1) and block.read(hm.A_CTRL)[0] == 1 and block.read(hm.A_STATUS)[0] == 1 << 10
+    assert block.write(hm.A_GAIN, 1) and block.write(hm.A_RU_WINDOW, 1) and block.read(hm.A_GAIN)[0] == 0x434
+    block.irq_status = 0b10101
+    assert not block.irq
+    block.write(hm.A_IRQ_ENABLE, 0x4)
+    assert block.irq
+    block.write(hm.A_IRQ_STATUS, 0x4)
+    assert block.irq_status == 0b10001 and not block.irq
+
+
+@test
+def banks_swaps_and_missing_channel():
+    rng = np.random.default_rng(15)
+    block = hm.Block()
+    small_table(block, [hm.ru_entry(0, True, True, 1, (3, 0, 0, 0), (1, 0, 0, 0))])
+    block.write(hm.A_CTRL, 1)
+    out = block.data(short_symbol(rng, 10, mark=True, ppdu=True))
+    assert out.no_channel.all() and (out.llr == 0).all()
+    assert np.array_equal(out.keep[:, 0, :2], np.ones((10, 2), dtype=bool)) and not out.keep[:, 1:].any()
+    assert block.counters[hm.C_MISSING] == 11 and block.irq_status & 2
+    block.channel(channel_for(rng))
+    assert block.status() == 0x220
+    block.channel(channel_for(rng))
+    assert block.counters[hm.C_SETS] == 2 and block.status() == 0x220
+    out = block.data(short_symbol(rng, 10, mark=True))
+    assert not out.no_channel.any() and block.status() == 0x330 and block.counters[hm.C_SWAPS] == 1
+    assert out.symbol.tolist() == [1] * 10
+    out = block.data(short_symbol(rng, 10, mark=True))
+    assert block.active_bank == 1 and block.counters[hm.C_MISSING] == 12 and not out.no_channel.any()
+
+    framing = block.counters[hm.C_FRAMING]
+    block.channel(hm.ChannelBeats.channel_set(scenarios.rayleigh(rng, 300.0)[:4095], 1))
+    assert block.banks[0].state == hm.INVALID and block.counters[hm.C_FRAMING] == framing + 1
+    h = scenarios.rayleigh(rng, 300.0)
+    beats = hm.ChannelBeats(np.concatenate([h[:50], h]), 4, False, False)
+    beats.first[[10, 50]] = True
+    beats.last[-1] = True
+    block.channel(beats)
+    assert block.banks[0].state == hm.READY and block.counters[hm.C_FRAMING] == framing + 2
+    beats = hm.ChannelBeats.channel_set(h, 4)
+    beats.last[-1] = False
+    block.channel(beats)
+    assert block.banks[0].state == hm.INVALID and block.counters[hm.C_FRAMING] == framing + 3
+    assert block.counters[hm.C_SETS] == 3
+
+
+@test
+def data_framing_cases():
+    rng = np.random.default_rng(16)
+    block = hm.Block()
+    small_table(block, [hm.ru_entry(0, True, True, 4, (1, 2, 3, 4), (1, 1, 1, 1))])
+    block.write(hm.A_CTRL, 1)
+    block.channel(channel_for(rng))
+    stray = hm.DataBeats(rng.integers(-9, 9, size=(3, 4, 2)), False, False, False, False, 0, 0, [False, True, False])
+    assert len(block.data(stray)) == 0 and block.irq_status == 0
+    first = short_symbol(rng, 20, mark=True, ppdu=True)
+    first.last[-1] = False
+    out = block.data(first)
+    assert len(out) == 20 and not out.last.any() and out.ppdu.tolist() == [True] + [False] * 19
+    out = block.data(short_symbol(rng, 5))
+    assert block.counters[hm.C_FRAMING] == 2 and out.last.tolist() == [False] * 4 + [True]
+    assert out.tone.tolist() == list(range(5)) and out.symbol.tolist() == [1] * 5
+    full = hm.DataBeats.symbol(rng.integers(-300, 300, size=(pkg.N_TONE + 2, 4, 2)))
+    full.last[:] = False
+    out = block.data(full)
+    assert len(out) == pkg.N_TONE and out.last[-1] and block.counters[hm.C_FRAMING] == 3
+    ordinary = short_symbol(rng, 3, ppdu=True)
+    block.data(ordinary)
+    assert block.counters[hm.C_SYMBOLS] == 4 and block.symbol_count == 3
+
+
+@test
+def ppdu_restart_and_commit():
+    rng = np.random.default_rng(17)
+    block = hm.Block()
+    small_table(block, [hm.ru_entry(0, True, True, 4, (1, 2, 3, 4), (1, 1, 1, 1))])
+    block.write(hm.A_CTRL, 1)
+    block.channel(channel_for(rng))
+    block.data(short_symbol(rng, 8, mark=True, ppdu=True))
+    block.data(short_symbol(rng, 8))
+    block.write(hm.A_GAIN, 0x80)
+    assert block.active["gain"] == 0x400
+    small_table(block, [hm.ru_entry(0, True, True, 2, (5, 6, 0, 0), (2, 2, 0, 0))])
+    block.write(hm.A_CTRL, 1)
+    block.data(short_symbol(rng, 8, mark=True))
+    assert block.commit_pending and block.active["gain"] == 0x400
+    out = block.data(short_symbol(rng, 8, mark=True, ppdu=True))
+    assert not block.commit_pending and block.active["gain"] == 0x80
+    assert out.users[0].tolist() == [5, 6, 0, 0] and out.lane_valid[0].tolist() == [True, True, False, False]
+    assert block.last_counters[hm.C_SYMBOLS] == 3 and block.counters[hm.C_SYMBOLS] == 1
+    assert block.last_counters[hm.C_TONES] == 24 and block.counters[hm.C_TONES] == 8
+    assert block.last_counters[hm.C_MISSING] == 1 and block.counters[hm.C_MISSING] == 1
+    assert out.symbol.tolist() == [0] * 8
+
+
+@test
+def ru_walk():
+    rng = np.random.default_rng(18)
+    block = hm.Block()
+    small_table(block, [
+        hm.ru_entry(0, True, False, 1, (1, 0, 0, 0), (1, 0, 0, 0)),
+        hm.ru_entry(2, True, False, 4, (2, 3, 4, 5), (2, 2, 2, 2)),
+        hm.ru_entry(3, False, False, 4, (6, 7, 8, 9), (1, 1, 1, 1)),
+        hm.ru_entry(3, True, False, 2, (10, 11, 0, 0), (0, 3, 0, 0)),
+        hm.ru_entry(9, True, True, 3, (12, 13, 14, 0), (6, 5, 4, 0)),
+        hm.ru_entry(0, True, False, 1, (99, 0, 0, 0), (1, 0, 0, 0)),
+    ])
+    block.write(hm.A_CTRL, 1)
+    block.channel(channel_for(rng))
+    out = block.data(short_symbol(rng, 20, mark=True, ppdu=True))
+    assert out.ru_index.tolist() == [0, 0, 1, 2, 3, 3, 3, 3, 3, 4] + [4] * 10
+    keep = out.keep.sum(axis=2)
+    assert keep[0].tolist() == [2, 0, 0, 0] and keep[2].tolist() == [4, 4, 4, 4] and keep[3].tolist() == [0, 0, 0, 0]
+    assert keep[4].tolist() == [1, 6, 0, 0] and keep[9].tolist() == [12, 10, 8, 0]
+    assert out.lane_valid[3].tolist() == [False] * 4 and out.users[3].tolist() == [6, 7, 8, 9]
+
+
+@test
+def vector_files_roundtrip():
+    rng = np.random.default_rng(19)
+    scenario = vectors.Scenario("roundtrip")
+    scenario.write_ru([hm.ru_entry(0, True, True, 4, (1, 2, 3, 4), (2, 2, 2, 2))])
+    scenario.commit()
+    scenario.channel(channel_for(rng))
+    scenario.data(short_symbol(rng, 40, mark=True, ppdu=True, phase=0x1234, slope=-5))
+    scenario.drain()
+    with tempfile.TemporaryDirectory() as folder:
+        path = scenario.write_files(folder)
+        lines = (path / "llr_expected.hex").read_text().split("\n")
+        assert len([line for line in lines if line]) == 40
+        assert not vectors.compare_files(path / "llr_expected.hex", path / "llr_expected.hex")
+        rows = vectors.read_llr_file(path / "llr_expected.hex")
+        out = scenario.outputs()
+        for n in (0, 7, 39):
+            assert np.array_equal(vectors.unpack_llr(rows[n][0]), out.llr[n])
+            assert rows[n][2] & 0xFFF == n and (rows[n][2] >> pkg.LU_PPDU) & 1 == (n == 0)
+        data = (path / "data_beats.hex").read_text().split("\n")[0].split()
+        assert int(data[0], 16) == 0x1234 << 4 | (0x10000 - 5) << 20 | 0b1110
+        ch = (path / "ch_beats.hex").read_text().split("\n")[0].split()
+        assert ch[0] == "1" and len(ch[2]) == 100
+        assert (path / "apb.txt").read_text().split("\n")[-2] == "end"
+
+
+@test
+def noise_free_scenario_decodes():
+    scenario = scenarios.qam4096(3)
+    assert all(bits is not None for bits in scenario.sent_bits)
+    for out, sent in zip(scenario.llr_beats, scenario.sent_bits):
+        kept = out.keep & ~out.no_channel[:, None, None]
+        assert kept.sum() == 4 * 12 * int((~scenarios.SKIPPED).sum())
+        assert np.array_equal((out.llr < 0)[kept], (sent == 1)[kept])
+
+
+@test
+def control_scenarios():
+    scenario = scenarios.registers(1)
+    lines = scenario.commands
+    assert "read 018 00000000 ffffffff 1" in lines and "write 7fc ffffffff f 1" in lines
+    assert "read 020 00000478 ffffffff 0" in lines and "read 020 0000ef78 ffffffff 0" in lines
+    assert "write 828 11223344 7 1" in lines and "read 828 11223344 ffffffff 0" in lines
+    assert "read 004 00000001 ffffffff 0" in lines and lines[-1].startswith("irq")
+    scenario = scenarios.framing(1)
+    model = scenario.model
+    assert model.counters[:6] == [5, 13288, 1, 1, 4, 4097]
+    assert model.irq_status == 0b10001
+    out = scenario.outputs()
+    assert out.last.sum() == 4 and len(out) == 13288
+
+
+@test
+def speed_of_a_full_qpsk_symbol():
+    rng = np.random.default_rng(20)
+    block = hm.Block()
+    small_table(block, [hm.ru_entry(0, True, True, 4, (1, 2, 3, 4), (1, 1, 1, 1))])
+    block.write(hm.A_CTRL, 1)
+    h = scenarios.rayleigh(rng, 300.0)
+    block.channel(hm.ChannelBeats.channel_set(h, 16))
+    x = scenarios.random_symbols(rng, 1, 4)
+    y = scenarios.received(rng, h, x, 16.0, 0x2345, 77)
+    start = time.time()
+    out = block.data(hm.DataBeats.symbol(y, mark=True, ppdu=True, phase=0x2345, slope=77))
+    elapsed = time.time() - start
+    print(f"    4,096-tone 4x4 QPSK symbol: {elapsed:.2f} s")
+    assert elapsed < 30.0
+    decided = (out.llr[:, :, :2] < 0).astype(int)
+    points, labels = float_ref.stream_points(1)
+    sent = np.array([[np.flatnonzero(np.isclose(points, v))[0] for v in row] for row in x])
+    assert (decided != labels[sent]).mean() < 1e-3
+
+
+def main():
+    passed, failed = 0, 0
+    only = [name for name in sys.argv[1:] if not name.startswith("-")]
+    skipped = [name[1:] for name in sys.argv[1:] if name.startswith("-")]
+    for function in TESTS:
+        if (only and function.__name__ not in only) or function.__name__ in skipped:
+            continue
+        start = time.time()
+        try:
+            function()
+        except Exception:
+            failed += 1
+            print(f"FAIL {function.__name__} ({time.time() - start:.1f} s)")
+            print("    " + traceback.format_exc().strip().replace("\n", "\n    "))
+        else:
+            passed += 1
+            print(f"pass {function.__name__} ({time.time() - start:.1f} s)")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

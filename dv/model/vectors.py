@@ -1,0 +1,169 @@
+import argparse
+import sys
+from pathlib import Path
+
+if __package__ in (None, ""):
+    sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+import numpy as np
+
+from dv.model import hsd_model as hm
+from dv.model.pkg import CH_TDATA_W, DATA_TDATA_W, DATA_TUSER_W, LLR_TUSER_W
+
+
+def hex_width(bits):
+    return (bits + 3) // 4
+
+
+class Scenario:
+    """Drives the model and records what a testbench needs to replay it."""
+
+    def __init__(self, name, k_best=hm.K_BEST):
+        self.name = name
+        self.model = hm.Block(k_best)
+        self.commands = []
+        self.channel_beats = []
+        self.data_beats = []
+        self.llr_beats = []
+        self.sent_bits = []
+
+    # apb
+    def write(self, address, data, strobe=0xF):
+        error = self.model.write(address, data, strobe)
+        self.commands.append(f"write {address:03x} {data & 0xFFFFFFFF:08x} {strobe:x} {int(error)}")
+        return error
+
+    def read(self, address):
+        data, error = self.model.read(address)
+        mask = self.model.read_mask(address) if data is not None else 0
+        self.commands.append(f"read {address:03x} {(data or 0) & mask:08x} {mask:08x} {int(error)}")
+        return data, error
+
+    def write_ru(self, entries):
+        for n, value in enumerate(entries):
+            self.write(hm.A_RU_WINDOW + 8 * n, value & 0xFFFFFFFF)
+            self.write(hm.A_RU_WINDOW + 8 * n + 4, value >> 32)
+
+    def commit(self):
+        self.write(hm.A_CTRL, 1)
+
+    # streams
+    def channel(self, beats):
+        self.model.channel(beats)
+        self.channel_beats.append(beats)
+        self.commands.append(f"channel {len(beats)}")
+
+    def data(self, beats, sent=None):
+        """sent: transmitted label bits (beats, 4, 12) of a symbol whose beats all leave as LLR beats."""
+        out = self.model.data(beats)
+        self.data_beats.append(beats)
+        self.llr_beats.append(out)
+        self.sent_bits.append(sent if sent is None or len(sent) == len(out) else None)
+        self.commands.append(f"data {len(beats)}")
+        return out
+
+    def sync(self, count):
+        """The first items of the next count commands meet in one cycle."""
+        self.commands.append(f"sync {count}")
+
+    def drain(self):
+        self.commands.append("drain")
+
+    def check_irq(self):
+        if self.model.deadline_known:
+            self.commands.append(f"irq {int(self.model.irq)}")
+
+    def idle(self, cycles):
+        self.commands.append(f"idle {cycles}")
+
+    def outputs(self):
+        return hm.LlrBeats.concat(self.llr_beats)
+
+    # files
+    def write_files(self, folder):
+        folder = Path(folder) / self.name
+        folder.mkdir(parents=True, exist_ok=True)
+        ch_width, data_width = hex_width(CH_TDATA_W), hex_width(DATA_TDATA_W)
+        with open(folder / "ch_beats.hex", "w") as stream:
+            for beats in self.channel_beats:
+                for n in range(len(beats)):
+                    stream.write(f"{beats.tuser(n):x} {int(beats.last[n]):x} {beats.tdata(n):0{ch_width}x}\n")
+        with open(folder / "data_beats.hex", "w") as stream:
+            for beats in self.data_beats:
+                for n in range(len(beats)):
+                    stream.write(f"{beats.tuser(n):0{hex_width(DATA_TUSER_W)}x} {int(beats.last[n]):x} {beats.tdata(n):0{data_width}x}\n")
+        with open(folder / "llr_expected.hex", "w") as stream:
+            for beats in self.llr_beats:
+                # byte 12t + j of tdata is llr[t, j], so the hex text is the byte row reversed
+                data = (beats.llr.reshape(len(beats), 48) & 0xFF).astype(np.uint8)[:, ::-1]
+                keep = np.packbits(beats.keep.reshape(len(beats), 48)[:, ::-1], axis=1)
+                for n in range(len(beats)):
+                    stream.write(
+                        f"{data[n].tobytes().hex()} {keep[n].tobytes().hex()} "
+                        f"{beats.tuser(n):0{hex_width(LLR_TUSER_W)}x} {int(beats.last[n]):x} "
+                        f"{int(beats.tuser_mask[n]):0{hex_width(LLR_TUSER_W)}x}\n"
+                    )
+        (folder / "apb.txt").write_text("\n".join(self.commands + ["end"]) + "\n")
+        if self.sent_bits and all(bits is not None for bits in self.sent_bits):
+            with open(folder / "sent_bits.hex", "w") as stream:
+                for bits in self.sent_bits:
+                    weights = np.left_shift(np.int64(1), np.arange(48, dtype=np.int64)).astype(object)
+                    for row in bits.reshape(len(bits), 48).astype(object):
+                        stream.write(f"{int((row * weights).sum()):012x}\n")
+        return folder
+
+
+def read_llr_file(path):
+    """Beats of an llr_expected.hex or of a captured output file of the same format."""
+    rows = []
+    for line in Path(path).read_text().split("\n"):
+        fields = line.split()
+        if not fields:
+            continue
+        rows.append([int(value, 16) for value in fields[:4]])
+    return rows
+
+
+def unpack_llr(tdata):
+    values = np.zeros((4, 12), dtype=np.int64)
+    for t in range(4):
+        for j in range(12):
+            byte = (tdata >> (8 * (12 * t + j))) & 0xFF
+            values[t, j] = byte - 256 if byte >= 128 else byte
+    return values
+
+
+def compare_files(expected_path, actual_path, limit=10):
+    """Beat-by-beat comparison under the expected file's TUSER mask. Returns a list of short cases."""
+    expected = [line.split() for line in Path(expected_path).read_text().split("\n") if line.strip()]
+    actual = read_llr_file(actual_path)
+    cases = []
+    if len(expected) != len(actual):
+        cases.append(f"beat count {len(actual)}, expected {len(expected)}")
+    for n, (want, got) in enumerate(zip(expected, actual)):
+        tdata, tkeep, tuser, tlast, mask = (int(v, 16) for v in want)
+        if (tdata, tkeep, tuser & mask, tlast) != (got[0], got[1], got[2] & mask, got[3]):
+            cases.append(f"beat {n}: tone {tuser & 0xFFF}, tdata/tkeep/tuser/tlast differ")
+            if len(cases) >= limit:
+                break
+    return cases
+
+
+def main(argv=None):
+    from dv.model import scenarios
+
+    parser = argparse.ArgumentParser(description="write test vectors of the reference model")
+    parser.add_argument("--out", default="build/vectors")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("names", nargs="*", help="scenarios (default all)")
+    args = parser.parse_args(argv)
+    names = args.names or list(scenarios.SCENARIOS)
+    for name in names:
+        scenario = scenarios.SCENARIOS[name](args.seed)
+        folder = scenario.write_files(args.out)
+        print(f"{name}: {sum(len(b) for b in scenario.data_beats)} data beats, {sum(len(b) for b in scenario.llr_beats)} LLR beats -> {folder}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
