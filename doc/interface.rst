@@ -208,7 +208,10 @@ spacing of accepted data beats is preserved at the output.
 * reset is asserted,
 * the previous cycle was an output stall,
 * the tone's channel record pair has not yet been written (a trailing read,
-  see *Architecture*, *Channel store*).
+  see *Architecture*, *Channel store*),
+* two or more completed record pairs wait to be written to the bank that the
+  tone reads (possible only after data framing errors, which can make reads
+  of one bank more frequent than every other cycle).
 
 A receiver that holds ``i_llr_tready`` low while ``o_llr_tvalid`` is low
 causes no stall.
@@ -518,7 +521,8 @@ Requests that meet
      - the flag stays set
    * - a channel set discarded while detection reads its bank
      - the bank becomes invalid, the remaining tones of the symbol are
-       emitted with zero LLRs and the no-channel bit
+       emitted with zero LLRs and the no-channel bit, and a tone accepted in
+       the cycle of the discard keeps its record
    * - an output stall and an accepted data beat
      - the beat is accepted and keeps its latency rule, TREADY is low in
        the next cycle
