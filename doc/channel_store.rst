@@ -1,0 +1,285 @@
+Channel store
+=============
+
+The channel store holds the QR records of two channel sets, one per bank,
+while detection reads one of them. Each bank is one RAM wrapper instance
+(``hsd_ram_sp``) of 2,048 words. A word holds the records of tones ``2p``
+(low half) and ``2p + 1`` (high half), 1,712 bits in all, and is tiled onto
+44 macros of 2,048 x 39 bits, so the store uses 88 macros. Elaboration fails
+if a pair of records no longer fits the macros that the package budgets. The
+macros have a single port, so a bank is either read or written in a cycle.
+
+Bank states
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - state
+     - the bank holds
+   * - 0
+     - invalid
+     - nothing that may serve
+   * - 1
+     - writing
+     - a set whose pairs are not all written, not yet used
+   * - 2
+     - ready
+     - a complete set, not yet used
+   * - 3
+     - active
+     - the complete set that serves detection
+   * - 4
+     - active writing
+     - the set that serves detection while its pairs are still written
+
+The state follows from three facts kept per bank: whether the bank holds a
+set that may still serve, the number of its pairs written, and whether it is
+the active bank. The active bank is a pointer that is 0 after reset, when
+both banks are invalid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - when
+     - effect
+   * - claim
+     - the first beat of a set is accepted
+     - the non-active bank becomes writing and its written count is cleared,
+       a set it held is dropped
+   * - discard
+     - a set ends with a wrong length, or a first beat arrives inside it
+     - the set's bank becomes invalid
+   * - swap
+     - a marked start beat is accepted while the non-active bank is writing
+       or ready
+     - the non-active bank becomes active and the previously active bank
+       becomes invalid
+   * - missing channel
+     - a marked start beat is accepted while the non-active bank is invalid
+     - no change
+   * - complete
+     - the last pair of the set is written
+     - writing becomes ready, active writing becomes active
+
+The previously active bank becomes invalid at a swap because its set has
+been used. Were it kept as ready, a later mark without a new set would swap
+back to an old channel instead of raising the missing-channel flag.
+
+Events of one cycle apply in the order swap, claim, discard. A claim and a
+swap never share a cycle, because the channel port's TREADY is low in the
+cycle in which a swapping beat is accepted, and the claim follows one cycle
+later on the new non-active bank. A discard of the bank claimed in the same
+cycle is the new set's own discard (a first beat that also carries TLAST).
+
+A tone takes its bank and its channel flag at acceptance from the state
+before that cycle's events, except that a marked beat that swaps already
+uses the new bank. A tone accepted in the cycle in which its set is
+discarded is therefore still detected with its record, which was written
+before the tone was accepted.
+
+Set identification
+------------------
+
+Records reach the store about the QR depth after their beats, so a bank can
+receive records of a set that has since been dropped or discarded. Each beat
+goes to the QR with a 13-bit tag that the QR returns with the record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 11:0
+     - tone index in the set
+   * - 12
+     - bank claimed by the set
+
+A record is written only while its set owns the bank. The store counts, per
+bank, the claims whose first record (tone 0) has not yet left the QR. While
+that count is not zero, every record that arrives for the bank belongs to an
+older set and is dropped. When it is zero, a record is kept if the bank is
+not invalid. The QR keeps the order of its beats, so this tells the sets
+apart without an identifier that could wrap. The count is 9 bits wide and an
+assertion checks that it never exceeds 302, the QR depth bound plus two, which
+holds because at most one claim is accepted per cycle.
+
+Pair buffer
+-----------
+
+The writer keeps the even record of a pair in a register and, when the odd
+record arrives, pushes the word with its bank and pair address into a pair
+buffer of four entries. The head of the buffer is written in any cycle in
+which its bank is not read, since reads take priority on the single port.
+Pairs of one set are written in tone order, and each write advances the
+written count of its bank. A claim, discard or swap that ends a bank's set
+marks that bank's buffered pairs stale, and stale pairs leave the buffer
+without being written.
+
+Detection reads one word per pair of tones and the QR completes a pair at
+most every other cycle, so with correct framing the buffer holds at most one
+pair at the start of a cycle. Data framing errors can make reads of a bank
+more frequent, because a start beat inside a symbol restarts the tone count
+and tone 0 can then be read in consecutive cycles. To keep the buffer from
+overflowing, the data port's TREADY is held low while two or more pairs wait.
+This never happens with correct framing, and the testbench checks that it
+only follows a data framing error.
+
+Trailing reads
+--------------
+
+Detection may read a bank whose set is still being written. Pair ``p`` of a
+bank is readable once the bank's written count exceeds ``p``. A data beat
+whose tone needs a pair that is not yet readable is not accepted until it
+is. The check uses the registered written count, so a beat is accepted no
+earlier than two cycles after the odd record of its pair leaves the QR, and
+a waiting beat is accepted no later than four cycles after it. After a swap
+to a set that has just started, tone 0 waits about the QR depth (303 cycles
+measured with a 300-cycle QR, 43 with a 40-cycle QR). A skipped tone waits
+like any other, because its odd partner may need the pair.
+
+When the set being read is discarded, its bank becomes invalid and a waiting
+beat is accepted at once as a tone without channel. Such a tone carries
+``no_channel`` in its job and tag and an all-zero record.
+
+Note that the wait has no upper bound of its own. A mark that swaps to a
+writing set waits until that set's pair is written, and every new first beat
+on the channel port replaces the set in the non-active bank. A channel source
+that keeps starting sets shorter than the QR depth can therefore hold the
+data port indefinitely. Sets of 4,096 beats cannot, because each outlasts the
+QR depth.
+
+Read path and freeze boundary
+-----------------------------
+
+The read runs in the front of the data pipeline, whose stages never freeze.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycle after acceptance
+     - work
+   * - 1
+     - 1
+     - beat, tone, bank and channel flag registered
+   * - 2
+     - 2
+     - pair read for an even tone with channel, gain, clip and RU copy
+       validity taken
+   * - 3
+     - 3
+     - macro output, odd record held, RU walk
+   * - boundary
+     - 4
+     - job, tag and record presented, first frozen stage
+
+The pair is read for the even tone only. The odd half of the macro output is
+held in a register of the front. The odd tone of a pair is always accepted
+after its even tone and before the next even tone, so it finds its record in
+that register however long the gap between them.
+
+The store's result register is the record field of the boundary register
+and the only register on the read path that freezes. An output stall in
+cycle ``c`` drops the data port's TREADY in ``c + 1`` and freezes the
+boundary in ``c + 4``. The slot refused in ``c + 1`` is exactly the one that
+reaches the boundary in ``c + 4``, so a freeze only ever meets an empty slot
+and no read result is lost or repeated. Assertions check that no valid tone
+and no read result reach the boundary in a frozen cycle.
+
+The simulation models of the macros drive noise on their outputs after every
+cycle without a read, so logic that relied on a held output would fail the
+tests.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - description
+   * - ``i_claim``
+     - in
+     - first beat of a set accepted
+   * - ``i_discard[1:0]``
+     - in
+     - the set in each bank is discarded, applied after a claim
+   * - ``i_swap_request``
+     - in
+     - marked start beat accepted
+   * - ``o_swap``, ``o_swap_ready``
+     - out
+     - the request swaps, the non-active bank is writing or ready
+   * - ``o_claim_bank``, ``o_active_bank``
+     - out
+     - bank a claim takes, active bank
+   * - ``o_bank_live[1:0]``, ``o_pairs_written[1:0]``
+     - out
+     - per bank, not invalid and pairs written
+   * - ``o_bank_state[1:0]``
+     - out
+     - state codes of the table above
+   * - ``i_write_valid``, ``i_write_bank``, ``i_write_tone``,
+       ``i_write_record``
+     - in
+     - record from the QR with its tag
+   * - ``o_write_backlog``
+     - out
+     - two or more pairs wait, hold the data port
+   * - ``i_read_enable``, ``i_read_bank``, ``i_read_pair``
+     - in
+     - pair read in stage 2
+   * - ``i_result_take``, ``i_result_odd``
+     - in
+     - stage 3 holds a tone with channel, and its parity
+   * - ``i_freeze``
+     - in
+     - boundary frozen
+   * - ``o_record``
+     - out
+     - record of the boundary tone, zero without channel
+
+Verification
+------------
+
+The testbench drives ``hsd_ingress``, which contains the store, through its
+ports from a model written from the interface specification. A fixed-delay
+stand-in replaces the QR and builds each record from its beat, so every
+record names the set and tone it came from. The model predicts each tone's
+job and tag, the event pulses, both TREADY signals and the bank states, and
+checks the tone at the boundary exactly four cycles after acceptance plus
+the frozen cycles. It runs at 64 tones behind a 40-cycle and a 300-cycle QR
+and at 4,096 tones behind a 300-cycle QR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - covers
+   * - set claimed 3 cycles before to 5 cycles after a marked beat, after a
+       ready set in the same bank
+     - back-to-back sets into one bank, same-cycle claim and swap
+   * - set started 2 cycles before its marked symbol
+     - stall after a swap to a set in progress
+   * - set cut short while its bank is read
+     - discard while reading, no-channel tones
+   * - one stall at 9 offsets around a symbol boundary with a swap
+     - freeze landing 1, 2 and 3 cycles after reads
+   * - set claimed 0 to 3 cycles after the previous set of its bank
+     - stale pairs in the buffer
+   * - start beats in consecutive cycles during a trailing read
+     - write backlog
+   * - one-beat and short symbols with PPDU starts and a commit
+     - RU refetch at PPDU starts
+   * - reset in mid-traffic and beats in the first cycle after it
+     - reset
+   * - random soak with framing errors, commits, stalls and resets
+     - interleavings
+
+A separate check drives the RAM wrapper alone at 256 x 64, 8,192 x 40 and
+300 x 20 against a shadow copy. Both run in the two-state and the four-state
+simulators, and from a random initial state in the latter.

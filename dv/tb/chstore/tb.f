@@ -1,0 +1,12 @@
+rtl/hsd_pkg.sv
+rtl/hsd_ram_sp.sv
+rtl/hsd_chstore.sv
+rtl/hsd_ru_walk.sv
+rtl/hsd_ingress_channel.sv
+rtl/hsd_ingress_data.sv
+rtl/hsd_ingress.sv
+dv/models/fakeram7_2048x39.sv
+dv/models/fakeram7_256x32.sv
+dv/tb/chstore/chstore_env.sv
+dv/tb/chstore/ram_check.sv
+dv/tb/chstore/tb.sv

@@ -1,0 +1,329 @@
+module hsd_ingress_data
+  import hsd_pkg::*;
+#(
+    parameter int TONE_COUNT = hsd_pkg::N_TONE,
+    localparam int PAIR_W = $clog2(TONE_COUNT / 2),
+    localparam int COUNT_W = $clog2(TONE_COUNT / 2 + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // data port
+    input  logic                    i_data_tvalid,
+    output logic                    o_data_tready,
+    input  logic [DATA_TDATA_W-1:0] i_data_tdata,
+    input  logic [DATA_TUSER_W-1:0] i_data_tuser,
+    input  logic                    i_data_tlast,
+
+    // flow control
+    input logic i_stall_r,
+    input logic i_freeze,
+
+    // channel store state
+    input logic                    i_active_bank,
+    input logic [1:0]              i_bank_live,
+    input logic [1:0][COUNT_W-1:0] i_pairs_written,
+    input logic                    i_swap_ready,
+    input logic                    i_write_backlog,
+
+    // channel store control
+    output logic                 o_swap_request,
+    output logic                 o_swap_accept,
+    output logic                 o_read_enable,
+    output logic                 o_read_bank,
+    output logic    [PAIR_W-1:0] o_read_pair,
+    output logic                 o_result_take,
+    output logic                 o_result_odd,
+    input  record_t              i_record,
+
+    // registers
+    output logic                     o_ru_read_enable,
+    output logic      [RU_IDX_W-1:0] o_ru_read_address,
+    input  ru_entry_t                i_ru_read_data,
+    input  logic                     i_ru_copy_valid,
+    input  logic      [  GAIN_W-1:0] i_gain,
+    input  logic      [  CLIP_W-1:0] i_clip,
+
+    // events
+    output logic o_symbol_start,
+    output logic o_ppdu_start_accept,
+    output logic o_framing_error,
+    output logic o_missing_channel,
+
+    // boundary
+    output logic      o_job_valid,
+    output tone_job_t o_job,
+    output tone_tag_t o_tag
+);
+
+  localparam logic [TONE_W-1:0] LAST_TONE = TONE_W'(TONE_COUNT - 1);
+
+  typedef struct packed {
+    logic [N_RX-1:0][CPLX_W-1:0] y;
+    logic [TONE_W-1:0]           tone;
+    logic                        skip;
+    logic                        start;
+    logic                        ppdu;
+    logic                        last_tone;
+    logic [SYMCNT_W-1:0]         symbol;
+    logic [PHASE_W-1:0]          phase;
+    logic [SLOPE_W-1:0]          slope;
+    logic                        bank;
+    logic                        channel;
+    logic [GAIN_W-1:0]           gain;
+    logic [CLIP_W-1:0]           clip;
+    logic                        copy_valid;
+  } front_t;
+
+  // beat decode
+  logic start;
+  logic marked;
+  logic ppdu;
+  logic is_tone;
+  logic [TONE_W-1:0] tone;
+  logic swap_here;
+  logic bank;
+  logic channel;
+  logic ready_next;
+  logic ready_first;
+  logic ready_swap;
+  logic pair_ready;
+  logic accept;
+  logic tone_accept;
+  logic last_tone;
+  logic length_error;
+
+  // symbol state
+  logic in_symbol_r;
+  logic [TONE_W-1:0] tone_r;
+  logic [SYMCNT_W-1:0] symbol_r;
+  logic [SYMCNT_W-1:0] symbol_next_r;
+  logic [SYMCNT_W-1:0] symbol;
+  logic [PHASE_W-1:0] phase_r;
+  logic [SLOPE_W-1:0] slope_r;
+
+  // front stages and boundary
+  logic [3:1] valid_r;
+  front_t s1_r;
+  front_t s2_r;
+  // the walk fields and the bank of the last front stage are read by other stages only
+  // verilator lint_off UNUSEDSIGNAL
+  front_t s3_r;
+  front_t s1_nxt;
+  ru_entry_t ru_entry;
+  ru_entry_t ru_used;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [RU_IDX_W-1:0] ru_index;
+  logic [N_STREAM-1:0] lane_valid;
+  logic job_valid_r;
+  tone_job_t job_r;
+  tone_tag_t tag_r;
+
+  assign start = i_data_tuser[DU_START];
+  assign marked = start && i_data_tuser[DU_MARK];
+  assign ppdu = marked && i_data_tuser[DU_PPDU];
+  assign is_tone = start || in_symbol_r;
+  assign tone = start ? '0 : tone_r;
+
+  // bank of the beat, a marked start swaps first
+  assign swap_here = marked && i_swap_ready;
+  assign bank = swap_here ? !i_active_bank : i_active_bank;
+  assign channel = swap_here || i_bank_live[i_active_bank];
+
+  // pair written for the three cases a beat can be, so the beat's flags only select
+  assign ready_next = !i_bank_live[i_active_bank] || i_pairs_written[i_active_bank] > COUNT_W'(tone_r >> 1);
+  assign ready_first = !i_bank_live[i_active_bank] || i_pairs_written[i_active_bank] != '0;
+  assign ready_swap = i_pairs_written[!i_active_bank] != '0;
+  assign pair_ready = !start ? ready_next : swap_here ? ready_swap : ready_first;
+
+  // the backlog term only rises after framing errors, when reads of one bank come faster than every other cycle
+  assign o_data_tready = i_rst_n && !i_stall_r && !i_write_backlog && (!is_tone || pair_ready);
+  assign accept = i_data_tvalid && o_data_tready;
+  assign tone_accept = accept && is_tone;
+
+  // symbol framing
+  assign last_tone = i_data_tlast || tone == LAST_TONE;
+  assign length_error = i_data_tlast != (tone == LAST_TONE);
+  assign symbol = ppdu ? '0 : symbol_next_r;
+
+  assign o_symbol_start = accept && start;
+  assign o_ppdu_start_accept = accept && ppdu;
+  assign o_framing_error = accept && ((start && in_symbol_r) || (is_tone && length_error));
+  assign o_missing_channel = accept && ((marked && !i_swap_ready) || (is_tone && !channel));
+  assign o_swap_request = accept && marked;
+  assign o_swap_accept = accept && swap_here;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_symbol_r   <= 1'b0;
+      tone_r        <= '0;
+      symbol_r      <= '0;
+      symbol_next_r <= '0;
+    end else begin
+      if (tone_accept) begin
+        in_symbol_r <= !last_tone;
+        tone_r      <= tone + 1'b1;
+      end
+      if (accept && start) begin
+        symbol_r      <= symbol;
+        symbol_next_r <= symbol + 1'b1;
+      end
+    end
+  end
+
+  // phase and slope hold for the whole symbol
+  always_ff @(posedge i_clk) begin
+    if (accept && start) begin
+      phase_r <= i_data_tuser[DU_PHASE+:PHASE_W];
+      slope_r <= i_data_tuser[DU_SLOPE+:SLOPE_W];
+    end
+  end
+
+  always_comb begin
+    s1_nxt.y = i_data_tdata;
+    s1_nxt.tone = tone;
+    s1_nxt.skip = i_data_tuser[DU_SKIP];
+    s1_nxt.start = start;
+    s1_nxt.ppdu = ppdu;
+    s1_nxt.last_tone = last_tone;
+    s1_nxt.symbol = start ? symbol : symbol_r;
+    s1_nxt.phase = start ? i_data_tuser[DU_PHASE+:PHASE_W] : phase_r;
+    s1_nxt.slope = start ? i_data_tuser[DU_SLOPE+:SLOPE_W] : slope_r;
+    s1_nxt.bank = bank;
+    s1_nxt.channel = channel;
+    s1_nxt.gain = '0;
+    s1_nxt.clip = '0;
+    s1_nxt.copy_valid = 1'b0;
+  end
+
+  // front stages never freeze
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[2:1], tone_accept};
+    end
+  end
+
+  // a commit lands at the end of the ppdu-start cycle, so active values are taken one cycle later
+  always_ff @(posedge i_clk) begin
+    if (tone_accept) begin
+      s1_r <= s1_nxt;
+    end
+    s2_r            <= s1_r;
+    s2_r.gain       <= i_gain;
+    s2_r.clip       <= i_clip;
+    s2_r.copy_valid <= i_ru_copy_valid;
+    s3_r            <= s2_r;
+  end
+
+  // channel-store read of the pair, the odd tone uses the held half
+  assign o_read_enable = valid_r[2] && s2_r.channel && !s2_r.tone[0];
+  assign o_read_bank   = s2_r.bank;
+  assign o_read_pair   = s2_r.tone[PAIR_W:1];
+  assign o_result_take = valid_r[3] && s3_r.channel;
+  assign o_result_odd  = s3_r.tone[0];
+
+  hsd_ru_walk u_walk (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_s1_valid       (valid_r[1]),
+      .i_s1_ppdu        (s1_r.ppdu),
+      .i_s2_valid       (valid_r[2]),
+      .i_s2_start       (s2_r.start),
+      .i_s2_ppdu        (s2_r.ppdu),
+      .i_s3_valid       (valid_r[3]),
+      .i_s3_start       (s3_r.start),
+      .i_s3_tone        (s3_r.tone),
+      .o_ru_read_enable (o_ru_read_enable),
+      .o_ru_read_address(o_ru_read_address),
+      .i_ru_read_data   (i_ru_read_data),
+      .o_entry          (ru_entry),
+      .o_index          (ru_index)
+  );
+
+  // lanes of the entry
+  assign ru_used = s3_r.copy_valid ? ru_entry : '0;
+
+  always_comb begin
+    for (int lane = 0; lane < N_STREAM; lane++) begin
+      lane_valid[lane] = !s3_r.skip && ru_used.active && lane <= int'(ru_used.streams_minus_one);
+    end
+  end
+
+  // boundary, the first frozen stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_valid_r <= 1'b0;
+    end else if (!i_freeze) begin
+      job_valid_r <= valid_r[3];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      job_r.record            <= '0;
+      job_r.no_channel        <= !s3_r.channel;
+      job_r.clip              <= s3_r.clip;
+      job_r.gain              <= s3_r.gain;
+      job_r.lane_valid        <= lane_valid;
+      job_r.streams_minus_one <= ru_used.streams_minus_one;
+      job_r.modulation        <= ru_used.modulation;
+      job_r.slope             <= s3_r.slope;
+      job_r.phase             <= s3_r.phase;
+      job_r.tone              <= s3_r.tone;
+      job_r.y                 <= s3_r.y;
+
+      tag_r.no_channel        <= !s3_r.channel;
+      tag_r.ppdu_start        <= s3_r.ppdu;
+      tag_r.ru_index          <= s3_r.copy_valid ? ru_index : '0;
+      tag_r.lane_valid        <= lane_valid;
+      tag_r.user              <= ru_used.user;
+      tag_r.symbol            <= s3_r.symbol;
+      tag_r.tone              <= s3_r.tone;
+      tag_r.last_tone         <= s3_r.last_tone;
+      tag_r.skip              <= s3_r.skip;
+    end
+  end
+
+  // the record part of the boundary is the store's result register
+  always_comb begin
+    o_job = job_r;
+    o_job.record = i_record;
+  end
+
+  assign o_job_valid = job_valid_r;
+  assign o_tag = tag_r;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  assert property (i_freeze |-> !valid_r[3])
+  else $error("hsd_ingress_data: tone %0d reached the boundary in a frozen cycle", s3_r.tone);
+
+  assert property (i_data_tvalid && !o_data_tready |=> i_data_tvalid && $stable(
+      {i_data_tdata, i_data_tuser, i_data_tlast}
+  ))
+  else $error("hsd_ingress_data: data beat withdrawn or changed before it was accepted");
+
+  assert property (disable iff (1'b0) !i_rst_n |-> !o_data_tready)
+  else $error("hsd_ingress_data: ready in reset");
+
+  assert property (i_stall_r |-> !o_data_tready)
+  else $error("hsd_ingress_data: ready in the cycle after a stall");
+
+  assert property (in_symbol_r |-> tone_r != '0)
+  else $error("hsd_ingress_data: tone count zero inside a frame");
+
+  assert property (o_read_enable |=> o_result_take && !o_result_odd)
+  else $error("hsd_ingress_data: read result without its tone");
+
+  cover property (tone_accept && swap_here);
+  cover property (i_data_tvalid && is_tone && !pair_ready && !i_stall_r);
+  cover property (o_framing_error);
+  cover property (i_write_backlog);
+`endif
+
+endmodule
