@@ -1,0 +1,805 @@
+module tb;
+  import hsd_pkg::*;
+
+  localparam int CYCLE_LIMIT = 200000;
+  localparam int SEED = 32'h0a9b_4e11;
+  localparam int VARIANTS = 2;
+  localparam int NARROW_W = 5;
+  localparam int COUNTERS = 9;
+  localparam int ENTRIES = 256;
+
+  // register map from the interface chapter
+  localparam logic [11:0] A_ID = 12'h000;
+  localparam logic [11:0] A_CTRL = 12'h004;
+  localparam logic [11:0] A_STATUS = 12'h008;
+  localparam logic [11:0] A_IRQ_STATUS = 12'h00C;
+  localparam logic [11:0] A_IRQ_ENABLE = 12'h010;
+  localparam logic [11:0] A_LATENCY = 12'h014;
+  localparam logic [11:0] A_GAIN = 12'h020;
+  localparam logic [11:0] A_CLIP = 12'h024;
+  localparam logic [11:0] A_DEADLINE = 12'h028;
+  localparam logic [11:0] A_COUNT = 12'h100;
+  localparam logic [11:0] A_LAST_COUNT = 12'h140;
+  localparam logic [11:0] A_RU = 12'h800;
+  localparam logic [11:0] PLAIN_REGISTERS[9] = '{
+      A_IRQ_ENABLE,
+      A_GAIN,
+      A_CLIP,
+      A_DEADLINE,
+      A_ID,
+      A_STATUS,
+      A_LATENCY,
+      A_COUNT + 12'h010,
+      A_LAST_COUNT + 12'h020
+  };
+  localparam logic [11:0] SHADOWED[4] = '{A_GAIN, A_CLIP, A_DEADLINE, A_RU + 12'h1A8};
+
+  typedef enum int {
+    PHASE_IDLE,
+    PHASE_SETUP,
+    PHASE_ACCESS
+  } phase_e;
+
+  typedef struct {
+    bit          write;
+    logic [11:0] address;
+    logic [31:0] data;
+    logic [3:0]  strobe;
+  } transfer_t;
+
+  typedef struct {
+    logic [31:0] irq_status;
+    logic [31:0] irq_enable;
+    logic [15:0] shadow_gain;
+    logic [6:0]  shadow_clip;
+    logic [15:0] shadow_deadline;
+    logic [15:0] gain;
+    logic [6:0]  clip;
+    logic [15:0] deadline;
+    bit          pending;
+    bit          active_copy;
+    bit          copy_valid;
+    logic [31:0] count[VARIANTS][COUNTERS];
+    logic [31:0] last[VARIANTS][COUNTERS];
+  } model_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // apb and side inputs
+  logic                  psel = 1'b0;
+  logic                  penable = 1'b0;
+  logic                  pwrite = 1'b0;
+  logic      [11:0]      paddr = '0;
+  logic      [31:0]      pwdata = '0;
+  logic      [ 3:0]      pstrb = '0;
+  logic      [ 2:0]      pprot = '0;
+  logic                  ru_read_enable = 1'b0;
+  logic      [ 7:0]      ru_read_address = '0;
+  logic      [ 1:0][2:0] bank_state = '0;
+  logic                  active_bank = 1'b0;
+  logic                  ppdu_start_accept = 1'b0;
+  logic                  symbol_start = 1'b0;
+  logic                  channel_set_done = 1'b0;
+  logic                  swap = 1'b0;
+  logic                  framing_error_data = 1'b0;
+  logic                  framing_error_channel = 1'b0;
+  logic                  missing_channel = 1'b0;
+  logic                  ppdu_tone_out = 1'b0;
+  logic                  tone_out = 1'b0;
+  logic                  deadline_miss = 1'b0;
+  logic                  timer_overflow = 1'b0;
+  logic                  saturation = 1'b0;
+  logic                  clip_event = 1'b0;
+
+  // outputs of both instances
+  logic      [31:0]      prdata                       [VARIANTS];
+  logic                  pready                       [VARIANTS];
+  logic                  pslverr                      [VARIANTS];
+  logic                  irq                          [VARIANTS];
+  logic      [15:0]      gain                         [VARIANTS];
+  logic      [ 6:0]      clip                         [VARIANTS];
+  logic      [15:0]      deadline                     [VARIANTS];
+  ru_entry_t             ru_read_data                 [VARIANTS];
+  logic                  ru_copy_valid                [VARIANTS];
+
+  for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_dut
+    hsd_regs #(
+        .COUNT_W(variant == 0 ? 32 : NARROW_W)
+    ) u_regs (
+        .i_clk                  (clk),
+        .i_rst_n                (rst_n),
+        .i_psel                 (psel),
+        .i_penable              (penable),
+        .i_pwrite               (pwrite),
+        .i_paddr                (paddr),
+        .i_pwdata               (pwdata),
+        .i_pstrb                (pstrb),
+        .i_pprot                (pprot),
+        .o_prdata               (prdata[variant]),
+        .o_pready               (pready[variant]),
+        .o_pslverr              (pslverr[variant]),
+        .o_irq                  (irq[variant]),
+        .o_gain                 (gain[variant]),
+        .o_clip                 (clip[variant]),
+        .o_deadline             (deadline[variant]),
+        .i_ru_read_enable       (ru_read_enable),
+        .i_ru_read_address      (ru_read_address),
+        .o_ru_read_data         (ru_read_data[variant]),
+        .o_ru_copy_valid        (ru_copy_valid[variant]),
+        .i_bank_state           (bank_state),
+        .i_active_bank          (active_bank),
+        .i_ppdu_start_accept    (ppdu_start_accept),
+        .i_symbol_start         (symbol_start),
+        .i_channel_set_done     (channel_set_done),
+        .i_swap                 (swap),
+        .i_framing_error_data   (framing_error_data),
+        .i_framing_error_channel(framing_error_channel),
+        .i_missing_channel      (missing_channel),
+        .i_ppdu_tone_out        (ppdu_tone_out),
+        .i_tone_out             (tone_out),
+        .i_deadline_miss        (deadline_miss),
+        .i_timer_overflow       (timer_overflow),
+        .i_saturation           (saturation),
+        .i_clip                 (clip_event)
+    );
+  end
+
+  // reference state
+  model_t           model;
+  logic      [63:0] table_data                     [       2] [ENTRIES];
+  bit               table_known                    [       2] [ENTRIES] [2];
+
+  int               passed = 0;
+  int               failed = 0;
+  int               cycle = 0;
+
+  // apb sequencer
+  transfer_t        queue                          [       $];
+  transfer_t        active;
+  phase_e           phase = PHASE_IDLE;
+  bit               first_access = 1'b0;
+  bit               access_done = 1'b0;
+  logic      [31:0] expected_read                  [VARIANTS];
+  bit               back_to_back = 1'b1;
+  int               completed = 0;
+  int               last_done_cycle = -1;
+  bit               last_refused = 1'b0;
+  logic      [31:0] last_read                      [VARIANTS];
+
+  // ingress read port
+  bit               read_pending = 1'b0;
+  bit               read_copy;
+  logic      [ 7:0] read_address;
+  int               ru_port_checks = 0;
+
+  // coverage of the races
+  int               counter_restart_with_event = 0;
+  int               clear_with_event = 0;
+  int               saturated_reads = 0;
+  int               refused_writes = 0;
+
+  task automatic check(input bit condition, input string message);
+    if (condition) passed++;
+    else begin
+      failed++;
+      $error("cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  function automatic logic [31:0] saturate(input logic [31:0] value, input int variant);
+    if (variant == 1 && value > 32'((1 << NARROW_W) - 1)) return 32'((1 << NARROW_W) - 1);
+    return value;
+  endfunction
+
+  function automatic bit is_ru(input logic [11:0] address);
+    return address >= A_RU;
+  endfunction
+
+  function automatic int counter_index(input logic [11:0] address, input logic [11:0] base);
+    int word;
+    word = (int'(address) - int'(base)) >> 2;
+    if (address >= base && word < COUNTERS) return word;
+    return -1;
+  endfunction
+
+  function automatic bit is_mapped(input logic [11:0] address);
+    logic [11:0] word;
+    word = {address[11:2], 2'b00};
+    return word inside {A_ID, A_CTRL, A_STATUS, A_IRQ_STATUS, A_IRQ_ENABLE, A_LATENCY, A_GAIN, A_CLIP, A_DEADLINE} ||
+        counter_index(
+        word, A_COUNT
+    ) >= 0 || counter_index(
+        word, A_LAST_COUNT
+    ) >= 0 || is_ru(
+        word
+    );
+  endfunction
+
+  // value a read returns, taken from the model in its setup cycle
+  function automatic logic [31:0] read_value(input logic [11:0] address, input int variant);
+    logic [11:0] word;
+    int entry;
+    word = {address[11:2], 2'b00};
+    if (is_ru(word)) begin
+      entry = (int'(word) - int'(A_RU)) >> 3;
+      return word[2] ? table_data[!model.active_copy][entry][63:32] : table_data[!model.active_copy][entry][31:0];
+    end
+    case (word)
+      A_ID: return 32'h4853_4401;
+      A_CTRL: return {31'b0, model.pending};
+      A_STATUS: return {21'b0, model.pending, model.active_copy, active_bank, 1'b0, bank_state[1], 1'b0, bank_state[0]};
+      A_IRQ_STATUS: return model.irq_status;
+      A_IRQ_ENABLE: return model.irq_enable;
+      A_LATENCY: return 32'(LATENCY);
+      A_GAIN: return {16'b0, model.shadow_gain};
+      A_CLIP: return {25'b0, model.shadow_clip};
+      A_DEADLINE: return {16'b0, model.shadow_deadline};
+      default: ;
+    endcase
+    if (counter_index(word, A_COUNT) >= 0) return model.count[variant][counter_index(word, A_COUNT)];
+    if (counter_index(word, A_LAST_COUNT) >= 0) return model.last[variant][counter_index(word, A_LAST_COUNT)];
+    return '0;
+  endfunction
+
+  function automatic bit read_known(input logic [11:0] address);
+    logic [11:0] word;
+    word = {address[11:2], 2'b00};
+    if (!is_ru(word)) return 1'b1;
+    return table_known[!model.active_copy][(int'(word)-int'(A_RU))>>3][word[2]];
+  endfunction
+
+  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] new_value,
+                                        input logic [3:0] strobe);
+    for (int lane = 0; lane < 4; lane++) if (strobe[lane]) old_value[8*lane+:8] = new_value[8*lane+:8];
+    return old_value;
+  endfunction
+
+  task automatic model_reset();
+    model.irq_status = '0;
+    model.irq_enable = '0;
+    model.shadow_gain = 16'h0400;
+    model.shadow_clip = 7'h7F;
+    model.shadow_deadline = '0;
+    model.gain = 16'h0400;
+    model.clip = 7'h7F;
+    model.deadline = '0;
+    model.pending = 1'b0;
+    model.active_copy = 1'b0;
+    model.copy_valid = 1'b0;
+    for (int variant = 0; variant < VARIANTS; variant++) begin
+      for (int counter = 0; counter < COUNTERS; counter++) begin
+        model.count[variant][counter] = '0;
+        model.last[variant][counter]  = '0;
+      end
+    end
+    for (int copy = 0; copy < 2; copy++) begin
+      for (int entry = 0; entry < ENTRIES; entry++) table_known[copy][entry] = '{0, 0};
+    end
+  endtask
+
+  // checks of one cycle, then the model's next state
+  task automatic monitor();
+    bit            complete;
+    bit            refuse;
+    bit            apply;
+    bit            commit_write;
+    model_t        next;
+    logic   [31:0] clear;
+    logic   [ 4:0] events;
+    int            steps        [COUNTERS];
+    bit            restart      [COUNTERS];
+
+    if (!rst_n) begin
+      for (int variant = 0; variant < VARIANTS; variant++) begin
+        check(!pready[variant] && !pslverr[variant] && !irq[variant], "apb or irq active in reset");
+      end
+      if (phase == PHASE_SETUP) begin
+        for (int variant = 0; variant < VARIANTS; variant++)
+        expected_read[variant] = read_value(active.address, variant);
+      end
+      model_reset();
+      read_pending = 1'b0;
+      return;
+    end
+
+    // outputs that follow the state
+    for (int variant = 0; variant < VARIANTS; variant++) begin
+      check(gain[variant] == model.gain && clip[variant] == model.clip && deadline[variant] == model.deadline,
+            $sformatf(
+            "active configuration %h %h %h, expected %h %h %h",
+            gain[variant],
+            clip[variant],
+            deadline[variant],
+            model.gain,
+            model.clip,
+            model.deadline
+            ));
+      check(ru_copy_valid[variant] == model.copy_valid, "ru copy valid differs");
+      check(irq[variant] == |(model.irq_status & model.irq_enable), $sformatf(
+            "irq %0b, expected %0b", irq[variant], |(model.irq_status & model.irq_enable)));
+    end
+
+    // ingress read port, data of the copy active when it was read
+    if (read_pending && table_known[read_copy][read_address][0] && table_known[read_copy][read_address][1]) begin
+      for (int variant = 0; variant < VARIANTS; variant++) begin
+        check(ru_read_data[variant] == table_data[read_copy][read_address], $sformatf(
+              "ru read of entry %0d copy %0d gave %h, expected %h",
+              read_address,
+              read_copy,
+              ru_read_data[variant],
+              table_data[read_copy][read_address]
+              ));
+      end
+      ru_port_checks++;
+    end
+    read_pending = ru_read_enable;
+    read_copy = model.active_copy;
+    read_address = ru_read_address;
+
+    // apb
+    complete = 1'b0;
+    refuse = 1'b0;
+    if (phase == PHASE_SETUP) begin
+      for (int variant = 0; variant < VARIANTS; variant++) expected_read[variant] = read_value(active.address, variant);
+    end else if (phase == PHASE_ACCESS) begin
+      bit wait_expected;
+      wait_expected = first_access && !active.write && is_ru(active.address);
+      for (int variant = 0; variant < VARIANTS; variant++) begin
+        check(pready[variant] == !wait_expected, $sformatf(
+              "pready %0b at %h, expected %0b", pready[variant], active.address, !wait_expected));
+      end
+      complete = pready[0];
+      access_done = complete;
+      if (complete) begin
+        refuse = !is_mapped(active.address) ||
+            (active.write && model.pending &&
+             (is_ru(active.address) || {active.address[11:2], 2'b00} inside {A_GAIN, A_CLIP, A_DEADLINE})) ||
+            (active.write && is_ru(active.address) && active.strobe != 4'hF);
+        for (int variant = 0; variant < VARIANTS; variant++) begin
+          check(pslverr[variant] == refuse, $sformatf(
+                "pslverr %0b at %h write %0b, expected %0b", pslverr[variant], active.address, active.write, refuse));
+          if (!active.write && (refuse || read_known(active.address))) begin
+            check(prdata[variant] == (refuse ? 32'h0 : expected_read[variant]), $sformatf(
+                  "read of %h gave %h, expected %h",
+                  active.address,
+                  prdata[variant],
+                  refuse ? 32'h0 : expected_read[variant]
+                  ));
+          end
+          last_read[variant] = prdata[variant];
+          if (variant == 1 && !active.write && !refuse && (counter_index(
+                  {active.address[11:2], 2'b00}, A_COUNT
+              ) >= 0) && prdata[1] == 32'((1 << NARROW_W) - 1))
+            saturated_reads++;
+        end
+        if (refuse && active.write) refused_writes++;
+        last_refused = refuse;
+        last_done_cycle = cycle;
+        completed++;
+      end
+      first_access = 1'b0;
+    end
+
+    // next state
+    next = model;
+    apply = model.pending && ppdu_start_accept;
+    commit_write = 1'b0;
+    clear = '0;
+    if (complete && active.write && !refuse) begin
+      logic [11:0] word;
+      word = {active.address[11:2], 2'b00};
+      if (is_ru(word)) begin
+        int entry;
+        entry = (int'(word) - int'(A_RU)) >> 3;
+        if (word[2]) table_data[!model.active_copy][entry][63:32] = active.data;
+        else table_data[!model.active_copy][entry][31:0] = active.data;
+        table_known[!model.active_copy][entry][word[2]] = 1'b1;
+      end else begin
+        case (word)
+          A_CTRL: commit_write = active.strobe[0] && active.data[0];
+          A_IRQ_STATUS: if (active.strobe[0]) clear = {27'b0, active.data[4:0]};
+          A_IRQ_ENABLE: if (active.strobe[0]) next.irq_enable = {27'b0, active.data[4:0]};
+          A_GAIN: next.shadow_gain = 16'(merge({16'b0, model.shadow_gain}, active.data, active.strobe));
+          A_CLIP: if (active.strobe[0]) next.shadow_clip = active.data[6:0];
+          A_DEADLINE: next.shadow_deadline = 16'(merge({16'b0, model.shadow_deadline}, active.data, active.strobe));
+          default: ;
+        endcase
+      end
+    end
+    if (apply) begin
+      next.gain = model.shadow_gain;
+      next.clip = model.shadow_clip;
+      next.deadline = model.shadow_deadline;
+      next.active_copy = !model.active_copy;
+      next.copy_valid = 1'b1;
+    end
+    next.pending = commit_write || (model.pending && !apply);
+
+    events = {saturation, timer_overflow, deadline_miss, missing_channel, framing_error_data || framing_error_channel};
+    if ((clear[4:0] & events) != 0) clear_with_event++;
+    next.irq_status = (model.irq_status & ~clear) | {27'b0, events};
+
+    steps = '{
+        int'(symbol_start),
+        int'(tone_out),
+        int'(channel_set_done),
+        int'(swap),
+        int'(framing_error_data) + int'(framing_error_channel),
+        int'(missing_channel),
+        int'(deadline_miss),
+        int'(saturation),
+        int'(clip_event)
+    };
+    restart = '{
+        ppdu_start_accept,
+        ppdu_tone_out,
+        ppdu_start_accept,
+        ppdu_start_accept,
+        ppdu_start_accept,
+        ppdu_start_accept,
+        ppdu_tone_out,
+        ppdu_tone_out,
+        ppdu_tone_out
+    };
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      if (restart[counter] && steps[counter] > 0) counter_restart_with_event++;
+      for (int variant = 0; variant < VARIANTS; variant++) begin
+        if (restart[counter]) begin
+          next.last[variant][counter]  = model.count[variant][counter];
+          next.count[variant][counter] = 32'(steps[counter]);
+        end else begin
+          logic [32:0] sum;
+          sum = {1'b0, model.count[variant][counter]} + 33'(steps[counter]);
+          next.count[variant][counter] = saturate(sum[32] ? 32'hFFFF_FFFF : sum[31:0], variant);
+        end
+      end
+    end
+    model = next;
+  endtask
+
+  // apb phase for the coming cycle
+  task automatic drive_apb(input int gap_percent);
+    if (phase == PHASE_ACCESS && !access_done) begin
+      return;
+    end
+    if (phase == PHASE_SETUP) begin
+      phase = PHASE_ACCESS;
+      first_access = 1'b1;
+      access_done = 1'b0;
+      penable = 1'b1;
+      return;
+    end
+    phase = PHASE_IDLE;
+    psel = 1'b0;
+    penable = 1'b0;
+    if (queue.size() != 0 && $urandom_range(1, 100) > gap_percent) begin
+      active = queue.pop_front();
+      phase = PHASE_SETUP;
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = active.write;
+      paddr = active.address;
+      pwdata = active.write ? active.data : 32'($urandom);
+      pstrb = active.write ? active.strobe : 4'h0;
+      pprot = 3'($urandom);
+    end
+  endtask
+
+  // drive one cycle, check it in the middle
+  task automatic step(input int gap_percent = 0);
+    drive_apb(gap_percent);
+    @(negedge clk);
+    monitor();
+    @(posedge clk);
+    #1;
+    cycle++;
+    if (cycle >= CYCLE_LIMIT) begin
+      $error("watchdog: %0d cycles", cycle);
+      $fatal(1, "%0d passed, %0d failed", passed, failed + 1);
+    end
+  endtask
+
+  task automatic quiet_events();
+    ppdu_start_accept = 1'b0;
+    symbol_start = 1'b0;
+    channel_set_done = 1'b0;
+    swap = 1'b0;
+    framing_error_data = 1'b0;
+    framing_error_channel = 1'b0;
+    missing_channel = 1'b0;
+    ppdu_tone_out = 1'b0;
+    tone_out = 1'b0;
+    deadline_miss = 1'b0;
+    timer_overflow = 1'b0;
+    saturation = 1'b0;
+    clip_event = 1'b0;
+  endtask
+
+  task automatic random_events(input int percent);
+    symbol_start = $urandom_range(1, 100) <= percent;
+    channel_set_done = $urandom_range(1, 100) <= percent;
+    swap = $urandom_range(1, 100) <= percent;
+    framing_error_data = $urandom_range(1, 100) <= percent;
+    framing_error_channel = $urandom_range(1, 100) <= percent;
+    missing_channel = $urandom_range(1, 100) <= percent;
+    tone_out = $urandom_range(1, 100) <= 3 * percent;
+    deadline_miss = $urandom_range(1, 100) <= percent;
+    timer_overflow = $urandom_range(1, 100) <= percent / 2;
+    saturation = $urandom_range(1, 100) <= percent;
+    clip_event = $urandom_range(1, 100) <= percent;
+    ppdu_start_accept = $urandom_range(1, 400) <= percent;
+    ppdu_tone_out = $urandom_range(1, 400) <= percent;
+  endtask
+
+  task automatic random_side_inputs();
+    ru_read_enable  = 1'($urandom_range(0, 1));
+    ru_read_address = 8'($urandom);
+    if ($urandom_range(0, 31) == 0) begin
+      bank_state[0] = 3'($urandom_range(0, 4));
+      bank_state[1] = 3'($urandom_range(0, 4));
+      active_bank   = 1'($urandom);
+    end
+  endtask
+
+  task automatic push(input bit write, input logic [11:0] address, input logic [31:0] data = '0,
+                      input logic [3:0] strobe = 4'hF);
+    transfer_t transfer;
+    transfer.write = write;
+    transfer.address = address;
+    transfer.data = data;
+    transfer.strobe = strobe;
+    queue.push_back(transfer);
+  endtask
+
+  task automatic run_queue(input int gap_percent = 0);
+    int start;
+    start = cycle;
+    while (queue.size() != 0 || phase == PHASE_SETUP || (phase == PHASE_ACCESS && !access_done)) begin
+      step(gap_percent);
+      if (cycle - start > 100000) $fatal(1, "apb queue stuck");
+    end
+  endtask
+
+  // one transfer on an otherwise idle bus, returns after its completion cycle
+  task automatic transfer_now(input bit write, input logic [11:0] address, input logic [31:0] data = '0,
+                              input logic [3:0] strobe = 4'hF);
+    push(write, address, data, strobe);
+    run_queue();
+  endtask
+
+  function automatic logic [11:0] random_unmapped();
+    logic [11:0] address;
+    do address = 12'($urandom_range(0, 12'h7FF)); while (is_mapped(address));
+    return address;
+  endfunction
+
+  task automatic write_table(input int percent_entries);
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if ($urandom_range(1, 100) <= percent_entries) begin
+        push(1'b1, 12'(int'(A_RU) + 8 * entry + $urandom_range(0, 3)), $urandom);
+        push(1'b1, 12'(int'(A_RU) + 8 * entry + 4), $urandom);
+      end
+    end
+  endtask
+
+  task automatic do_reset(input int cycles);
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    phase = PHASE_IDLE;
+    queue.delete();
+    for (int index = 0; index < cycles; index++) step();
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    model_reset();
+    for (int copy = 0; copy < 2; copy++) for (int entry = 0; entry < ENTRIES; entry++) table_data[copy][entry] = '0;
+
+    // reset from a random state, the last reset cycle holds a setup phase
+    repeat (2) @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    for (int index = 0; index < 4; index++) step();
+    push(1'b0, A_ID);
+    drive_apb(0);
+    @(negedge clk);
+    monitor();
+    @(posedge clk);
+    #1;
+    cycle++;
+    rst_n = 1'b1;
+    run_queue();
+    check(completed == 1 && last_read[0] == 32'h4853_4401, "read whose access phase is the first cycle after reset");
+
+    // setup phase in the first cycle after a reset
+    do_reset(3);
+    transfer_now(1'b0, A_LATENCY);
+    check(last_done_cycle == cycle - 1 && last_read[0] == 32'(LATENCY), "read starting in the first cycle after reset");
+
+    // reset values and the whole map, low address bits ignored
+    for (logic [11:0] address = 12'h000; address < 12'h180; address += 4)
+    push(1'b0, address | 12'($urandom_range(0, 3)));
+    run_queue();
+    for (int index = 0; index < 200; index++) push(1'b0, random_unmapped());
+    for (int index = 0; index < 200; index++) push(1'b1, random_unmapped(), $urandom, 4'($urandom));
+    run_queue(30);
+
+    // read-write registers with strobes, read-only ones ignore writes
+    for (int index = 0; index < 300; index++) begin
+      logic [11:0] address;
+      address = PLAIN_REGISTERS[$urandom_range(0, 8)];
+      push(1'b1, address, $urandom, 4'($urandom));
+      push(1'b0, address);
+    end
+    run_queue(20);
+
+    // shadow table, partial strobes refused
+    write_table(100);
+    for (int index = 0; index < 40; index++) begin
+      logic [3:0] strobe;
+      do strobe = 4'($urandom); while (strobe == 4'hF);
+      push(1'b1, 12'(int'(A_RU) + 4 * $urandom_range(0, 511)), $urandom, strobe);
+    end
+    for (int index = 0; index < 100; index++) push(1'b0, 12'(int'(A_RU) + 4 * $urandom_range(0, 511)));
+    run_queue(10);
+
+    // commit, then shadowed writes refused until a ppdu start applies it
+    transfer_now(1'b1, A_GAIN, 32'h0000_1234);
+    transfer_now(1'b1, A_CLIP, 32'h0000_0033);
+    transfer_now(1'b1, A_DEADLINE, 32'h0000_0777);
+    transfer_now(1'b1, A_CTRL, 32'h1);
+    check(model.pending, "commit not pending");
+    for (int index = 0; index < 30; index++) begin
+      push(1'b1, SHADOWED[$urandom_range(0, 3)], $urandom);
+      push(1'b0, 12'(int'(A_RU) + 4 * $urandom_range(0, 511)));
+      push(1'b0, A_STATUS);
+    end
+    run_queue();
+    for (int index = 0; index < 20; index++) begin
+      ru_read_enable  = 1'b1;
+      ru_read_address = 8'($urandom);
+      step();
+    end
+    ppdu_start_accept = 1'b1;
+    step();
+    ppdu_start_accept = 1'b0;
+    check(!model.pending && model.copy_valid && model.gain == 16'h1234, "commit not applied");
+    write_table(100);
+    run_queue();
+    for (int index = 0; index < 600; index++) begin
+      ru_read_enable  = 1'($urandom_range(0, 1));
+      ru_read_address = 8'($urandom);
+      step();
+    end
+    ru_read_enable = 1'b0;
+
+    // a ppdu start in the cycle completing the commit write does not apply it
+    push(1'b1, A_CTRL, 32'h1);
+    while (phase != PHASE_SETUP) step();
+    ppdu_start_accept = 1'b1;
+    step();
+    ppdu_start_accept = 1'b0;
+    check(model.pending, "commit applied by a ppdu start in its own write cycle");
+    step();
+    ppdu_start_accept = 1'b1;
+    step();
+    ppdu_start_accept = 1'b0;
+    check(!model.pending, "commit not applied by the next ppdu start");
+
+    // a commit written in the cycle that applies the previous one stays pending
+    transfer_now(1'b1, A_CTRL, 32'h1);
+    push(1'b1, A_CTRL, 32'h1);
+    while (phase != PHASE_SETUP) step();
+    ppdu_start_accept = 1'b1;
+    step();
+    ppdu_start_accept = 1'b0;
+    check(model.pending, "new commit lost in the applying cycle");
+    ppdu_start_accept = 1'b1;
+    step();
+    ppdu_start_accept = 1'b0;
+
+    // a clear in the same cycle as a new event keeps the flag
+    transfer_now(1'b1, A_IRQ_ENABLE, 32'h1F);
+    for (int flag = 0; flag < 5; flag++) begin
+      {saturation, timer_overflow, deadline_miss, missing_channel, framing_error_data} = 5'(1 << flag);
+      step();
+      quiet_events();
+      push(1'b1, A_IRQ_STATUS, 32'h1F);
+      while (phase != PHASE_SETUP) step();
+      {saturation, timer_overflow, deadline_miss, missing_channel, framing_error_data} = 5'(1 << flag);
+      step();
+      quiet_events();
+      transfer_now(1'b0, A_IRQ_STATUS);
+      check(last_read[0][flag], "flag cleared in the cycle of a new event");
+      transfer_now(1'b1, A_IRQ_STATUS, 32'h1F);
+      transfer_now(1'b0, A_IRQ_STATUS);
+      check(last_read[0] == 0, "flag not cleared");
+    end
+
+    // counter restart with an event in the same cycle
+    symbol_start = 1'b1;
+    step();
+    step();
+    ppdu_start_accept = 1'b1;
+    ppdu_tone_out = 1'b1;
+    tone_out = 1'b1;
+    step();
+    quiet_events();
+    transfer_now(1'b0, A_COUNT);
+    check(last_read[0] == 1, "symbol counter does not load 1 at a restart with a start");
+    transfer_now(1'b0, A_LAST_COUNT);
+    check(last_read[0] >= 2, "symbol count of the last ppdu lost");
+    transfer_now(1'b0, A_COUNT + 12'h004);
+    check(last_read[0] == 1, "tone counter does not load 1 at a restart with a tone");
+
+    // narrow counters run into saturation and stay there
+    for (int index = 0; index < 200; index++) begin
+      random_events(60);
+      ppdu_start_accept = 1'b0;
+      ppdu_tone_out = 1'b0;
+      step();
+    end
+    quiet_events();
+    for (int counter = 0; counter < 2 * COUNTERS; counter++) push(1'b0, 12'(int'(A_COUNT) + 4 * (counter % COUNTERS)));
+    run_queue();
+    ppdu_start_accept = 1'b1;
+    ppdu_tone_out = 1'b1;
+    step();
+    quiet_events();
+    for (int counter = 0; counter < COUNTERS; counter++) push(1'b0, 12'(int'(A_LAST_COUNT) + 4 * counter));
+    run_queue();
+
+    // everything at once
+    for (int round = 0; round < 6; round++) begin
+      int cycles;
+      cycles = 4000;
+      for (int index = 0; index < cycles; index++) begin
+        if (queue.size() < 4) begin
+          int kind;
+          kind = $urandom_range(0, 99);
+          if (kind < 30) push(1'b0, 12'($urandom_range(0, 12'h17F)));
+          else if (kind < 40) push(1'b0, 12'(int'(A_RU) + 4 * $urandom_range(0, 511)));
+          else if (kind < 50)
+            push(1'b1, 12'(int'(A_RU) + 4 * $urandom_range(0, 511)), $urandom, ($urandom_range(0, 3
+                 ) == 0) ? 4'($urandom) : 4'hF);
+          else if (kind < 60) push(1'b1, A_CTRL, 32'($urandom_range(0, 1)), 4'($urandom));
+          else if (kind < 70) push(1'b1, A_IRQ_STATUS, $urandom, 4'($urandom));
+          else if (kind < 75) push(1'b1, A_IRQ_ENABLE, $urandom, 4'($urandom));
+          else if (kind < 90) push(1'b1, SHADOWED[$urandom_range(0, 2)], $urandom, 4'($urandom));
+          else push(1'b1, 12'($urandom_range(0, 12'hFFF)), $urandom, 4'($urandom));
+        end
+        random_events(round < 3 ? 10 : 40);
+        random_side_inputs();
+        step($urandom_range(0, 40));
+      end
+      quiet_events();
+
+      // reset in mid-traffic, with a transfer possibly in flight
+      if (round % 2 == 1) begin
+        do_reset($urandom_range(1, 4));
+        transfer_now(1'b0, A_STATUS);
+        check(last_done_cycle == cycle - 1, "access did not complete right after reset");
+        write_table(100);
+        run_queue(10);
+      end
+    end
+    run_queue();
+    for (int index = 0; index < 4; index++) step();
+
+    $display("transfers %0d, refused writes %0d, ru port checks %0d, restarts with events %0d, clears with events %0d",
+             completed, refused_writes, ru_port_checks, counter_restart_with_event, clear_with_event);
+    $display("saturated counter reads %0d", saturated_reads);
+    check(ru_port_checks > 1000, "ru read port barely checked");
+    check(counter_restart_with_event > 10, "restart with an event not exercised");
+    check(clear_with_event > 5, "clear with an event not exercised");
+    check(saturated_reads >= 2 * COUNTERS, "counter saturation not exercised");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0 || passed == 0) $fatal(1, "register testbench failed");
+    $finish;
+  end
+
+endmodule

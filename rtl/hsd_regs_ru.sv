@@ -1,0 +1,91 @@
+module hsd_regs_ru
+  import hsd_pkg::*;
+#(
+    parameter int ENTRIES = RU_ENTRIES
+) (
+    input logic i_clk,
+    // only used by the assertions
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic i_rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_active_copy,
+
+    // host side, shadow copy
+    input  logic                       i_host_enable,
+    input  logic                       i_host_write,
+    input  logic [$clog2(ENTRIES)-1:0] i_host_entry,
+    input  logic                       i_host_high,
+    input  logic [   RU_ENTRY_W/2-1:0] i_host_write_data,
+    output logic [   RU_ENTRY_W/2-1:0] o_host_read_data,
+
+    // ingress side, active copy
+    input  logic                            i_read_enable,
+    input  logic      [$clog2(ENTRIES)-1:0] i_read_address,
+    output ru_entry_t                       o_read_data
+);
+
+  localparam int COPIES = 2;
+  localparam int HALVES = 2;
+  localparam int ENTRY_W = $clog2(ENTRIES);
+  localparam int WORD_W = RU_ENTRY_W / 2;
+
+  logic [COPIES-1:0][ HALVES-1:0]             ram_enable;
+  logic [COPIES-1:0][ HALVES-1:0]             ram_write;
+  logic [COPIES-1:0][ENTRY_W-1:0]             ram_address;
+  logic [COPIES-1:0][ HALVES-1:0][WORD_W-1:0] ram_read_data;
+  logic                                       read_copy_r;
+  logic                                       host_copy_r;
+  logic                                       host_high_r;
+
+  // the host only reaches the shadow copy, so the two sides never share a macro
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    logic active;
+
+    assign active = i_active_copy == 1'(copy);
+    assign ram_address[copy] = active ? i_read_address : i_host_entry;
+
+    for (genvar half = 0; half < HALVES; half++) begin : g_half
+      assign ram_enable[copy][half] = active ? i_read_enable : (i_host_enable && (i_host_high == 1'(half)));
+      assign ram_write[copy][half]  = !active && i_host_enable && i_host_write && (i_host_high == 1'(half));
+
+      hsd_ram_sp #(
+          .DEPTH(ENTRIES),
+          .WIDTH(WORD_W)
+      ) u_ram (
+          .i_clk       (i_clk),
+          .i_enable    (ram_enable[copy][half]),
+          .i_write     (ram_write[copy][half]),
+          .i_address   (ram_address[copy]),
+          .i_write_data(i_host_write_data),
+          .o_read_data (ram_read_data[copy][half])
+      );
+    end
+  end
+
+  // read data follows the copy that was addressed
+  always_ff @(posedge i_clk) begin
+    read_copy_r <= i_active_copy;
+    host_copy_r <= !i_active_copy;
+    host_high_r <= i_host_high;
+  end
+
+  assign o_read_data = ru_entry_t'({ram_read_data[read_copy_r][1], ram_read_data[read_copy_r][0]});
+  assign o_host_read_data = ram_read_data[host_copy_r][host_high_r];
+
+`ifndef SYNTHESIS
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_check
+    property p_active_never_written;
+      @(posedge i_clk) disable iff (!i_rst_n) (i_active_copy == 1'(copy)) |-> ram_write[copy] == '0;
+    endproperty
+    a_active_never_written :
+    assert property (p_active_never_written);
+  end
+
+  property p_write_enabled;
+    @(posedge i_clk) disable iff (!i_rst_n) i_host_write |-> i_host_enable;
+  endproperty
+  a_write_enabled :
+  assert property (p_write_enabled);
+`endif
+
+endmodule

@@ -1,0 +1,114 @@
+#ifndef HSD_REGS_H
+#define HSD_REGS_H
+
+/* register offsets, bytes from the block base */
+#define HSD_ID_OFFSET 0x000u
+#define HSD_CTRL_OFFSET 0x004u
+#define HSD_STATUS_OFFSET 0x008u
+#define HSD_IRQ_STATUS_OFFSET 0x00Cu
+#define HSD_IRQ_ENABLE_OFFSET 0x010u
+#define HSD_LATENCY_OFFSET 0x014u
+#define HSD_GAIN_OFFSET 0x020u
+#define HSD_CLIP_OFFSET 0x024u
+#define HSD_DEADLINE_OFFSET 0x028u
+#define HSD_COUNT_OFFSET(k) (0x100u + 4u * (unsigned)(k))
+#define HSD_LAST_COUNT_OFFSET(k) (0x140u + 4u * (unsigned)(k))
+#define HSD_RU_WINDOW_OFFSET 0x800u
+#define HSD_RU_LOW_OFFSET(n) (0x800u + 8u * (unsigned)(n))
+#define HSD_RU_HIGH_OFFSET(n) (0x804u + 8u * (unsigned)(n))
+
+/* reset values */
+#define HSD_ID_VALUE 0x48534401u
+#define HSD_GAIN_RESET 0x00000400u
+#define HSD_CLIP_RESET 0x0000007Fu
+#define HSD_DEADLINE_RESET 0x00000000u
+
+/* CTRL */
+#define HSD_CTRL_COMMIT_SHIFT 0
+#define HSD_CTRL_COMMIT_MASK 0x00000001u
+
+/* STATUS */
+#define HSD_STATUS_BANK0_SHIFT 0
+#define HSD_STATUS_BANK0_MASK 0x00000007u
+#define HSD_STATUS_BANK1_SHIFT 4
+#define HSD_STATUS_BANK1_MASK 0x00000070u
+#define HSD_STATUS_ACTIVE_BANK_SHIFT 8
+#define HSD_STATUS_ACTIVE_BANK_MASK 0x00000100u
+#define HSD_STATUS_RU_COPY_SHIFT 9
+#define HSD_STATUS_RU_COPY_MASK 0x00000200u
+#define HSD_STATUS_PENDING_SHIFT 10
+#define HSD_STATUS_PENDING_MASK 0x00000400u
+
+/* bank state codes in STATUS */
+#define HSD_BANK_INVALID 0u
+#define HSD_BANK_WRITING 1u
+#define HSD_BANK_READY 2u
+#define HSD_BANK_ACTIVE 3u
+#define HSD_BANK_ACTIVE_WRITING 4u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define HSD_IRQ_FRAMING_SHIFT 0
+#define HSD_IRQ_FRAMING_MASK 0x00000001u
+#define HSD_IRQ_MISSING_CHANNEL_SHIFT 1
+#define HSD_IRQ_MISSING_CHANNEL_MASK 0x00000002u
+#define HSD_IRQ_DEADLINE_SHIFT 2
+#define HSD_IRQ_DEADLINE_MASK 0x00000004u
+#define HSD_IRQ_TIMER_OVERFLOW_SHIFT 3
+#define HSD_IRQ_TIMER_OVERFLOW_MASK 0x00000008u
+#define HSD_IRQ_SATURATION_SHIFT 4
+#define HSD_IRQ_SATURATION_MASK 0x00000010u
+#define HSD_IRQ_ALL_MASK 0x0000001Fu
+
+/* GAIN, CLIP, DEADLINE */
+#define HSD_GAIN_SHIFT 0
+#define HSD_GAIN_MASK 0x0000FFFFu
+#define HSD_GAIN_FRAC_BITS 8
+#define HSD_CLIP_SHIFT 0
+#define HSD_CLIP_MASK 0x0000007Fu
+#define HSD_DEADLINE_SHIFT 0
+#define HSD_DEADLINE_MASK 0x0000FFFFu
+
+/* counter index k of COUNT and LAST_COUNT */
+#define HSD_COUNT_SYMBOLS 0u
+#define HSD_COUNT_TONES 1u
+#define HSD_COUNT_CHANNEL_SETS 2u
+#define HSD_COUNT_SWAPS 3u
+#define HSD_COUNT_FRAMING_ERRORS 4u
+#define HSD_COUNT_MISSING_CHANNEL 5u
+#define HSD_COUNT_DEADLINE_MISSES 6u
+#define HSD_COUNT_SATURATIONS 7u
+#define HSD_COUNT_CLIPS 8u
+#define HSD_COUNTERS 9u
+
+/* ru table */
+#define HSD_RU_ENTRIES 256u
+
+/* ru entry fields, positions in the 64-bit entry */
+#define HSD_RU_FIRST_TONE_SHIFT 0
+#define HSD_RU_FIRST_TONE_MASK 0x0000000000000FFFull
+#define HSD_RU_ACTIVE_SHIFT 12
+#define HSD_RU_ACTIVE_MASK 0x0000000000001000ull
+#define HSD_RU_LAST_SHIFT 13
+#define HSD_RU_LAST_MASK 0x0000000000002000ull
+#define HSD_RU_STREAMS_SHIFT 14
+#define HSD_RU_STREAMS_MASK 0x000000000000C000ull
+#define HSD_RU_USER_SHIFT(t) (16u + 8u * (unsigned)(t))
+#define HSD_RU_USER_MASK(t) (0xFFull << HSD_RU_USER_SHIFT(t))
+#define HSD_RU_MOD_SHIFT(t) (48u + 3u * (unsigned)(t))
+#define HSD_RU_MOD_MASK(t) (0x7ull << HSD_RU_MOD_SHIFT(t))
+#define HSD_RU_RESERVED_MASK 0xF000000000000000ull
+
+/* the two 32-bit words of an entry */
+#define HSD_RU_LOW_WORD(entry) ((unsigned)((entry) & 0xFFFFFFFFull))
+#define HSD_RU_HIGH_WORD(entry) ((unsigned)(((entry) >> 32) & 0xFFFFFFFFull))
+
+/* constellation codes of HSD_RU_MOD */
+#define HSD_MOD_BPSK 0u
+#define HSD_MOD_QPSK 1u
+#define HSD_MOD_QAM16 2u
+#define HSD_MOD_QAM64 3u
+#define HSD_MOD_QAM256 4u
+#define HSD_MOD_QAM1K 5u
+#define HSD_MOD_QAM4K 6u
+
+#endif
