@@ -118,28 +118,27 @@ which is ``y * exp(-j 2 pi a / 4096)`` in units of LSB/16.
 Detection units
 ---------------
 
-The tree works in units of LSB/16 (``D_FRAC = 4``) for ``z``, ``R`` and
-residuals, and in units of LSB squared/256 (``PD_FRAC = 8``) for distances,
-so the square of a residual is a distance without rescaling.
+The tree works in units of LSB/256 (``D_FRAC = 8``) for ``z``, ``R`` and
+residuals, and in units of LSB squared/65536 for distances, so the square of
+a residual is a distance without rescaling.
 
-``z_i = sat(rnd(sum_k (qh[i][k] * y'_k), 14), 20)`` for each part, with the
+``z_i = sat(rnd(sum_k (qh[i][k] * y'_k), 10), 24)`` for each part, with the
 complex product written out (``re = qr*yr - qi*yi``, ``im = qr*yi + qi*yr``)
 and the sum taken exactly before the rounding.
 
 The R columns are scaled by the constellation of their stream,
 ``kmod_j = KMOD_TABLE[mod(perm[j])]``:
 
-``Reff_ii = rnd(r_diag[i] * kmod_i, 15)``, ``Reff_ij = rnd(R_ij * kmod_j, 15)``
-per part. These fit 20 bits and never saturate.
+``Reff_ii = rnd(r_diag[i] * kmod_i, 11)``, ``Reff_ij = rnd(R_ij * kmod_j, 11)``
+per part. These fit 24 bits and never saturate. Since ``r_diag`` is at least
+16, ``Reff_ii`` is at least 20.
 
-The reciprocal of the scaled diagonal, in units of 1/(LSB/16), comes from
-``p = m_i * IKMOD_TABLE[mod(perm[i])]`` with ``(m_i, e_i)`` from
-``inv_r_diag[i]``. With ``b = bl(p)``, the mantissa is ``p >> (b - 12)`` and
-the exponent is ``e_i + 26 - b``, a 5-bit recip (``inv_r_eff``, value
-``m * 2^-(e + 12)``). For ``b < 12`` the mantissa is ``p << (12 - b)``, and
-``p = 0`` gives mantissa 0 with exponent ``e_i + 26`` before the clamp. A
-normalized record never reaches either case. An exponent below 0 is replaced by 0 with the mantissa
-4095, and one above 31 by 31 with the mantissa unchanged.
+The reciprocal of the scaled diagonal is taken from the rounded value, so
+that the slice below is consistent with the distances. With
+``(y, s, t) = rsqrt(Reff_ii^2, 48)`` of the *QR arithmetic* chapter, the
+5-bit recip ``inv_r_eff`` (value ``m * 2^-(e + 12)`` per LSB/256) has the
+mantissa ``y >> 6`` and the exponent ``23 - t``. The exponent lies in 4 to
+22, and the relative error is below ``2^-11 + 2.5e-5``.
 
 A stream beyond the tone's stream count, and the imaginary axis of a BPSK
 stream, is detected as a single symbol 0 (``n = 0``). Its R column is still
@@ -151,10 +150,10 @@ LLR scale
 The LLR gain register ``G`` is unsigned Q8.8. With ``(m, e)`` the record's
 ``inv_noise``, ``p = G * m`` (28 bit). With ``b = bl(p)`` the scale mantissa
 is ``p >> max(b - 16, 0)`` and the exponent is
-``e + 32 - max(b - 16, 0) - 20``, so the scale is
+``e + 20 - max(b - 16, 0)``, so the scale is
 ``mantissa * 2^-(exponent + 20)``. A zero gain gives a zero mantissa and
-exponent 0. The scale maps a distance difference in units of LSB squared/256
-to ``G`` times the natural max-log LLR ``Delta / sigma^2``.
+exponent 0. The scale maps a distance difference in units of LSB
+squared/65536 to ``G`` times the natural max-log LLR ``Delta / sigma^2``.
 
 Tree levels
 -----------
@@ -167,7 +166,7 @@ holds one symbol per level. A complex symbol of column ``j`` has
 For a parent with path ``P`` and distance ``D``, level ``l`` first forms the
 residual
 
-``b = sat(z_i.part - I, 22)``, where ``I = sum_{j>i} (Reff_ij.re * s_j.re - Reff_ij.im * s_j.im)``
+``b = sat(z_i.part - I, 26)``, where ``I = sum_{j>i} (Reff_ij.re * s_j.re - Reff_ij.im * s_j.im)``
 for the real part and ``I = sum_{j>i} (Reff_ij.re * s_j.im + Reff_ij.im * s_j.re)``
 for the imaginary part, summed exactly.
 
@@ -183,10 +182,12 @@ Center and slice, for a level with ``n > 0``, ``R = Reff_ii`` and
 For a level with ``n = 0``, ``s0 = 0`` and ``e0 = b``.
 
 The child list of the parent is kept in compact form. Its first child is
-``s0`` with distance ``D0 = usat(D + e0^2, 32)``. The remaining children lie
+``s0`` with distance ``D0 = usat(D + a^2, 40)``. The remaining children lie
 on two rays. The toward ray steps by ``2 * u`` and the away ray by ``-2 * u``,
 where ``u = +1`` if ``e0 >= 0`` and ``u = -1`` otherwise. With
-``a = |e0|``, all arithmetic exact before each saturation:
+``a = min(|e0|, 2^20)``, all arithmetic exact before each saturation. The
+limit on ``a`` changes no distance below the saturation value, because
+``a^2`` saturates there anyway.
 
 .. list-table::
    :header-rows: 1
@@ -198,18 +199,18 @@ where ``u = +1`` if ``e0 >= 0`` and ``u = -1`` otherwise. With
      - children
    * - toward
      - ``s0 + 2u``
-     - ``usat(D + a^2 - 4Ra + 4R^2, 32)``
-     - ``usat(12R^2 - 4Ra, 32)``
+     - ``usat(D + a^2 - 4Ra + 4R^2, 40)``
+     - ``usat(12R^2 - 4Ra, 40)``
      - symbols of the constellation beyond ``s0`` in direction ``u``
    * - away
      - ``s0 - 2u``
-     - ``usat(D + a^2 + 4Ra + 4R^2, 32)``
-     - ``usat(12R^2 + 4Ra, 32)``
+     - ``usat(D + a^2 + 4Ra + 4R^2, 40)``
+     - ``usat(12R^2 + 4Ra, 40)``
      - symbols beyond ``s0`` in direction ``-u``
 
 Each ray count is capped at ``K - 1``. A level with ``n = 0`` has two empty
-rays. A ray advances by ``dist = usat(dist + delta, 32)``,
-``delta = usat(delta + 8R^2, 32)`` and ``sym = sym + step``. Distances along
+rays. A ray advances by ``dist = usat(dist + delta, 40)``,
+``delta = usat(delta + 8R^2, 40)`` and ``sym = sym + step``. Distances along
 a ray never decrease, and the list's next child is the ray with the smaller
 next distance, the toward ray on a tie. The saturation of distances and
 increments is not an overflow event.
