@@ -1,0 +1,236 @@
+Tree search
+===========
+
+The tree search takes the eight level rows of a tone and returns its
+``K_BEST`` survivors in ascending partial distance. It is a chain of eight
+levels, each an enumerator (``hsd_enum``) followed by a merge
+(``hsd_kbest``). Every level is exactly ``LEVEL_DEPTH`` = ``ENUM_DEPTH`` +
+``KBEST_DEPTH`` = 16 + 20 cycles deep, so a tone leaves ``hsd_tree``
+exactly 288 unfrozen cycles after it enters, whatever its constellations,
+stream count or data. The arithmetic follows the *Tree levels* and *K-best
+selection* sections of the numerics chapter.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - content
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - clock and synchronous active-low reset
+   * - ``i_freeze``
+     - in
+     - one copy of the freeze per level, all copies equal. Every register
+       of the tree holds while it is 1, valid bits included.
+   * - ``i_valid``
+     - in
+     - a tone is presented (ignored while ``i_freeze`` is 1)
+   * - ``i_rows``
+     - in
+     - ``level_row_t`` per level, all rows of the tone in the cycle of
+       ``i_valid``
+   * - ``i_side``
+     - in
+     - ``SIDE_W`` bits delayed with the tone and never read
+   * - ``o_valid``
+     - out
+     - the tone leaves
+   * - ``o_survivors``
+     - out
+     - ``survivor_t`` per rank, survivor 0 best, valid ones first
+   * - ``o_side``
+     - out
+     - the tone's sideband
+   * - ``o_overflow``
+     - out
+     - some level saturated a residual ``b`` of a valid parent of this tone
+
+The valid bits of ``o_survivors`` and ``o_overflow`` are forced low while
+``o_valid`` is low. The other survivor fields are data and hold no meaning
+then. A downstream stage captures the outputs in a cycle where ``o_valid``
+is 1 and ``i_freeze`` is 0.
+
+The parameters ``N_STREAM``, ``K_BEST`` and ``PAM_MAX`` default to the
+package values and may be reduced for proofs and small builds. A level
+keeps its depth at any size, so a reduced tree is ``2 * N_STREAM *
+LEVEL_DEPTH`` cycles deep.
+
+Levels and rows
+---------------
+
+Level ``l`` detects sorted column ``N_STREAM - 1 - l/2``, the real part
+for even ``l``. The root level gets one valid parent at distance 0 with an
+all-zero path, and the survivors of each level are the parents of the next
+in rank order.
+
+Row ``l`` waits in a delay line of ``l * LEVEL_DEPTH`` stages, so it reaches
+its level in the same cycle as its tone. A delay line keeps only what the
+level reads: the configuration, ``z``, ``r_diag``, ``inv_r`` and the first
+``l/2`` off-diagonal entries. The others are zero at the level.
+
+Enumerator
+----------
+
+``hsd_enum`` turns every parent into a compact child list
+(``child_list_t``). Each parent has its own datapath and the level's row
+values are shared. One register stage sits at the input, and the work
+below fills the remaining 15 stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 1
+     - interference products ``Reff_ij`` times a decided symbol
+       (``REFF_W`` x 8 bits, the sign folded into the symbol), ``z`` as the
+       first operand
+   * - 2 to 4
+     - adder tree of the seven operands, one level per stage
+   * - 5
+     - ``b`` saturated to ``B_W`` bits, overflow of valid parents
+   * - 6
+     - center product ``b * m`` (``B_W`` x 12 bits)
+   * - 7
+     - arithmetic shift by ``e + 13``, clamp to the constellation, ``s0``
+   * - 8
+     - ``R * s0``
+   * - 9
+     - ``e0 = b - R * s0``
+   * - 10
+     - one-step correction toward the center, only to a symbol inside the
+       constellation
+   * - 11
+     - ``a = min(|e0|, 2^H)`` with ``H = PD_W / 2``, direction ``u``, ray
+       counts capped at ``K_BEST - 1``, and ``R^2`` for the level
+   * - 12
+     - ``a^2`` and ``R * a``, ``4R^2``, ``12R^2`` and ``8R^2``
+   * - 13
+     - ``D + a^2`` and the four ray terms ``4R^2 -/+ 4Ra`` and
+       ``12R^2 -/+ 4Ra``
+   * - 14
+     - first distances of both rays, saturation of ``D0`` and both
+       increments
+   * - 15
+     - saturation of the first distances, list register
+
+The products of stage 12 take ``H + 1`` bits of ``a`` and the low ``H`` bits
+of ``R``, and the sums of stages 13 and 14 are ``PD_W + 5`` bits wide, one
+add per stage. When ``R >= 2^H`` every ray term saturates, because ``a``
+is at most ``2^H``, so the level sets the first distances and increments
+of both rays and ``8R^2`` to the saturated value directly and the products
+never need the high bits of ``R``. The level also outputs ``8R^2`` for the
+merge, the parents' paths for the gather, and the overflow flag ORed into
+the one carried from the previous levels.
+
+Merge
+-----
+
+``hsd_kbest`` merges the ``K_BEST`` child lists into the ``K_BEST`` least
+children, one survivor per stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 1
+     - entry: the list's first child becomes its head, its second child is
+       chosen from the two rays by a list advance, and every pair of heads
+       is compared (120 comparators at ``K_BEST`` = 16)
+   * - 2
+     - rank of each head, the number of heads ahead of it
+   * - 3
+     - the lists are placed in head order by their ranks
+   * - 4 to 18
+     - merge steps 0 to 14
+   * - 19
+     - gather: survivor 15 is the head of the last list, and every survivor
+       takes its parent's path with its own symbol at the level
+   * - 20
+     - pad
+
+The order of two heads is their distance, then their list index (the
+parent's rank). Invalid heads (a missing parent or an exhausted list) sort
+after every valid head, among themselves by list index. A merge step
+(``hsd_kbest_step``) holds the lists in head order. It emits the head of
+the first list as its survivor and moves that list forward by one child.
+The list's next child is already known, so its new key is compared in
+parallel against the heads of all other lists, and the list is placed at
+the first position whose head sorts after it. In the same cycle the list
+advance (``hsd_list_advance``) finds the child after the new head and steps
+one ray. The critical path is one comparison of ``PD_W + 5`` bits (valid,
+distance and list index) and the placement multiplexers.
+
+After step ``s`` only ``K_BEST - s - 1`` survivors remain to be taken, so a
+list at position ``K_BEST - s - 1`` or later can never be emitted and is
+dropped. The step arrays shrink from 16 lists to one.
+
+Within a list, a child is emitted after every child ahead of it in list
+order, so the result equals the least ``K_BEST`` children of all lists,
+sorted by distance, then list index, then position in the list, as long
+as every list is non-decreasing. Fewer valid children than ``K_BEST`` give
+invalid survivors at the end.
+
+.. list-table:: State per list
+   :header-rows: 1
+
+   * - field
+     - bits
+     - content
+   * - ``index``
+     - 4
+     - rank of the parent
+   * - ``up``
+     - 1
+     - direction ``u`` of the toward ray
+   * - ``head``
+     - ``PD_W + 8``
+     - valid, distance and symbol of the child emitted next
+   * - ``next``
+     - ``PD_W + 8``
+     - valid, distance and symbol of the child after it
+   * - ``toward``, ``away``
+     - ``2 x (2 PD_W + 11)``
+     - per ray: distance of its front, increment, symbol and number of
+       children left, counting only children past ``head`` and ``next``
+
+A ray steps by ``dist = usat(dist + delta, PD_W)``,
+``delta = usat(delta + 8R^2, PD_W)``, the symbol by ``+/-2`` and the count
+by one. The symbol field of an empty ray may have wrapped, since it is
+never read. The ray with the smaller front gives the next child, the toward ray on
+a tie.
+
+Freeze and reset
+----------------
+
+Every register of the tree loads only while ``i_freeze`` is 0. Bit ``l``
+drives level ``l``, the delay line of its row and one 36-stage segment of
+the sideband line, which keeps the fan-out of each copy to one level. Reset
+clears the valid bits alone. Datapath registers
+have no reset, and nothing downstream reads them without a valid bit.
+
+Assertions
+----------
+
+The units check the following at every clock while the data is valid.
+Each one is also written as a single clocked expression.
+
+* Every symbol a list can emit is odd and inside the constellation, and a
+  level with ``n = 0`` has the single child 0.
+* A list's first child is never behind the front of either ray.
+* A ray never steps to a smaller distance.
+* The ranks at entry are distinct, and the lists of every merge step are in
+  head order.
+* A popped head is never below the head popped before it.
+* The survivors are ascending with the valid ones first, and every tone
+  leaves the tree with at least one valid survivor.
+* The freeze copies agree.
+
+A list that is not non-decreasing breaks the merge order, and the second
+assertion reports it. This can only happen when ``inv_r`` is off from
+``1 / Reff_ii`` by more than the one-step correction covers.

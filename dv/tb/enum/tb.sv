@@ -1,0 +1,464 @@
+module enum_bench
+  import hsd_pkg::*;
+  import hsd_kbest_pkg::*;
+#(
+    parameter int    LEVEL = 0,
+    parameter int    K     = 16,
+    parameter string NAME  = "enum_l0_k16"
+) (
+    input  logic   clk,
+    input  logic   rst_n,
+    input  logic   freeze,
+    input  longint live,
+    output int     passed,
+    output int     failed,
+    output logic   done
+);
+
+  localparam int ROW_TOKENS = 12;
+  localparam int PARENT_TOKENS = 2 + N_LEVEL;
+  localparam int LIST_TOKENS = 11;
+  localparam int EXPECT_TOKENS = 1 + 2 * LIST_TOKENS;
+  localparam int PARENT_BASE = ROW_TOKENS + 1;
+  localparam int EXPECT_BASE = PARENT_BASE + K * PARENT_TOKENS;
+  localparam int TAIL_BASE = EXPECT_BASE + K * EXPECT_TOKENS;
+  localparam int TONE_TOKENS = TAIL_BASE + 2;
+  localparam longint SAT = longint'(PD_SAT);
+
+  longint                 tones        [][];
+  int                     tone_count;
+
+  logic                   dut_valid;
+  survivor_t   [   K-1:0] dut_parents;
+  level_row_t             dut_row;
+  logic                   dut_overflow;
+  logic                   out_valid;
+  child_list_t [   K-1:0] out_lists;
+  path_t       [   K-1:0] out_paths;
+  logic        [PD_W-1:0] out_r2x8;
+  logic                   out_overflow;
+
+  hsd_enum #(
+      .LEVEL (LEVEL),
+      .K_BEST(K)
+  ) dut (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_freeze  (freeze),
+      .i_valid   (dut_valid),
+      .i_parents (dut_parents),
+      .i_row     (dut_row),
+      .i_overflow(dut_overflow),
+      .o_valid   (out_valid),
+      .o_lists   (out_lists),
+      .o_paths   (out_paths),
+      .o_r2x8    (out_r2x8),
+      .o_overflow(out_overflow)
+  );
+
+  initial begin
+    string dir;
+    int fd;
+    passed = 0;
+    failed = 0;
+    if (!$value$plusargs("vecdir=%s", dir)) $fatal(1, "%s: +vecdir missing", NAME);
+    fd = $fopen({dir, "/", NAME, ".txt"}, "r");
+    if (fd == 0) $fatal(1, "%s: no vector file in %s", NAME, dir);
+    if ($fscanf(fd, "%d", tone_count) != 1) $fatal(1, "%s: bad header", NAME);
+    tones = new[tone_count];
+    for (int tone = 0; tone < tone_count; tone++) begin
+      tones[tone] = new[TONE_TOKENS];
+      for (int token = 0; token < TONE_TOKENS; token++) begin
+        if ($fscanf(fd, "%d", tones[tone][token]) != 1) $fatal(1, "%s: short vector file", NAME);
+      end
+    end
+    $fclose(fd);
+  end
+
+  function automatic level_row_t row_of(int tone);
+    level_row_t row;
+    row = '0;
+    row.cfg.bits = 3'(tones[tone][0]);
+    row.cfg.stream = 2'(tones[tone][1]);
+    row.z = Z_W'(tones[tone][2]);
+    row.r_diag = REFF_W'(tones[tone][3]);
+    for (int column = 0; column < N_STREAM - 1; column++) begin
+      row.r_off[column].re = REFF_W'(tones[tone][4+2*column]);
+      row.r_off[column].im = REFF_W'(tones[tone][5+2*column]);
+    end
+    row.inv_r.exponent = INVR_EXP_W'(tones[tone][10]);
+    row.inv_r.mantissa = RECIP_MANT_W'(tones[tone][11]);
+    return row;
+  endfunction
+
+  function automatic survivor_t parent_of(int tone, int parent);
+    survivor_t survivor;
+    int base;
+    base = PARENT_BASE + parent * PARENT_TOKENS;
+    survivor.valid = tones[tone][base] != 0;
+    survivor.pd = PD_W'(tones[tone][base+1]);
+    for (int level = 0; level < N_LEVEL; level++) survivor.path[level] = SYM_W'(tones[tone][base+2+level]);
+    return survivor;
+  endfunction
+
+  function automatic void tally(bit ok, string what, int tone, int parent);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("%s: tone %0d parent %0d: %s", NAME, tone, parent, what);
+    end
+  endfunction
+
+  function automatic longint signed_symbol(logic [SYM_W-1:0] symbol);
+    return longint'($signed(symbol));
+  endfunction
+
+  // fields of the output list against one set of expected tokens
+  function automatic void check_fields(int tone, int parent, int base, bit strict, string tag);
+    child_list_t list;
+    bit ok;
+    list = out_lists[parent];
+    ok = list.distance == PD_W'(tones[tone][base]) && signed_symbol(list.symbol) == tones[tone][base+1] &&
+        list.up == tones[tone][base+2][0];
+    // a ray's first symbol wraps in its field when the ray is empty
+    ok &= list.toward.symbol == SYM_W'(tones[tone][base+5]) && list.toward.count == tones[tone][base+6];
+    ok &= list.away.symbol == SYM_W'(tones[tone][base+9]) && list.away.count == tones[tone][base+10];
+    if (strict || list.toward.count != 0) ok &= list.toward.distance == PD_W'(tones[tone][base+3]);
+    if (strict || (list.toward.count != 0 && tones[tone][base+3] != SAT))
+      ok &= list.toward.delta == PD_W'(tones[tone][base+4]);
+    if (strict || list.away.count != 0) ok &= list.away.distance == PD_W'(tones[tone][base+7]);
+    if (strict || (list.away.count != 0 && tones[tone][base+7] != SAT))
+      ok &= list.away.delta == PD_W'(tones[tone][base+8]);
+    tally(ok, $sformatf(
+          "%s list fields differ: got %0d %0d %0d / %0d %0d %0d %0d / %0d %0d %0d %0d",
+          tag,
+          list.distance,
+          signed_symbol(
+              list.symbol
+          ),
+          list.up,
+          list.toward.distance,
+          list.toward.delta,
+          signed_symbol(
+              list.toward.symbol
+          ),
+          list.toward.count,
+          list.away.distance,
+          list.away.delta,
+          signed_symbol(
+              list.away.symbol
+          ),
+          list.away.count
+          ), tone, parent);
+  endfunction
+
+  function automatic longint direct_distance(longint distance, longint b, longint r, longint symbol);
+    longint error;
+    longint total;
+    error = b - r * symbol;
+    total = distance + error * error;
+    return (total > SAT) ? SAT : total;
+  endfunction
+
+  // expand the list by the ray rules and hold every child against the direct metric
+  function automatic void check_expansion(int tone, int parent);
+    child_list_t list;
+    longint distances[$];
+    longint symbols[$];
+    longint points[$];
+    longint ray_distance[2];
+    longint ray_delta[2];
+    longint ray_symbol[2];
+    longint ray_count[2];
+    longint ray_step[2];
+    longint b;
+    longint r;
+    longint parent_distance;
+    int bits;
+    int top;
+    int size;
+    int expected_length;
+    bit ordered;
+    bit in_range;
+    bit unique_symbols;
+    bit exact;
+    bit closest;
+    list = out_lists[parent];
+    b = tones[tone][EXPECT_BASE+parent*EXPECT_TOKENS];
+    r = tones[tone][3];
+    parent_distance = tones[tone][PARENT_BASE+parent*PARENT_TOKENS+1];
+    bits = int'(tones[tone][0]);
+    top = (1 << bits) - 1;
+    size = 1 << bits;
+    distances.push_back(longint'(list.distance));
+    symbols.push_back(signed_symbol(list.symbol));
+    ray_distance[0] = longint'(list.toward.distance);
+    ray_delta[0] = longint'(list.toward.delta);
+    ray_symbol[0] = signed_symbol(list.toward.symbol);
+    ray_count[0] = longint'(list.toward.count);
+    ray_step[0] = list.up ? 2 : -2;
+    ray_distance[1] = longint'(list.away.distance);
+    ray_delta[1] = longint'(list.away.delta);
+    ray_symbol[1] = signed_symbol(list.away.symbol);
+    ray_count[1] = longint'(list.away.count);
+    ray_step[1] = -ray_step[0];
+    forever begin
+      int pick;
+      if (ray_count[0] == 0 && ray_count[1] == 0) break;
+      pick = (ray_count[0] != 0 && (ray_count[1] == 0 || ray_distance[0] <= ray_distance[1])) ? 0 : 1;
+      distances.push_back(ray_distance[pick]);
+      symbols.push_back(ray_symbol[pick]);
+      ray_distance[pick] = ray_distance[pick] + ray_delta[pick];
+      if (ray_distance[pick] > SAT) ray_distance[pick] = SAT;
+      ray_delta[pick] = ray_delta[pick] + longint'(out_r2x8);
+      if (ray_delta[pick] > SAT) ray_delta[pick] = SAT;
+      ray_symbol[pick] += ray_step[pick];
+      ray_count[pick]--;
+    end
+
+    ordered = 1;
+    in_range = 1;
+    unique_symbols = 1;
+    exact = 1;
+    for (int child = 0; child < distances.size(); child++) begin
+      if (child > 0 && distances[child] < distances[child-1]) ordered = 0;
+      if (bits == 0 && symbols[child] != 0) in_range = 0;
+      if (bits != 0 && (symbols[child] % 2 == 0 || symbols[child] > top || symbols[child] < -top)) in_range = 0;
+      for (int other = 0; other < child; other++) if (symbols[other] == symbols[child]) unique_symbols = 0;
+      if (distances[child] != direct_distance(parent_distance, b, r, symbols[child])) exact = 0;
+    end
+    tally(ordered, "expansion decreases", tone, parent);
+    tally(in_range, "child outside the constellation", tone, parent);
+    tally(unique_symbols, "child repeated", tone, parent);
+    tally(exact, "child distance differs from the direct metric", tone, parent);
+
+    expected_length = (size <= K) ? size : K;
+    tally(bits == 0 ? distances.size() == 1 : (size <= K ? distances.size() == size : distances.size() >= K),
+          "list length", tone, parent);
+
+    // the first children are the closest points of the constellation
+    for (int index = 0; index < size; index++) begin
+      points.push_back(direct_distance(parent_distance, b, r, bits == 0 ? 0 : 2 * index - top));
+    end
+    points.sort();
+    closest = distances.size() >= expected_length;
+    for (int child = 0; child < expected_length && closest; child++) begin
+      if (distances[child] != points[child]) closest = 0;
+    end
+    tally(closest, "first children are not the closest points", tone, parent);
+  endfunction
+
+  task automatic check_tone(int tone);
+    tally(out_r2x8 == PD_W'(tones[tone][TAIL_BASE]), "8R^2", tone, -1);
+    tally(out_overflow == tones[tone][TAIL_BASE+1][0], "overflow", tone, -1);
+    for (int parent = 0; parent < K; parent++) begin
+      survivor_t source;
+      bit path_ok;
+      source = parent_of(tone, parent);
+      tally(out_lists[parent].valid == source.valid, "list valid", tone, parent);
+      path_ok = 1;
+      for (int level = 0; level < N_LEVEL; level++) begin
+        if (out_paths[parent][level] != ((level < LEVEL) ? source.path[level] : '0)) path_ok = 0;
+      end
+      tally(path_ok, "path", tone, parent);
+      if (source.valid) begin
+        tally(out_lists[parent].valid, "list marked invalid", tone, parent);
+        check_fields(tone, parent, EXPECT_BASE + parent * EXPECT_TOKENS + 1, 1, "spec");
+        // without the bound on |e0| only the fields a child can reach must agree
+        check_fields(tone, parent, EXPECT_BASE + parent * EXPECT_TOKENS + 1 + LIST_TOKENS, 0, "unbounded");
+        check_expansion(tone, parent);
+      end
+    end
+  endtask
+
+  // stimulus and the scoreboard, one tone per unfrozen cycle at most
+  int     next_tone;
+  int     presented;
+  int     checked;
+  int     lost;
+  int     pending    [$];
+  longint accepted_at[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lost <= lost + pending.size() + int'(dut_valid);
+      pending.delete();
+      accepted_at.delete();
+      dut_valid <= 1'b0;
+    end else if (!freeze) begin
+      if (out_valid) begin
+        if (pending.size() == 0) tally(0, "output without input", -1, -1);
+        else begin
+          tally(live - accepted_at[0] == ENUM_DEPTH, "latency", pending[0], -1);
+          check_tone(pending[0]);
+          void'(pending.pop_front());
+          void'(accepted_at.pop_front());
+          checked <= checked + 1;
+        end
+      end
+      if (dut_valid) begin
+        pending.push_back(presented);
+        accepted_at.push_back(live);
+      end
+      if (next_tone < tone_count && $urandom_range(99) < 85) begin
+        dut_row <= row_of(next_tone);
+        for (int parent = 0; parent < K; parent++) dut_parents[parent] <= parent_of(next_tone, parent);
+        dut_overflow <= tones[next_tone][ROW_TOKENS][0];
+        presented <= next_tone;
+        next_tone <= next_tone + 1;
+        dut_valid <= 1'b1;
+      end else begin
+        dut_valid <= 1'b0;
+      end
+    end
+  end
+
+  initial begin
+    next_tone = 0;
+    checked = 0;
+    lost = 0;
+    dut_valid = 1'b0;
+  end
+
+  assign done = rst_n && next_tone == tone_count && !dut_valid && pending.size() == 0;
+
+endmodule
+
+module tb;
+
+  logic   clk;
+  logic   rst_n;
+  logic   freeze;
+  longint live;
+  longint cycle;
+  int     freeze_left;
+  int     passed      [5];
+  int     failed      [5];
+  logic   done        [5];
+
+  enum_bench #(
+      .LEVEL(0),
+      .K(16),
+      .NAME("enum_l0_k16")
+  ) bench_l0 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .freeze(freeze),
+      .live(live),
+      .passed(passed[0]),
+      .failed(failed[0]),
+      .done(done[0])
+  );
+  enum_bench #(
+      .LEVEL(3),
+      .K(16),
+      .NAME("enum_l3_k16")
+  ) bench_l3 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .freeze(freeze),
+      .live(live),
+      .passed(passed[1]),
+      .failed(failed[1]),
+      .done(done[1])
+  );
+  enum_bench #(
+      .LEVEL(6),
+      .K(16),
+      .NAME("enum_l6_k16")
+  ) bench_l6 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .freeze(freeze),
+      .live(live),
+      .passed(passed[2]),
+      .failed(failed[2]),
+      .done(done[2])
+  );
+  enum_bench #(
+      .LEVEL(7),
+      .K(16),
+      .NAME("enum_l7_k16")
+  ) bench_l7 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .freeze(freeze),
+      .live(live),
+      .passed(passed[3]),
+      .failed(failed[3]),
+      .done(done[3])
+  );
+  enum_bench #(
+      .LEVEL(5),
+      .K(4),
+      .NAME("enum_l5_k4")
+  ) bench_l5 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .freeze(freeze),
+      .live(live),
+      .passed(passed[4]),
+      .failed(failed[4]),
+      .done(done[4])
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // reset at the start and once in mid-traffic, random freeze bursts
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    rst_n <= !(cycle < 4 || (cycle >= 1500 && cycle < 1503));
+    if (rst_n && !freeze) live <= live + 1;
+    if (freeze_left > 0) begin
+      freeze <= 1'b1;
+      freeze_left <= freeze_left - 1;
+    end else if ($urandom_range(99) < 8) begin
+      freeze <= 1'b1;
+      freeze_left <= $urandom_range(5);
+    end else begin
+      freeze <= 1'b0;
+    end
+    if (cycle > 200000) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+  end
+
+  // every tone sent is either checked or dropped by the mid-traffic reset
+  task automatic account(int checked, int lost, int sent, inout int total_passed, inout int total_failed);
+    if (checked + lost == sent && checked > 0) total_passed++;
+    else begin
+      total_failed++;
+      $error("%0d tones checked and %0d lost in reset of %0d sent", checked, lost, sent);
+    end
+  endtask
+
+  initial begin
+    int total_passed;
+    int total_failed;
+    void'($urandom(1));
+    cycle = 0;
+    live = 0;
+    rst_n = 1'b0;
+    freeze = 1'b0;
+    freeze_left = 0;
+    repeat (10) @(posedge clk);
+    wait (done[0] && done[1] && done[2] && done[3] && done[4]);
+    repeat (4) @(posedge clk);
+    total_passed = 0;
+    total_failed = 0;
+    account(bench_l0.checked, bench_l0.lost, bench_l0.tone_count, total_passed, total_failed);
+    account(bench_l3.checked, bench_l3.lost, bench_l3.tone_count, total_passed, total_failed);
+    account(bench_l6.checked, bench_l6.lost, bench_l6.tone_count, total_passed, total_failed);
+    account(bench_l7.checked, bench_l7.lost, bench_l7.tone_count, total_passed, total_failed);
+    account(bench_l5.checked, bench_l5.lost, bench_l5.tone_count, total_passed, total_failed);
+    for (int bench = 0; bench < 5; bench++) begin
+      total_passed += passed[bench];
+      total_failed += failed[bench];
+    end
+    $display("%0d passed, %0d failed", total_passed, total_failed);
+    if (total_failed != 0 || total_passed == 0) $fatal(1, "enumerator test failed");
+    $finish;
+  end
+
+endmodule

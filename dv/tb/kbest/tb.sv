@@ -1,0 +1,279 @@
+module kbest_bench
+  import hsd_pkg::*;
+  import hsd_kbest_pkg::*;
+#(
+    parameter int    LEVEL = 0,
+    parameter int    K     = 16,
+    parameter string NAME  = "kbest_l5_k16"
+) (
+    input  logic   clk,
+    input  logic   rst_n,
+    input  logic   freeze,
+    input  longint live,
+    output int     passed,
+    output int     failed,
+    output logic   done
+);
+
+  localparam int LIST_TOKENS = 12;
+  localparam int SURVIVOR_TOKENS = 2 + N_LEVEL;
+  localparam int LIST_BASE = 2;
+  localparam int PATH_BASE = LIST_BASE + K * LIST_TOKENS;
+  localparam int EXPECT_BASE = PATH_BASE + K * N_LEVEL;
+  localparam int TAIL_BASE = EXPECT_BASE + K * SURVIVOR_TOKENS;
+  localparam int TONE_TOKENS = TAIL_BASE + 1;
+
+  longint                 tones         [][];
+  int                     tone_count;
+
+  logic                   dut_valid;
+  child_list_t [   K-1:0] dut_lists;
+  path_t       [   K-1:0] dut_paths;
+  logic        [PD_W-1:0] dut_r2x8;
+  logic                   dut_overflow;
+  logic                   out_valid;
+  survivor_t   [   K-1:0] out_survivors;
+  logic                   out_overflow;
+
+  hsd_kbest #(
+      .LEVEL (LEVEL),
+      .K_BEST(K)
+  ) dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_freeze   (freeze),
+      .i_valid    (dut_valid),
+      .i_lists    (dut_lists),
+      .i_paths    (dut_paths),
+      .i_r2x8     (dut_r2x8),
+      .i_overflow (dut_overflow),
+      .o_valid    (out_valid),
+      .o_survivors(out_survivors),
+      .o_overflow (out_overflow)
+  );
+
+  initial begin
+    string dir;
+    int fd;
+    passed = 0;
+    failed = 0;
+    if (!$value$plusargs("vecdir=%s", dir)) $fatal(1, "%s: +vecdir missing", NAME);
+    fd = $fopen({dir, "/", NAME, ".txt"}, "r");
+    if (fd == 0) $fatal(1, "%s: no vector file in %s", NAME, dir);
+    if ($fscanf(fd, "%d", tone_count) != 1) $fatal(1, "%s: bad header", NAME);
+    tones = new[tone_count];
+    for (int tone = 0; tone < tone_count; tone++) begin
+      tones[tone] = new[TONE_TOKENS];
+      for (int token = 0; token < TONE_TOKENS; token++) begin
+        if ($fscanf(fd, "%d", tones[tone][token]) != 1) $fatal(1, "%s: short vector file", NAME);
+      end
+    end
+    $fclose(fd);
+  end
+
+  function automatic child_list_t list_of(int tone, int list);
+    child_list_t value;
+    int base;
+    base = LIST_BASE + list * LIST_TOKENS;
+    value.valid = tones[tone][base] != 0;
+    value.distance = PD_W'(tones[tone][base+1]);
+    value.symbol = SYM_W'(tones[tone][base+2]);
+    value.up = tones[tone][base+3][0];
+    value.toward.distance = PD_W'(tones[tone][base+4]);
+    value.toward.delta = PD_W'(tones[tone][base+5]);
+    value.toward.symbol = SYM_W'(tones[tone][base+6]);
+    value.toward.count = KIDX_W'(tones[tone][base+7]);
+    value.away.distance = PD_W'(tones[tone][base+8]);
+    value.away.delta = PD_W'(tones[tone][base+9]);
+    value.away.symbol = SYM_W'(tones[tone][base+10]);
+    value.away.count = KIDX_W'(tones[tone][base+11]);
+    return value;
+  endfunction
+
+  function automatic path_t path_of(int tone, int list);
+    path_t path;
+    for (int level = 0; level < N_LEVEL; level++) path[level] = SYM_W'(tones[tone][PATH_BASE+list*N_LEVEL+level]);
+    return path;
+  endfunction
+
+  function automatic void tally(bit ok, string what, int tone, int rank);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("%s: tone %0d survivor %0d: %s", NAME, tone, rank, what);
+    end
+  endfunction
+
+  task automatic check_tone(int tone);
+    tally(out_overflow == tones[tone][TAIL_BASE][0], "overflow", tone, -1);
+    for (int rank = 0; rank < K; rank++) begin
+      int base;
+      bit valid;
+      bit path_ok;
+      base  = EXPECT_BASE + rank * SURVIVOR_TOKENS;
+      valid = tones[tone][base] != 0;
+      tally(out_survivors[rank].valid == valid, $sformatf("valid %0d, expected %0d", out_survivors[rank].valid, valid),
+            tone, rank);
+      if (valid) begin
+        tally(out_survivors[rank].pd == PD_W'(tones[tone][base+1]), $sformatf(
+              "distance %0d, expected %0d", out_survivors[rank].pd, tones[tone][base+1]), tone, rank);
+        path_ok = 1;
+        for (int level = 0; level < N_LEVEL; level++) begin
+          if (out_survivors[rank].path[level] != SYM_W'(tones[tone][base+2+level])) path_ok = 0;
+        end
+        tally(path_ok, "path", tone, rank);
+      end
+    end
+  endtask
+
+  int     next_tone;
+  int     presented;
+  int     checked;
+  int     lost;
+  int     pending    [$];
+  longint accepted_at[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lost <= lost + pending.size() + int'(dut_valid);
+      pending.delete();
+      accepted_at.delete();
+      dut_valid <= 1'b0;
+    end else if (!freeze) begin
+      if (out_valid) begin
+        if (pending.size() == 0) tally(0, "output without input", -1, -1);
+        else begin
+          tally(live - accepted_at[0] == longint'(KBEST_DEPTH), "latency", pending[0], -1);
+          check_tone(pending[0]);
+          void'(pending.pop_front());
+          void'(accepted_at.pop_front());
+          checked <= checked + 1;
+        end
+      end
+      if (dut_valid) begin
+        pending.push_back(presented);
+        accepted_at.push_back(live);
+      end
+      if (next_tone < tone_count && $urandom_range(99) < 85) begin
+        for (int list = 0; list < K; list++) begin
+          dut_lists[list] <= list_of(next_tone, list);
+          dut_paths[list] <= path_of(next_tone, list);
+        end
+        dut_r2x8 <= PD_W'(tones[next_tone][0]);
+        dut_overflow <= tones[next_tone][1][0];
+        presented <= next_tone;
+        next_tone <= next_tone + 1;
+        dut_valid <= 1'b1;
+      end else begin
+        dut_valid <= 1'b0;
+      end
+    end
+  end
+
+  initial begin
+    next_tone = 0;
+    checked = 0;
+    lost = 0;
+    dut_valid = 1'b0;
+  end
+
+  assign done = rst_n && next_tone == tone_count && !dut_valid && pending.size() == 0;
+
+endmodule
+
+module tb;
+
+  logic   clk;
+  logic   rst_n;
+  logic   freeze;
+  longint live;
+  longint cycle;
+  int     freeze_left;
+  int     passed      [2];
+  int     failed      [2];
+  logic   done        [2];
+
+  kbest_bench #(
+      .LEVEL(5),
+      .K(16),
+      .NAME("kbest_l5_k16")
+  ) bench_k16 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .freeze(freeze),
+      .live(live),
+      .passed(passed[0]),
+      .failed(failed[0]),
+      .done(done[0])
+  );
+  kbest_bench #(
+      .LEVEL(2),
+      .K(4),
+      .NAME("kbest_l2_k4")
+  ) bench_k4 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .freeze(freeze),
+      .live(live),
+      .passed(passed[1]),
+      .failed(failed[1]),
+      .done(done[1])
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // reset at the start and once in mid-traffic, random freeze bursts
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    rst_n <= !(cycle < 4 || (cycle >= 1200 && cycle < 1203));
+    if (rst_n && !freeze) live <= live + 1;
+    if (freeze_left > 0) begin
+      freeze <= 1'b1;
+      freeze_left <= freeze_left - 1;
+    end else if ($urandom_range(99) < 8) begin
+      freeze <= 1'b1;
+      freeze_left <= $urandom_range(5);
+    end else begin
+      freeze <= 1'b0;
+    end
+    if (cycle > 100000) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+  end
+
+  // every tone sent is either checked or dropped by the mid-traffic reset
+  task automatic account(int checked, int lost, int sent, inout int total_passed, inout int total_failed);
+    if (checked + lost == sent && checked > 0) total_passed++;
+    else begin
+      total_failed++;
+      $error("%0d tones checked and %0d lost in reset of %0d sent", checked, lost, sent);
+    end
+  endtask
+
+  initial begin
+    int total_passed;
+    int total_failed;
+    void'($urandom(1));
+    cycle = 0;
+    live = 0;
+    rst_n = 1'b0;
+    freeze = 1'b0;
+    freeze_left = 0;
+    repeat (10) @(posedge clk);
+    wait (done[0] && done[1]);
+    repeat (4) @(posedge clk);
+    total_passed = 0;
+    total_failed = 0;
+    account(bench_k16.checked, bench_k16.lost, bench_k16.tone_count, total_passed, total_failed);
+    account(bench_k4.checked, bench_k4.lost, bench_k4.tone_count, total_passed, total_failed);
+    for (int bench = 0; bench < 2; bench++) begin
+      total_passed += passed[bench];
+      total_failed += failed[bench];
+    end
+    $display("%0d passed, %0d failed", total_passed, total_failed);
+    if (total_failed != 0 || total_passed == 0) $fatal(1, "k-best test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,8 @@
+rtl/hsd_pkg.sv
+rtl/hsd_kbest_pkg.sv
+rtl/hsd_list_advance.sv
+rtl/hsd_kbest_step.sv
+rtl/hsd_kbest.sv
+rtl/hsd_enum.sv
+rtl/hsd_tree.sv
+dv/tb/tree/tb.sv

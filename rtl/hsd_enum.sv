@@ -1,0 +1,614 @@
+module hsd_enum
+  import hsd_pkg::*;
+  import hsd_kbest_pkg::*;
+#(
+    parameter int LEVEL    = 0,
+    // verilator lint_off VARHIDDEN
+    // reduced builds override the package sizes here
+    parameter int N_STREAM = hsd_pkg::N_STREAM,
+    parameter int K_BEST   = hsd_pkg::K_BEST,
+    parameter int PAM_MAX  = hsd_pkg::PAM_MAX
+    // verilator lint_on VARHIDDEN
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_freeze,
+    input  logic                     i_valid,
+    input  survivor_t   [K_BEST-1:0] i_parents,
+    input  level_row_t               i_row,
+    input  logic                     i_overflow,
+    output logic                     o_valid,
+    output child_list_t [K_BEST-1:0] o_lists,
+    output path_t       [K_BEST-1:0] o_paths,
+    output logic        [  PD_W-1:0] o_r2x8,
+    output logic                     o_overflow
+);
+
+  // decided columns that interfere with this level
+  localparam int COLUMNS = LEVEL / 2;
+  localparam bit IMAG = (LEVEL % 2) == 1;
+  localparam int OPERANDS = 2 * (N_STREAM - 1) + 1;
+  localparam int TREE_LEVELS = $clog2(OPERANDS);
+  localparam int LEAVES = 1 << TREE_LEVELS;
+  localparam int BITS_MAX = $clog2(PAM_MAX);
+
+  // widths
+  localparam int PROD_W = REFF_W + SYM_W + 1;
+  localparam int ACC_W = PROD_W + TREE_LEVELS;
+  localparam int CENTER_W = B_W + RECIP_MANT_W + 1;
+  localparam int CENTER_SHIFT = 13;
+  localparam int QUOT_W = CENTER_W - CENTER_SHIFT;
+  localparam int RS_W = REFF_W + SYM_W + 1;
+  localparam int ERR_W = RS_W + 1;
+  localparam int MAG_W = ERR_W - 1;
+  localparam int HALF_W = PD_W / 2;
+  localparam int CLAMP_W = HALF_W + 1;
+  localparam int SQ_W = 2 * CLAMP_W;
+  localparam int CROSS_W = HALF_W + CLAMP_W;
+  localparam int WIDE_W = PD_W + 5;
+  localparam int COUNT_W = SYM_W;
+
+  localparam logic [CLAMP_W-1:0] MAG_LIMIT = CLAMP_W'(1) << HALF_W;
+  localparam logic signed [WIDE_W-1:0] WIDE_SAT = WIDE_W'(PD_SAT);
+
+  // stage numbers, counted in registers after the pad
+  localparam int ST_PROD = 1;
+  localparam int ST_TREE = ST_PROD + TREE_LEVELS;
+  localparam int ST_SAT = ST_TREE + 1;
+  localparam int ST_CENTER = ST_SAT + 1;
+  localparam int ST_SLICE = ST_CENTER + 1;
+  localparam int ST_RS = ST_SLICE + 1;
+  localparam int ST_ERR = ST_RS + 1;
+  localparam int ST_CORR = ST_ERR + 1;
+  localparam int ST_ABS = ST_CORR + 1;
+  localparam int ST_SQ = ST_ABS + 1;
+  localparam int ST_PART = ST_SQ + 1;
+  localparam int ST_SUM = ST_PART + 1;
+  localparam int ST_LIST = ST_SUM + 1;
+  localparam int PAD = ENUM_DEPTH - ST_LIST;
+
+  if (PAD < 0) begin : g_bad_depth
+    $error("hsd_enum: pipeline does not fit ENUM_DEPTH");
+  end
+  if (N_STREAM < 1 || N_STREAM > hsd_pkg::N_STREAM || LEVEL < 0 || LEVEL >= 2 * N_STREAM) begin : g_bad_level
+    $error("hsd_enum: LEVEL or N_STREAM out of range");
+  end
+  if (K_BEST < 2 || K_BEST > hsd_pkg::K_BEST || PAM_MAX < 2 || PAM_MAX > hsd_pkg::PAM_MAX) begin : g_bad_size
+    $error("hsd_enum: K_BEST or PAM_MAX out of range");
+  end
+  if (PD_W % 2 != 0 || REFF_W <= HALF_W) begin : g_bad_width
+    $error("hsd_enum: distance width must be even and below twice the R width");
+  end
+
+  function automatic logic [PD_W-1:0] usat_wide(input logic signed [WIDE_W-1:0] value);
+    if (value < 0) return '0;
+    if (value > WIDE_SAT) return PD_SAT;
+    return value[PD_W-1:0];
+  endfunction
+
+  // tap k holds the tone after k registers, tap 0 is the input
+  localparam int TAPS = ENUM_DEPTH + 1;
+
+  logic       [ENUM_DEPTH-1:0] valid_r;
+  logic       [ENUM_DEPTH-1:0] overflow_r;
+  level_row_t                  row_r        [ENUM_DEPTH];
+  survivor_t  [    K_BEST-1:0] parents_r    [ENUM_DEPTH];
+  logic       [      TAPS-1:0] valid_tap;
+  logic       [      TAPS-1:0] overflow_tap;
+  level_row_t                  row_tap      [      TAPS];
+  survivor_t  [    K_BEST-1:0] parents_tap  [      TAPS];
+  logic                        saturated;
+
+  always_comb begin
+    valid_tap[0] = i_valid;
+    overflow_tap[0] = i_overflow;
+    row_tap[0] = i_row;
+    parents_tap[0] = i_parents;
+    for (int tap = 1; tap < TAPS; tap++) begin
+      valid_tap[tap] = valid_r[tap-1];
+      overflow_tap[tap] = overflow_r[tap-1];
+      row_tap[tap] = row_r[tap-1];
+      parents_tap[tap] = parents_r[tap-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else if (!i_freeze) valid_r <= valid_tap[ENUM_DEPTH-1:0];
+  end
+
+  // the residual saturation joins the overflow carried in from earlier levels
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      for (int stage = 0; stage < ENUM_DEPTH; stage++) begin
+        if (stage == PAD + ST_SAT - 1) overflow_r[stage] <= overflow_tap[stage] | saturated;
+        else overflow_r[stage] <= overflow_tap[stage];
+        row_r[stage] <= row_tap[stage];
+        parents_r[stage] <= parents_tap[stage];
+      end
+    end
+  end
+
+  // constellation size of the level
+  function automatic logic [2:0] axis_bits(input logic [2:0] bits);
+    return (bits > 3'(BITS_MAX)) ? 3'(BITS_MAX) : bits;
+  endfunction
+
+  function automatic logic signed [SYM_W:0] top_symbol(input logic [2:0] bits);
+    return (SYM_W + 1)'((1 << axis_bits(bits)) - 1);
+  endfunction
+
+  // interference products, z as the first operand
+  for (genvar tree = 0; tree <= TREE_LEVELS; tree++) begin : g_sum
+    localparam int NODES = LEAVES >> tree;
+
+    logic signed [ACC_W-1:0] node_nxt[K_BEST][NODES];
+    logic signed [ACC_W-1:0] node_r  [K_BEST][NODES];
+
+    if (tree == 0) begin : g_leaf
+      localparam int TAP = PAD + ST_PROD - 1;
+
+      always_comb begin
+        for (int parent = 0; parent < K_BEST; parent++) begin
+          for (int node = 0; node < NODES; node++) node_nxt[parent][node] = '0;
+          node_nxt[parent][0] = ACC_W'(row_tap[TAP].z);
+          for (int column = 0; column < COLUMNS; column++) begin
+            logic signed [SYM_W:0] symbol_re;
+            logic signed [SYM_W:0] symbol_im;
+            logic signed [SYM_W:0] factor_re;
+            logic signed [SYM_W:0] factor_im;
+            logic signed [PROD_W-1:0] product_re;
+            logic signed [PROD_W-1:0] product_im;
+            symbol_re = (SYM_W + 1)'($signed(parents_tap[TAP][parent].path[2*(COLUMNS-1-column)]));
+            symbol_im = (SYM_W + 1)'($signed(parents_tap[TAP][parent].path[2*(COLUMNS-1-column)+1]));
+            factor_re = IMAG ? -symbol_im : -symbol_re;
+            factor_im = IMAG ? -symbol_re : symbol_im;
+            product_re = row_tap[TAP].r_off[column].re * factor_re;
+            product_im = row_tap[TAP].r_off[column].im * factor_im;
+            node_nxt[parent][1+2*column] = ACC_W'(product_re);
+            node_nxt[parent][2+2*column] = ACC_W'(product_im);
+          end
+        end
+      end
+    end else begin : g_add
+      always_comb begin
+        for (int parent = 0; parent < K_BEST; parent++) begin
+          for (int node = 0; node < NODES; node++) begin
+            node_nxt[parent][node] = g_sum[tree-1].node_r[parent][2*node] + g_sum[tree-1].node_r[parent][2*node+1];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_freeze) node_r <= node_nxt;
+    end
+  end
+
+  function automatic logic [K_BEST-1:0] parent_valid(input survivor_t [K_BEST-1:0] parents);
+    for (int parent = 0; parent < K_BEST; parent++) parent_valid[parent] = parents[parent].valid;
+  endfunction
+
+  // residual b
+  logic signed [B_W-1:0] sat_resid_nxt[K_BEST];
+  logic signed [B_W-1:0] sat_resid_r[K_BEST];
+  logic [K_BEST-1:0] sat_hit;
+
+  always_comb begin
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      logic signed [ACC_W-1:0] sum;
+      sum = g_sum[TREE_LEVELS].node_r[parent][0];
+      sat_hit[parent] = 1'b0;
+      if (sum > ACC_W'(2 ** (B_W - 1) - 1)) begin
+        sat_resid_nxt[parent] = B_W'(2 ** (B_W - 1) - 1);
+        sat_hit[parent] = 1'b1;
+      end else if (sum < -ACC_W'(2 ** (B_W - 1))) begin
+        sat_resid_nxt[parent] = {1'b1, {(B_W - 1) {1'b0}}};
+        sat_hit[parent] = 1'b1;
+      end else begin
+        sat_resid_nxt[parent] = B_W'(sum);
+      end
+    end
+    saturated = valid_tap[PAD+ST_SAT-1] && |(sat_hit & parent_valid(parents_tap[PAD+ST_SAT-1]));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) sat_resid_r <= sat_resid_nxt;
+  end
+
+  // center estimate b * m
+  logic signed [CENTER_W-1:0] center_prod_nxt[K_BEST];
+  logic signed [CENTER_W-1:0] center_prod_r  [K_BEST];
+  logic signed [     B_W-1:0] center_resid_r [K_BEST];
+
+  always_comb begin
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      center_prod_nxt[parent] = sat_resid_r[parent] * $signed({1'b0, row_tap[PAD+ST_CENTER-1].inv_r.mantissa});
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      center_prod_r  <= center_prod_nxt;
+      center_resid_r <= sat_resid_r;
+    end
+  end
+
+  // slice to the nearest symbol inside the constellation
+  logic signed [SYM_W-1:0] slice_symbol_nxt[K_BEST];
+  logic signed [SYM_W-1:0] slice_symbol_r  [K_BEST];
+  logic signed [  B_W-1:0] slice_resid_r   [K_BEST];
+
+  always_comb begin
+    logic [2:0] bits;
+    logic [INVR_EXP_W-1:0] exponent;
+    logic signed [QUOT_W-1:0] half;
+    bits = axis_bits(row_tap[PAD+ST_SLICE-1].cfg.bits);
+    exponent = row_tap[PAD+ST_SLICE-1].inv_r.exponent;
+    half = (bits == 0) ? '0 : QUOT_W'(1) << (bits - 1);
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      logic signed [QUOT_W-1:0] quot;
+      quot = QUOT_W'(center_prod_r[parent] >>> (exponent + 6'(CENTER_SHIFT)));
+      if (quot >= half) quot = half - 1'b1;
+      else if (quot < -half) quot = -half;
+      slice_symbol_nxt[parent] = (bits == 0) ? '0 : {quot[SYM_W-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      slice_symbol_r <= slice_symbol_nxt;
+      slice_resid_r  <= center_resid_r;
+    end
+  end
+
+  // R * s0
+  logic signed [ RS_W-1:0] rs_prod_nxt[K_BEST];
+  logic signed [ RS_W-1:0] rs_prod_r  [K_BEST];
+  logic signed [SYM_W-1:0] rs_symbol_r[K_BEST];
+  logic signed [  B_W-1:0] rs_resid_r [K_BEST];
+
+  always_comb begin
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      rs_prod_nxt[parent] = $signed({1'b0, row_tap[PAD+ST_RS-1].r_diag}) * slice_symbol_r[parent];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      rs_prod_r   <= rs_prod_nxt;
+      rs_symbol_r <= slice_symbol_r;
+      rs_resid_r  <= slice_resid_r;
+    end
+  end
+
+  // e0 = b - R * s0
+  logic signed [ERR_W-1:0] err_error_nxt[K_BEST];
+  logic signed [ERR_W-1:0] err_error_r  [K_BEST];
+  logic signed [SYM_W-1:0] err_symbol_r [K_BEST];
+
+  always_comb begin
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      err_error_nxt[parent] = ERR_W'(rs_resid_r[parent]) - ERR_W'(rs_prod_r[parent]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      err_error_r  <= err_error_nxt;
+      err_symbol_r <= rs_symbol_r;
+    end
+  end
+
+  // one step toward the center when the slice missed it
+  logic signed [ERR_W-1:0] corr_error_nxt [K_BEST];
+  logic signed [SYM_W-1:0] corr_symbol_nxt[K_BEST];
+  logic signed [ERR_W-1:0] corr_error_r   [K_BEST];
+  logic signed [SYM_W-1:0] corr_symbol_r  [K_BEST];
+
+  always_comb begin
+    logic signed [ERR_W-1:0] r_diag;
+    logic signed [  SYM_W:0] top;
+    r_diag = ERR_W'(row_tap[PAD+ST_CORR-1].r_diag);
+    top = top_symbol(row_tap[PAD+ST_CORR-1].cfg.bits);
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      logic signed [ERR_W-1:0] error;
+      logic signed [  SYM_W:0] symbol;
+      error = err_error_r[parent];
+      symbol = (SYM_W + 1)'(err_symbol_r[parent]);
+      corr_error_nxt[parent] = error;
+      corr_symbol_nxt[parent] = err_symbol_r[parent];
+      if (error > r_diag && symbol < top) begin
+        corr_error_nxt[parent]  = error - 2 * r_diag;
+        corr_symbol_nxt[parent] = err_symbol_r[parent] + SYM_W'(2);
+      end else if (error < -r_diag && symbol > -top) begin
+        corr_error_nxt[parent]  = error + 2 * r_diag;
+        corr_symbol_nxt[parent] = err_symbol_r[parent] - SYM_W'(2);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      corr_error_r  <= corr_error_nxt;
+      corr_symbol_r <= corr_symbol_nxt;
+    end
+  end
+
+  // bounded |e0|, direction, ray lengths and R^2
+  logic        [ CLAMP_W-1:0] abs_mag_nxt         [K_BEST];
+  logic        [  K_BEST-1:0] abs_up_nxt;
+  logic        [  KIDX_W-1:0] abs_toward_count_nxt[K_BEST];
+  logic        [  KIDX_W-1:0] abs_away_count_nxt  [K_BEST];
+  logic        [ CLAMP_W-1:0] abs_mag_r           [K_BEST];
+  logic        [  K_BEST-1:0] abs_up_r;
+  logic        [  KIDX_W-1:0] abs_toward_count_r  [K_BEST];
+  logic        [  KIDX_W-1:0] abs_away_count_r    [K_BEST];
+  logic signed [   SYM_W-1:0] abs_symbol_r        [K_BEST];
+  logic        [2*HALF_W-1:0] abs_square_r;
+  logic                       abs_large_r;
+
+  function automatic logic [KIDX_W-1:0] count_cap(input logic [COUNT_W-1:0] count);
+    return (count > COUNT_W'(K_BEST - 1)) ? KIDX_W'(K_BEST - 1) : KIDX_W'(count);
+  endfunction
+
+  always_comb begin
+    logic signed [SYM_W:0] top;
+    top = top_symbol(row_tap[PAD+ST_ABS-1].cfg.bits);
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      logic [MAG_W-1:0] magnitude;
+      logic signed [SYM_W:0] symbol;
+      logic [COUNT_W-1:0] above;
+      logic [COUNT_W-1:0] below;
+      magnitude = corr_error_r[parent][ERR_W-1] ? MAG_W'(-corr_error_r[parent]) : MAG_W'(corr_error_r[parent]);
+      abs_mag_nxt[parent] = (magnitude >= MAG_W'(MAG_LIMIT)) ? MAG_LIMIT : CLAMP_W'(magnitude);
+      abs_up_nxt[parent] = !corr_error_r[parent][ERR_W-1];
+      symbol = (SYM_W + 1)'(corr_symbol_r[parent]);
+      above = COUNT_W'((top - symbol) >>> 1);
+      below = COUNT_W'((symbol + top) >>> 1);
+      abs_toward_count_nxt[parent] = count_cap(abs_up_nxt[parent] ? above : below);
+      abs_away_count_nxt[parent] = count_cap(abs_up_nxt[parent] ? below : above);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      abs_mag_r <= abs_mag_nxt;
+      abs_up_r <= abs_up_nxt;
+      abs_toward_count_r <= abs_toward_count_nxt;
+      abs_away_count_r <= abs_away_count_nxt;
+      abs_symbol_r <= corr_symbol_r;
+      abs_square_r <= row_tap[PAD+ST_ABS-1].r_diag[HALF_W-1:0] * row_tap[PAD+ST_ABS-1].r_diag[HALF_W-1:0];
+      abs_large_r <= |row_tap[PAD+ST_ABS-1].r_diag[REFF_W-1:HALF_W];
+    end
+  end
+
+  // a^2 and R * a, 4R^2 and 12R^2
+  logic        [   SQ_W-1:0] sq_square_nxt    [K_BEST];
+  logic        [CROSS_W-1:0] sq_cross_nxt     [K_BEST];
+  logic        [   SQ_W-1:0] sq_square_r      [K_BEST];
+  logic        [CROSS_W-1:0] sq_cross_r       [K_BEST];
+  logic        [ K_BEST-1:0] sq_up_r;
+  logic        [ KIDX_W-1:0] sq_toward_count_r[K_BEST];
+  logic        [ KIDX_W-1:0] sq_away_count_r  [K_BEST];
+  logic signed [  SYM_W-1:0] sq_symbol_r      [K_BEST];
+  logic signed [ WIDE_W-1:0] sq_r2x4_r;
+  logic signed [ WIDE_W-1:0] sq_r2x12_r;
+  logic        [   PD_W-1:0] sq_r2x8_r;
+  logic                      sq_large_r;
+
+  always_comb begin
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      sq_square_nxt[parent] = abs_mag_r[parent] * abs_mag_r[parent];
+      sq_cross_nxt[parent]  = row_tap[PAD+ST_SQ-1].r_diag[HALF_W-1:0] * abs_mag_r[parent];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      sq_square_r <= sq_square_nxt;
+      sq_cross_r <= sq_cross_nxt;
+      sq_up_r <= abs_up_r;
+      sq_toward_count_r <= abs_toward_count_r;
+      sq_away_count_r <= abs_away_count_r;
+      sq_symbol_r <= abs_symbol_r;
+      sq_r2x4_r <= WIDE_W'(abs_square_r) << 2;
+      sq_r2x12_r <= (WIDE_W'(abs_square_r) << 3) + (WIDE_W'(abs_square_r) << 2);
+      sq_r2x8_r <= (abs_large_r || abs_square_r[2*HALF_W-1-:3] != '0) ? PD_SAT : {abs_square_r[PD_W-4:0], 3'b000};
+      sq_large_r <= abs_large_r;
+    end
+  end
+
+  // first sums, D + a^2 and the ray terms
+  logic signed [WIDE_W-1:0] part_base_nxt        [K_BEST];
+  logic signed [WIDE_W-1:0] part_toward_nxt      [K_BEST];
+  logic signed [WIDE_W-1:0] part_away_nxt        [K_BEST];
+  logic signed [WIDE_W-1:0] part_toward_delta_nxt[K_BEST];
+  logic signed [WIDE_W-1:0] part_away_delta_nxt  [K_BEST];
+  logic signed [WIDE_W-1:0] part_base_r          [K_BEST];
+  logic signed [WIDE_W-1:0] part_toward_r        [K_BEST];
+  logic signed [WIDE_W-1:0] part_away_r          [K_BEST];
+  logic signed [WIDE_W-1:0] part_toward_delta_r  [K_BEST];
+  logic signed [WIDE_W-1:0] part_away_delta_r    [K_BEST];
+  logic        [K_BEST-1:0] part_up_r;
+  logic        [KIDX_W-1:0] part_toward_count_r  [K_BEST];
+  logic        [KIDX_W-1:0] part_away_count_r    [K_BEST];
+  logic signed [ SYM_W-1:0] part_symbol_r        [K_BEST];
+  logic        [  PD_W-1:0] part_r2x8_r;
+  logic                     part_large_r;
+
+  always_comb begin
+    survivor_t [K_BEST-1:0] parents;
+    parents = parents_tap[PAD+ST_PART-1];
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      logic signed [WIDE_W-1:0] cross4;
+      cross4 = WIDE_W'(sq_cross_r[parent]) << 2;
+      part_base_nxt[parent] = WIDE_W'(parents[parent].pd) + WIDE_W'(sq_square_r[parent]);
+      part_toward_nxt[parent] = sq_r2x4_r - cross4;
+      part_away_nxt[parent] = sq_r2x4_r + cross4;
+      part_toward_delta_nxt[parent] = sq_r2x12_r - cross4;
+      part_away_delta_nxt[parent] = sq_r2x12_r + cross4;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      part_base_r <= part_base_nxt;
+      part_toward_r <= part_toward_nxt;
+      part_away_r <= part_away_nxt;
+      part_toward_delta_r <= part_toward_delta_nxt;
+      part_away_delta_r <= part_away_delta_nxt;
+      part_up_r <= sq_up_r;
+      part_toward_count_r <= sq_toward_count_r;
+      part_away_count_r <= sq_away_count_r;
+      part_symbol_r <= sq_symbol_r;
+      part_r2x8_r <= sq_r2x8_r;
+      part_large_r <= sq_large_r;
+    end
+  end
+
+  // first distances
+  logic signed [WIDE_W-1:0] sum_toward_nxt    [K_BEST];
+  logic signed [WIDE_W-1:0] sum_away_nxt      [K_BEST];
+  logic signed [WIDE_W-1:0] sum_toward_r      [K_BEST];
+  logic signed [WIDE_W-1:0] sum_away_r        [K_BEST];
+  logic        [  PD_W-1:0] sum_base_r        [K_BEST];
+  logic        [  PD_W-1:0] sum_toward_delta_r[K_BEST];
+  logic        [  PD_W-1:0] sum_away_delta_r  [K_BEST];
+  logic        [K_BEST-1:0] sum_up_r;
+  logic        [KIDX_W-1:0] sum_toward_count_r[K_BEST];
+  logic        [KIDX_W-1:0] sum_away_count_r  [K_BEST];
+  logic signed [ SYM_W-1:0] sum_symbol_r      [K_BEST];
+  logic        [  PD_W-1:0] sum_r2x8_r;
+  logic                     sum_large_r;
+
+  always_comb begin
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      sum_toward_nxt[parent] = part_base_r[parent] + part_toward_r[parent];
+      sum_away_nxt[parent]   = part_base_r[parent] + part_away_r[parent];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      sum_toward_r <= sum_toward_nxt;
+      sum_away_r   <= sum_away_nxt;
+      for (int parent = 0; parent < K_BEST; parent++) begin
+        sum_base_r[parent] <= usat_wide(part_base_r[parent]);
+        sum_toward_delta_r[parent] <= usat_wide(part_toward_delta_r[parent]);
+        sum_away_delta_r[parent] <= usat_wide(part_away_delta_r[parent]);
+      end
+      sum_up_r <= part_up_r;
+      sum_toward_count_r <= part_toward_count_r;
+      sum_away_count_r <= part_away_count_r;
+      sum_symbol_r <= part_symbol_r;
+      sum_r2x8_r <= part_r2x8_r;
+      sum_large_r <= part_large_r;
+    end
+  end
+
+  // compact child list. The products above use the low half of R. This is exact, because with
+  // R >= 2^HALF_W and |e0| bounded to 2^HALF_W every ray term saturates.
+  child_list_t [K_BEST-1:0] list_nxt;
+  child_list_t [K_BEST-1:0] list_r;
+  logic        [  PD_W-1:0] list_r2x8_r;
+
+  always_comb begin
+    survivor_t [K_BEST-1:0] parents;
+    parents = parents_tap[PAD+ST_LIST-1];
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      logic signed [SYM_W-1:0] step;
+      step = sum_up_r[parent] ? SYM_W'(2) : -SYM_W'(2);
+      list_nxt[parent].valid = parents[parent].valid;
+      list_nxt[parent].distance = sum_base_r[parent];
+      list_nxt[parent].symbol = sum_symbol_r[parent];
+      list_nxt[parent].up = sum_up_r[parent];
+      list_nxt[parent].toward.distance = sum_large_r ? PD_SAT : usat_wide(sum_toward_r[parent]);
+      list_nxt[parent].toward.delta = sum_large_r ? PD_SAT : sum_toward_delta_r[parent];
+      list_nxt[parent].toward.symbol = sum_symbol_r[parent] + step;
+      list_nxt[parent].toward.count = sum_toward_count_r[parent];
+      list_nxt[parent].away.distance = sum_large_r ? PD_SAT : usat_wide(sum_away_r[parent]);
+      list_nxt[parent].away.delta = sum_large_r ? PD_SAT : sum_away_delta_r[parent];
+      list_nxt[parent].away.symbol = sum_symbol_r[parent] - step;
+      list_nxt[parent].away.count = sum_away_count_r[parent];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      list_r <= list_nxt;
+      list_r2x8_r <= sum_r2x8_r;
+    end
+  end
+
+  assign o_valid = valid_r[ENUM_DEPTH-1];
+  assign o_lists = list_r;
+  assign o_r2x8 = list_r2x8_r;
+  assign o_overflow = overflow_r[ENUM_DEPTH-1];
+
+  always_comb begin
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      o_paths[parent] = '0;
+      for (int level = 0; level < LEVEL; level++) begin
+        o_paths[parent][level] = parents_r[ENUM_DEPTH-1][parent].path[level];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic lists_in_constellation;
+  logic lists_ordered;
+
+  // every symbol a list can emit is odd and inside the constellation
+  always_comb begin
+    logic signed [SYM_W:0] top;
+    logic [2:0] bits;
+    top = top_symbol(row_r[ENUM_DEPTH-1].cfg.bits);
+    bits = axis_bits(row_r[ENUM_DEPTH-1].cfg.bits);
+    lists_in_constellation = 1'b1;
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      logic signed [SYM_W:0] symbol;
+      logic signed [SYM_W:0] span_toward;
+      logic signed [SYM_W:0] span_away;
+      logic signed [SYM_W:0] toward_last;
+      logic signed [SYM_W:0] away_last;
+      symbol = (SYM_W + 1)'(list_r[parent].symbol);
+      span_toward = (SYM_W + 1)'({list_r[parent].toward.count, 1'b0});
+      span_away = (SYM_W + 1)'({list_r[parent].away.count, 1'b0});
+      toward_last = list_r[parent].up ? symbol + span_toward : symbol - span_toward;
+      away_last = list_r[parent].up ? symbol - span_away : symbol + span_away;
+      if (list_r[parent].valid) begin
+        if (bits == 0 && (list_r[parent].symbol != '0 || list_r[parent].toward.count != '0 ||
+                          list_r[parent].away.count != '0))
+          lists_in_constellation = 1'b0;
+        if (bits != 0 && (!list_r[parent].symbol[0] || symbol > top || symbol < -top)) lists_in_constellation = 1'b0;
+        if (toward_last > top || toward_last < -top || away_last > top || away_last < -top)
+          lists_in_constellation = 1'b0;
+      end
+    end
+  end
+
+  // expansion never decreases: the first child is the smallest
+  always_comb begin
+    lists_ordered = 1'b1;
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      if (list_r[parent].valid && list_r[parent].toward.count != '0 &&
+          list_r[parent].toward.distance < list_r[parent].distance)
+        lists_ordered = 1'b0;
+      if (list_r[parent].valid && list_r[parent].away.count != '0 &&
+          list_r[parent].away.distance < list_r[parent].distance)
+        lists_ordered = 1'b0;
+    end
+  end
+
+`ifndef FORMAL
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> lists_in_constellation);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> lists_ordered);
+`endif
+
+  // one-expression forms
+  assert property (@(posedge i_clk) !i_rst_n || !o_valid || lists_in_constellation);
+  assert property (@(posedge i_clk) !i_rst_n || !o_valid || lists_ordered);
+`endif
+
+endmodule

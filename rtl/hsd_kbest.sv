@@ -1,0 +1,314 @@
+module hsd_kbest
+  import hsd_pkg::*;
+  import hsd_kbest_pkg::*;
+#(
+    parameter int LEVEL  = 0,
+    // verilator lint_off VARHIDDEN
+    // reduced builds override the package sizes here
+    parameter int K_BEST = hsd_pkg::K_BEST
+    // verilator lint_on VARHIDDEN
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_freeze,
+    input  logic                     i_valid,
+    input  child_list_t [K_BEST-1:0] i_lists,
+    input  path_t       [K_BEST-1:0] i_paths,
+    input  logic        [  PD_W-1:0] i_r2x8,
+    input  logic                     i_overflow,
+    output logic                     o_valid,
+    output survivor_t   [K_BEST-1:0] o_survivors,
+    output logic                     o_overflow
+);
+
+  // stage numbers, counted in registers from the input
+  localparam int ST_PREP = 1;
+  localparam int ST_RANK = ST_PREP + 1;
+  localparam int ST_ORDER = ST_RANK + 1;
+  localparam int ST_STEP = ST_ORDER + 1;
+  localparam int ST_GATHER = ST_STEP + K_BEST - 1;
+  localparam int PAD = KBEST_DEPTH - ST_GATHER;
+  localparam int PAIRS = K_BEST * (K_BEST - 1) / 2;
+  localparam int RANK_W = $clog2(K_BEST);
+
+  if (K_BEST < 2 || K_BEST > hsd_pkg::K_BEST) begin : g_bad_k
+    $error("hsd_kbest: K_BEST must lie in 2 .. hsd_pkg::K_BEST");
+  end
+  if (PAD < 0) begin : g_bad_depth
+    $error("hsd_kbest: merge does not fit KBEST_DEPTH");
+  end
+  if (LEVEL < 0 || LEVEL >= N_LEVEL) begin : g_bad_level
+    $error("hsd_kbest: LEVEL out of range");
+  end
+
+  function automatic int pair_index(input int low, input int high);
+    return low * K_BEST - (low * (low + 1)) / 2 + (high - low - 1);
+  endfunction
+
+  // tone valid and sidebands
+  logic  [KBEST_DEPTH-1:0] valid_r;
+  logic  [KBEST_DEPTH-1:0] overflow_r;
+  logic  [       PD_W-1:0] r2x8_r     [ST_GATHER-1];
+  path_t [     K_BEST-1:0] paths_r    [ST_GATHER-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else if (!i_freeze) valid_r <= {valid_r[KBEST_DEPTH-2:0], i_valid};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      overflow_r <= {overflow_r[KBEST_DEPTH-2:0], i_overflow};
+      r2x8_r[0]  <= i_r2x8;
+      paths_r[0] <= i_paths;
+      for (int stage = 1; stage < ST_GATHER - 1; stage++) begin
+        r2x8_r[stage]  <= r2x8_r[stage-1];
+        paths_r[stage] <= paths_r[stage-1];
+      end
+    end
+  end
+
+  // entry: first child as head, second child found, pairwise order of heads
+  list_state_t             seed     [K_BEST];
+  list_state_t             prep_nxt [K_BEST];
+  child_t                  first    [K_BEST];
+  list_state_t             prep_r   [K_BEST];
+  logic        [PAIRS-1:0] less_nxt;
+  logic        [PAIRS-1:0] less_r;
+
+  for (genvar list = 0; list < K_BEST; list++) begin : g_prep
+    child_t initial_child;
+
+    assign initial_child = '{
+            valid: i_lists[list].valid,
+            distance: i_lists[list].distance,
+            symbol: i_lists[list].symbol
+        };
+    assign seed[list] = '{
+            index: KIDX_W'(list),
+            up: i_lists[list].up,
+            head: initial_child,
+            next: initial_child,
+            toward: i_lists[list].toward,
+            away: i_lists[list].away
+        };
+
+    hsd_list_advance u_advance (
+        .i_state(seed[list]),
+        .i_r2x8 (i_r2x8),
+        .o_head (first[list]),
+        .o_state(prep_nxt[list])
+    );
+  end
+
+  always_comb begin
+    for (int low = 0; low < K_BEST; low++) begin
+      for (int high = low + 1; high < K_BEST; high++) begin
+        less_nxt[pair_index(low, high)] = order_key(first[low].valid, first[low].distance, KIDX_W'(low)) <
+            order_key(first[high].valid, first[high].distance, KIDX_W'(high));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      prep_r <= prep_nxt;
+      less_r <= less_nxt;
+    end
+  end
+
+  // rank of each head among all heads
+  logic        [RANK_W-1:0] rank_nxt      [K_BEST];
+  logic        [RANK_W-1:0] rank_r        [K_BEST];
+  list_state_t              rank_entries_r[K_BEST];
+
+  always_comb begin
+    for (int list = 0; list < K_BEST; list++) begin
+      rank_nxt[list] = '0;
+      for (int other = 0; other < K_BEST; other++) begin
+        if (other < list) rank_nxt[list] += RANK_W'(less_r[pair_index(other, list)]);
+        else if (other > list) rank_nxt[list] += RANK_W'(!less_r[pair_index(list, other)]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      rank_r <= rank_nxt;
+      rank_entries_r <= prep_r;
+    end
+  end
+
+  // lists in head order
+  list_state_t order_nxt[K_BEST];
+  list_state_t order_r  [K_BEST];
+
+  always_comb begin
+    for (int slot = 0; slot < K_BEST; slot++) begin
+      order_nxt[slot] = '0;
+      for (int list = 0; list < K_BEST; list++) begin
+        if (rank_r[list] == RANK_W'(slot)) order_nxt[slot] |= rank_entries_r[list];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) order_r <= order_nxt;
+  end
+
+  // one survivor per step
+  for (genvar step = 0; step < K_BEST - 1; step++) begin : g_step
+    localparam int SLOTS = K_BEST - step;
+    localparam int TAP = ST_STEP + step - 1;
+
+    list_state_t entries_in[  SLOTS];
+    list_state_t entries   [SLOTS-1];
+    pick_t       pick;
+    pick_t       picks     [ step+1];
+
+    if (step == 0) begin : g_first
+      assign entries_in = order_r;
+      assign picks[0]   = pick;
+    end else begin : g_later
+      pick_t held_r[step];
+
+      assign entries_in = g_step[step-1].entries;
+      always_ff @(posedge i_clk) begin
+        if (!i_freeze) held_r <= g_step[step-1].picks;
+      end
+      assign picks[0:step-1] = held_r;
+      assign picks[step] = pick;
+    end
+
+    hsd_kbest_step #(
+        .SLOTS(SLOTS)
+    ) u_step (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_freeze (i_freeze),
+        .i_valid  (valid_r[TAP-1]),
+        .i_entries(entries_in),
+        .i_r2x8   (r2x8_r[TAP-1]),
+        .o_pick   (pick),
+        .o_entries(entries)
+    );
+  end
+
+  // survivor gather
+  pick_t                  picks_all  [K_BEST];
+  survivor_t [K_BEST-1:0] gather_nxt;
+  survivor_t [K_BEST-1:0] gather_r;
+
+  assign picks_all[0:K_BEST-2] = g_step[K_BEST-2].picks;
+  assign picks_all[K_BEST-1]   = '{index: g_step[K_BEST-2].entries[0].index, child: g_step[K_BEST-2].entries[0].head};
+
+  always_comb begin
+    for (int rank = 0; rank < K_BEST; rank++) begin
+      gather_nxt[rank].valid = picks_all[rank].child.valid;
+      gather_nxt[rank].pd = picks_all[rank].child.distance;
+      gather_nxt[rank].path = '0;
+      for (int level = 0; level < LEVEL; level++) begin
+        gather_nxt[rank].path[level] = paths_r[ST_GATHER-2][picks_all[rank].index][level];
+      end
+      gather_nxt[rank].path[LEVEL] = picks_all[rank].child.symbol;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) gather_r <= gather_nxt;
+  end
+
+  // pad to the level budget
+  if (PAD == 0) begin : g_no_pad
+    assign o_survivors = gather_r;
+  end else begin : g_pad
+    survivor_t [K_BEST-1:0] pad_r[PAD];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_freeze) begin
+        pad_r[0] <= gather_r;
+        for (int stage = 1; stage < PAD; stage++) pad_r[stage] <= pad_r[stage-1];
+      end
+    end
+    assign o_survivors = pad_r[PAD-1];
+  end
+
+  assign o_valid = valid_r[KBEST_DEPTH-1];
+  assign o_overflow = overflow_r[KBEST_DEPTH-1];
+
+`ifndef SYNTHESIS
+  logic lists_ordered;
+  logic ranks_unique;
+  logic order_sorted;
+  logic picks_sorted;
+  logic survivors_sorted;
+
+  // every valid list starts no later than its second child
+  always_comb begin
+    lists_ordered = 1'b1;
+    for (int list = 0; list < K_BEST; list++) begin
+      if (i_lists[list].valid && i_lists[list].toward.count != '0 &&
+          i_lists[list].toward.distance < i_lists[list].distance)
+        lists_ordered = 1'b0;
+      if (i_lists[list].valid && i_lists[list].away.count != '0 && i_lists[list].away.distance < i_lists[list].distance)
+        lists_ordered = 1'b0;
+    end
+  end
+
+  always_comb begin
+    ranks_unique = 1'b1;
+    for (int list = 0; list < K_BEST; list++) begin
+      for (int other = list + 1; other < K_BEST; other++) begin
+        if (rank_r[list] == rank_r[other]) ranks_unique = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    order_sorted = 1'b1;
+    for (int slot = 1; slot < K_BEST; slot++) begin
+      if (order_key(
+              order_r[slot-1].head.valid, order_r[slot-1].head.distance, order_r[slot-1].index
+          ) >= order_key(
+              order_r[slot].head.valid, order_r[slot].head.distance, order_r[slot].index
+          ))
+        order_sorted = 1'b0;
+    end
+  end
+
+  // a popped head is never below the one popped before it
+  always_comb begin
+    picks_sorted = 1'b1;
+    for (int rank = 1; rank < K_BEST; rank++) begin
+      if (picks_all[rank].child.valid &&
+          (!picks_all[rank-1].child.valid || picks_all[rank].child.distance < picks_all[rank-1].child.distance))
+        picks_sorted = 1'b0;
+    end
+  end
+
+  always_comb begin
+    survivors_sorted = 1'b1;
+    for (int rank = 1; rank < K_BEST; rank++) begin
+      if (o_survivors[rank].valid && (!o_survivors[rank-1].valid || o_survivors[rank].pd < o_survivors[rank-1].pd))
+        survivors_sorted = 1'b0;
+    end
+  end
+
+  // a proof takes the order of the incoming lists as given
+`ifdef FORMAL
+  assume property (@(posedge i_clk) !i_rst_n || !i_valid || lists_ordered);
+`else
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> lists_ordered);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[ST_RANK-1] |-> ranks_unique);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[ST_ORDER-1] |-> order_sorted);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[ST_GATHER-2] |-> picks_sorted);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> survivors_sorted);
+`endif
+
+  // one-expression forms
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r[ST_RANK-1] || ranks_unique);
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r[ST_GATHER-2] || picks_sorted);
+  assert property (@(posedge i_clk) !i_rst_n || !o_valid || survivors_sorted);
+`endif
+
+endmodule

@@ -1,0 +1,221 @@
+module hsd_tree
+  import hsd_pkg::*;
+  import hsd_kbest_pkg::*;
+#(
+    // verilator lint_off VARHIDDEN
+    // reduced builds override the package sizes here
+    parameter int N_STREAM = hsd_pkg::N_STREAM,
+    parameter int K_BEST   = hsd_pkg::K_BEST,
+    parameter int PAM_MAX  = hsd_pkg::PAM_MAX,
+    // verilator lint_on VARHIDDEN
+    parameter int SIDE_W   = 1
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic       [2*N_STREAM-1:0] i_freeze,
+    input  logic                        i_valid,
+    input  level_row_t [2*N_STREAM-1:0] i_rows,
+    input  logic       [    SIDE_W-1:0] i_side,
+    output logic                        o_valid,
+    output survivor_t  [    K_BEST-1:0] o_survivors,
+    output logic       [    SIDE_W-1:0] o_side,
+    output logic                        o_overflow
+);
+
+  localparam int LEVELS = 2 * N_STREAM;
+
+  // the root: one parent at distance 0 with an empty path
+  survivor_t [K_BEST-1:0] root;
+
+  always_comb begin
+    root = '0;
+    root[0].valid = 1'b1;
+  end
+
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int DELAY = level * LEVEL_DEPTH;
+    localparam int USED_OFF = level / 2;
+
+    logic                     freeze;
+    level_row_t               row;
+    logic                     enum_valid;
+    child_list_t [K_BEST-1:0] enum_lists;
+    path_t       [K_BEST-1:0] enum_paths;
+    logic        [  PD_W-1:0] enum_r2x8;
+    logic                     enum_overflow;
+    logic                     valid;
+    survivor_t   [K_BEST-1:0] survivors;
+    logic                     overflow;
+
+    assign freeze = i_freeze[level];
+
+    // row delay, only the columns this level reads
+    if (DELAY == 0) begin : g_now
+      assign row = i_rows[level];
+    end else begin : g_delay
+      level_cfg_t               cfg_r [DELAY];
+      logic signed [   Z_W-1:0] z_r   [DELAY];
+      logic        [REFF_W-1:0] diag_r[DELAY];
+      inv_reff_t                inv_r [DELAY];
+
+      always_ff @(posedge i_clk) begin
+        if (!freeze) begin
+          cfg_r[0]  <= i_rows[level].cfg;
+          z_r[0]    <= i_rows[level].z;
+          diag_r[0] <= i_rows[level].r_diag;
+          inv_r[0]  <= i_rows[level].inv_r;
+          for (int stage = 1; stage < DELAY; stage++) begin
+            cfg_r[stage]  <= cfg_r[stage-1];
+            z_r[stage]    <= z_r[stage-1];
+            diag_r[stage] <= diag_r[stage-1];
+            inv_r[stage]  <= inv_r[stage-1];
+          end
+        end
+      end
+
+      if (USED_OFF == 0) begin : g_no_off
+        always_comb begin
+          row = '0;
+          row.cfg = cfg_r[DELAY-1];
+          row.z = z_r[DELAY-1];
+          row.r_diag = diag_r[DELAY-1];
+          row.inv_r = inv_r[DELAY-1];
+        end
+      end else begin : g_off
+        reff_cplx_t [USED_OFF-1:0] off_r[DELAY];
+
+        always_ff @(posedge i_clk) begin
+          if (!freeze) begin
+            off_r[0] <= i_rows[level].r_off[USED_OFF-1:0];
+            for (int stage = 1; stage < DELAY; stage++) off_r[stage] <= off_r[stage-1];
+          end
+        end
+
+        always_comb begin
+          row = '0;
+          row.cfg = cfg_r[DELAY-1];
+          row.z = z_r[DELAY-1];
+          row.r_diag = diag_r[DELAY-1];
+          row.inv_r = inv_r[DELAY-1];
+          row.r_off[USED_OFF-1:0] = off_r[DELAY-1];
+        end
+      end
+    end
+
+    if (level == 0) begin : g_root
+      hsd_enum #(
+          .LEVEL   (level),
+          .N_STREAM(N_STREAM),
+          .K_BEST  (K_BEST),
+          .PAM_MAX (PAM_MAX)
+      ) u_enum (
+          .i_clk     (i_clk),
+          .i_rst_n   (i_rst_n),
+          .i_freeze  (freeze),
+          .i_valid   (i_valid),
+          .i_parents (root),
+          .i_row     (row),
+          .i_overflow(1'b0),
+          .o_valid   (enum_valid),
+          .o_lists   (enum_lists),
+          .o_paths   (enum_paths),
+          .o_r2x8    (enum_r2x8),
+          .o_overflow(enum_overflow)
+      );
+    end else begin : g_inner
+      hsd_enum #(
+          .LEVEL   (level),
+          .N_STREAM(N_STREAM),
+          .K_BEST  (K_BEST),
+          .PAM_MAX (PAM_MAX)
+      ) u_enum (
+          .i_clk     (i_clk),
+          .i_rst_n   (i_rst_n),
+          .i_freeze  (freeze),
+          .i_valid   (g_level[level-1].valid),
+          .i_parents (g_level[level-1].survivors),
+          .i_row     (row),
+          .i_overflow(g_level[level-1].overflow),
+          .o_valid   (enum_valid),
+          .o_lists   (enum_lists),
+          .o_paths   (enum_paths),
+          .o_r2x8    (enum_r2x8),
+          .o_overflow(enum_overflow)
+      );
+    end
+
+    hsd_kbest #(
+        .LEVEL (level),
+        .K_BEST(K_BEST)
+    ) u_kbest (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_freeze   (freeze),
+        .i_valid    (enum_valid),
+        .i_lists    (enum_lists),
+        .i_paths    (enum_paths),
+        .i_r2x8     (enum_r2x8),
+        .i_overflow (enum_overflow),
+        .o_valid    (valid),
+        .o_survivors(survivors),
+        .o_overflow (overflow)
+    );
+  end
+
+  // sideband, one segment per level under that level's freeze copy
+  for (genvar level = 0; level < LEVELS; level++) begin : g_side
+    logic [SIDE_W-1:0] side_in;
+    logic [SIDE_W-1:0] side_r  [LEVEL_DEPTH];
+
+    if (level == 0) begin : g_first
+      assign side_in = i_side;
+    end else begin : g_next
+      assign side_in = g_side[level-1].side_r[LEVEL_DEPTH-1];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_freeze[level]) begin
+        side_r[0] <= side_in;
+        for (int stage = 1; stage < LEVEL_DEPTH; stage++) side_r[stage] <= side_r[stage-1];
+      end
+    end
+  end
+
+  // flags are qualified here so that an empty slot never shows an unknown flag
+  always_comb begin
+    o_survivors = g_level[LEVELS-1].survivors;
+    for (int rank = 0; rank < K_BEST; rank++) begin
+      o_survivors[rank].valid = g_level[LEVELS-1].survivors[rank].valid && g_level[LEVELS-1].valid;
+    end
+  end
+
+  assign o_valid = g_level[LEVELS-1].valid;
+  assign o_side = g_side[LEVELS-1].side_r[LEVEL_DEPTH-1];
+  assign o_overflow = g_level[LEVELS-1].overflow && g_level[LEVELS-1].valid;
+
+`ifndef SYNTHESIS
+  logic survivors_sorted;
+
+  always_comb begin
+    survivors_sorted = 1'b1;
+    for (int rank = 1; rank < K_BEST; rank++) begin
+      if (o_survivors[rank].valid && (!o_survivors[rank-1].valid || o_survivors[rank].pd < o_survivors[rank-1].pd))
+        survivors_sorted = 1'b0;
+    end
+  end
+
+  // the freeze copies always agree
+  assert property (@(posedge i_clk) !i_rst_n || i_freeze == '0 || i_freeze == '1);
+
+  // every tone keeps at least one candidate, the best first
+`ifndef FORMAL
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_survivors[0].valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> survivors_sorted);
+`endif
+
+  // one-expression forms
+  assert property (@(posedge i_clk) !i_rst_n || !o_valid || o_survivors[0].valid);
+  assert property (@(posedge i_clk) !i_rst_n || !o_valid || survivors_sorted);
+`endif
+
+endmodule
