@@ -28,7 +28,8 @@ passes, and says "not yet covered" until then.
        scaled gives a center 6.5 times too small and wrong hard decisions
        without noise.
      - high
-     - The rotate unit scales 1/R_ii by the inverse factor together with R.
+     - The rotate unit takes the reciprocal of the scaled diagonal itself,
+       so the center estimate and the distances use the same R.
      - not yet covered
    * - DR-3
      - A gain committed at a PPDU start without a new channel set is not

@@ -8,3 +8,9 @@ Hoyos-SD
    interface
    numerics
    design_review
+   qr
+   tree
+   channel_store
+   detection_setup
+   flow_control
+   verification

@@ -266,7 +266,7 @@ register.
      - a set is being written, not yet used
    * - 2
      - ready
-     - a complete set, not yet used
+     - a complete set whose last record has been written, not yet used
    * - 3
      - active
      - serving detection
@@ -444,7 +444,8 @@ The counters are 32 bits wide and saturate. Counter ``k`` is at
      - a data or channel framing error
    * - 5
      - missing channel
-     - a mark without a set to swap in, or a tone detected without a bank
+     - a mark without a set to swap in, or a tone detected without a bank,
+       counted once for a beat that is both
    * - 6
      - deadline misses
      - a deadline passing
@@ -481,8 +482,10 @@ each symbol captures the active deadline at its first beat.
 APB timing
 ^^^^^^^^^^
 
-Register accesses complete in the access phase with no wait state. A read of
-the RU window takes one wait state. A write to the RU window with PSTRB other
+Register accesses and RU window writes complete in the access phase with no
+wait state. A read of the RU window takes one wait state. An event changes a
+counter or flag at the end of its cycle, so a read whose setup phase comes
+in a later cycle returns the new value. A write to the RU window with PSTRB other
 than 0xF gives PSLVERR and has no effect.
 
 Reset

@@ -1,0 +1,296 @@
+module hsd_top
+  import hsd_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // channel-estimate port
+    input  logic                  i_ch_tvalid,
+    output logic                  o_ch_tready,
+    input  logic [CH_TDATA_W-1:0] i_ch_tdata,
+    input  logic [CH_TUSER_W-1:0] i_ch_tuser,
+    input  logic                  i_ch_tlast,
+
+    // data port
+    input  logic                    i_data_tvalid,
+    output logic                    o_data_tready,
+    input  logic [DATA_TDATA_W-1:0] i_data_tdata,
+    input  logic [DATA_TUSER_W-1:0] i_data_tuser,
+    input  logic                    i_data_tlast,
+
+    // llr port
+    output logic                   o_llr_tvalid,
+    input  logic                   i_llr_tready,
+    output logic [LLR_TDATA_W-1:0] o_llr_tdata,
+    output logic [LLR_TKEEP_W-1:0] o_llr_tkeep,
+    output logic [LLR_TUSER_W-1:0] o_llr_tuser,
+    output logic                   o_llr_tlast,
+
+    // apb4
+    input  logic                    i_psel,
+    input  logic                    i_penable,
+    input  logic                    i_pwrite,
+    input  logic [  APB_ADDR_W-1:0] i_paddr,
+    input  logic [  APB_DATA_W-1:0] i_pwdata,
+    input  logic [APB_DATA_W/8-1:0] i_pstrb,
+    input  logic [             2:0] i_pprot,
+    output logic [  APB_DATA_W-1:0] o_prdata,
+    output logic                    o_pready,
+    output logic                    o_pslverr,
+
+    output logic o_irq
+);
+
+  localparam int SQR_TAG_W = TONE_W + 1;
+  localparam int SIDE_W = $bits(llr_side_t);
+
+  if (LATENCY > LATENCY_MAX) begin : g_latency_check
+    $error("latency %0d exceeds %0d", LATENCY, LATENCY_MAX);
+  end
+
+  // qr
+  logic                                       sqr_in_valid;
+  logic       [N_RX*N_STREAM*CPLX_W-1:0]      sqr_in_h;
+  logic       [                NV_W-1:0]      sqr_in_nv;
+  logic       [           SQR_TAG_W-1:0]      sqr_in_tag;
+  logic                                       sqr_out_valid;
+  record_t                                    sqr_out_record;
+  logic       [           SQR_TAG_W-1:0]      sqr_out_tag;
+  logic                                       sqr_out_overflow;
+
+  // registers to ingress
+  logic                                       ru_read_enable;
+  logic       [            RU_IDX_W-1:0]      ru_read_address;
+  ru_entry_t                                  ru_read_data;
+  logic                                       ru_copy_valid;
+  logic       [              GAIN_W-1:0]      gain;
+  logic       [              CLIP_W-1:0]      clip;
+  logic       [          DEADLINE_W-1:0]      deadline;
+
+  // flow control
+  logic                                       stall;
+  logic                                       stall_r;
+  logic                                       freeze_ingress;
+  logic                                       freeze_rotate;
+  logic       [             N_LEVEL-1:0]      freeze_tree;
+  logic                                       freeze_llr;
+  logic                                       freeze_egress;
+
+  // boundary
+  logic                                       job_valid;
+  tone_job_t                                  job;
+  tone_tag_t                                  job_tag;
+
+  // input-side events and status
+  logic                                       symbol_start;
+  logic                                       ppdu_start_accept;
+  logic                                       data_framing_error;
+  logic                                       channel_framing_error;
+  logic                                       set_done;
+  logic                                       swap;
+  logic                                       missing_channel;
+  logic       [                     1:0][2:0] bank_state;
+  logic                                       active_bank;
+
+  // detection
+  logic                                       rotate_valid;
+  level_row_t [             N_LEVEL-1:0]      rotate_rows;
+  llr_side_t                                  rotate_side;
+  logic                                       tree_valid;
+  survivor_t  [              K_BEST-1:0]      tree_survivors;
+  logic       [              SIDE_W-1:0]      tree_side;
+  logic                                       tree_overflow;
+  logic                                       llr_valid;
+  llr_beat_t                                  llr_beat;
+  logic                                       tag_valid;
+  tone_tag_t                                  tag;
+
+  // output-side events
+  logic                                       tone_out;
+  logic                                       saturation;
+  logic                                       clip_out;
+  logic                                       ppdu_tone_out;
+  logic                                       symbol_first_out;
+  logic                                       symbol_last_out;
+  logic                                       deadline_miss;
+  logic                                       timer_overflow;
+
+  hsd_ingress u_ingress (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_ch_tvalid            (i_ch_tvalid),
+      .o_ch_tready            (o_ch_tready),
+      .i_ch_tdata             (i_ch_tdata),
+      .i_ch_tuser             (i_ch_tuser),
+      .i_ch_tlast             (i_ch_tlast),
+      .i_data_tvalid          (i_data_tvalid),
+      .o_data_tready          (o_data_tready),
+      .i_data_tdata           (i_data_tdata),
+      .i_data_tuser           (i_data_tuser),
+      .i_data_tlast           (i_data_tlast),
+      .o_sqr_valid            (sqr_in_valid),
+      .o_sqr_h                (sqr_in_h),
+      .o_sqr_nv               (sqr_in_nv),
+      .o_sqr_tag              (sqr_in_tag),
+      .i_sqr_valid            (sqr_out_valid),
+      .i_sqr_record           (sqr_out_record),
+      .i_sqr_tag              (sqr_out_tag),
+      .o_ru_read_enable       (ru_read_enable),
+      .o_ru_read_address      (ru_read_address),
+      .i_ru_read_data         (ru_read_data),
+      .i_ru_copy_valid        (ru_copy_valid),
+      .i_gain                 (gain),
+      .i_clip                 (clip),
+      .i_stall_r              (stall_r),
+      .i_freeze               (freeze_ingress),
+      .o_job_valid            (job_valid),
+      .o_job                  (job),
+      .o_tag                  (job_tag),
+      .o_symbol_start         (symbol_start),
+      .o_ppdu_start_accept    (ppdu_start_accept),
+      .o_data_framing_error   (data_framing_error),
+      .o_channel_framing_error(channel_framing_error),
+      .o_set_done             (set_done),
+      .o_swap                 (swap),
+      .o_missing_channel      (missing_channel),
+      .o_bank_state           (bank_state),
+      .o_active_bank          (active_bank)
+  );
+
+  hsd_sqr #(
+      .TAG_W(SQR_TAG_W)
+  ) u_sqr (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (sqr_in_valid),
+      .i_h       (sqr_in_h),
+      .i_nv      (sqr_in_nv),
+      .i_tag     (sqr_in_tag),
+      .o_valid   (sqr_out_valid),
+      .o_record  (sqr_out_record),
+      .o_tag     (sqr_out_tag),
+      .o_overflow(sqr_out_overflow)
+  );
+
+  hsd_rotate u_rotate (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_freeze(freeze_rotate),
+      .i_valid (job_valid),
+      .i_job   (job),
+      .o_valid (rotate_valid),
+      .o_rows  (rotate_rows),
+      .o_side  (rotate_side)
+  );
+
+  hsd_tree #(
+      .SIDE_W(SIDE_W)
+  ) u_tree (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_freeze   (freeze_tree),
+      .i_valid    (rotate_valid),
+      .i_rows     (rotate_rows),
+      .i_side     (rotate_side),
+      .o_valid    (tree_valid),
+      .o_survivors(tree_survivors),
+      .o_side     (tree_side),
+      .o_overflow (tree_overflow)
+  );
+
+  hsd_llr u_llr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_freeze       (freeze_llr),
+      .i_valid        (tree_valid),
+      .i_survivors    (tree_survivors),
+      .i_side         (llr_side_t'(tree_side)),
+      .i_tree_overflow(tree_overflow),
+      .o_valid        (llr_valid),
+      .o_beat         (llr_beat)
+  );
+
+  hsd_egress u_egress (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_freeze          (freeze_egress),
+      .i_valid           (llr_valid),
+      .i_beat            (llr_beat),
+      .i_tag_valid       (tag_valid),
+      .i_tag             (tag),
+      .o_llr_tvalid      (o_llr_tvalid),
+      .i_llr_tready      (i_llr_tready),
+      .o_llr_tdata       (o_llr_tdata),
+      .o_llr_tkeep       (o_llr_tkeep),
+      .o_llr_tuser       (o_llr_tuser),
+      .o_llr_tlast       (o_llr_tlast),
+      .o_stall           (stall),
+      .o_tone_out        (tone_out),
+      .o_saturation      (saturation),
+      .o_clip            (clip_out),
+      .o_ppdu_tone_out   (ppdu_tone_out),
+      .o_symbol_first_out(symbol_first_out),
+      .o_symbol_last_out (symbol_last_out)
+  );
+
+  hsd_timing u_timing (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_stall           (stall),
+      .o_stall_r         (stall_r),
+      .o_freeze_ingress  (freeze_ingress),
+      .o_freeze_rotate   (freeze_rotate),
+      .o_freeze_tree     (freeze_tree),
+      .o_freeze_llr      (freeze_llr),
+      .o_freeze_egress   (freeze_egress),
+      .i_tag_valid       (job_valid),
+      .i_tag             (job_tag),
+      .o_tag_valid       (tag_valid),
+      .o_tag             (tag),
+      .i_symbol_start    (symbol_start),
+      .i_deadline        (deadline),
+      .i_symbol_first_out(symbol_first_out),
+      .i_symbol_last_out (symbol_last_out),
+      .o_deadline_miss   (deadline_miss),
+      .o_timer_overflow  (timer_overflow)
+  );
+
+  hsd_regs u_regs (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_psel                 (i_psel),
+      .i_penable              (i_penable),
+      .i_pwrite               (i_pwrite),
+      .i_paddr                (i_paddr),
+      .i_pwdata               (i_pwdata),
+      .i_pstrb                (i_pstrb),
+      .i_pprot                (i_pprot),
+      .o_prdata               (o_prdata),
+      .o_pready               (o_pready),
+      .o_pslverr              (o_pslverr),
+      .o_irq                  (o_irq),
+      .o_gain                 (gain),
+      .o_clip                 (clip),
+      .o_deadline             (deadline),
+      .i_ru_read_enable       (ru_read_enable),
+      .i_ru_read_address      (ru_read_address),
+      .o_ru_read_data         (ru_read_data),
+      .o_ru_copy_valid        (ru_copy_valid),
+      .i_bank_state           (bank_state),
+      .i_active_bank          (active_bank),
+      .i_ppdu_start_accept    (ppdu_start_accept),
+      .i_symbol_start         (symbol_start),
+      .i_channel_set_done     (set_done),
+      .i_swap                 (swap),
+      .i_framing_error_data   (data_framing_error),
+      .i_framing_error_channel(channel_framing_error),
+      .i_missing_channel      (missing_channel),
+      .i_ppdu_tone_out        (ppdu_tone_out),
+      .i_tone_out             (tone_out),
+      .i_deadline_miss        (deadline_miss),
+      .i_timer_overflow       (timer_overflow),
+      .i_saturation           (saturation | (sqr_out_valid && sqr_out_overflow)),
+      .i_clip                 (clip_out)
+  );
+
+endmodule
