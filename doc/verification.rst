@@ -1,0 +1,339 @@
+Verification
+============
+
+The top-level testbench (``dv/tb/top``) drives ``hsd_top`` at its ports from
+vectors written by the bit-true reference model (``dv/model``) and checks every
+output beat bit for bit. It is written from this specification alone and reads
+no unit's internals. It runs in Verilator and in the four-state simulator, with
+assertions enabled in both, and ends with one line ``N passed, M failed``. A
+run fails when any check fails or when no check ran.
+
+Running
+-------
+
+The vector writer ``dv/tb/top/gen.py`` runs the model for each scenario and
+writes the folder that the testbench reads::
+
+   python3 dv/tb/top/gen.py --out build/top --scenario backpressure
+   python3 dv/tb/top/gen.py --out build/top
+
+Without ``--scenario`` every scenario of the test plan is written. The
+testbench takes the folder as ``+vecdir=DIR`` and runs every phase listed in
+its ``run.cfg``, or only those of one scenario with ``+scenario=NAME``. All
+phases of one run share one latency value. A scenario that the model cannot
+provide is listed in ``run.cfg`` without a folder, and the testbench counts
+it as a failure.
+
+Phases
+------
+
+A scenario is one or more phases. Each phase starts from reset, replays one
+model scenario with its own stall pattern and options, and ends in reset. The
+options are columns of ``run.cfg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - option
+     - meaning
+   * - ready
+     - ``i_llr_tready`` pattern: ``always`` high, ``random`` (high 70 percent
+       of cycles), ``single`` (one-cycle stalls 2 to 12 cycles apart),
+       ``long`` (stalls of 40 to 700 cycles) or ``boundary`` (stalls of 1 to
+       40 cycles placed 1 cycle before to 4 cycles after every marked start
+       beat)
+   * - data_gap, ch_gap
+     - a quarter of the beats get up to this many extra idle cycles
+   * - cut
+     - reset asserted 0 to 24 cycles after this many data beats were accepted
+   * - overlap
+     - the first channel and data beats, which must not wait for an earlier
+       command, are presented in the last reset cycle and must be accepted in
+       the first cycle after it, and the first APB transfer starts in that
+       cycle
+   * - regcheck
+     - reset values, field widths and strobes of the registers are checked
+       before the model's own accesses
+   * - hard
+     - the sign of every kept LLR of a noise-free symbol is checked against
+       the transmitted bits
+   * - throughput
+     - at least one symbol must pass at full rate with the output never
+       stalled
+
+Stalls, gaps and cut points come from fixed seeds, so a run is repeatable.
+
+Checks
+------
+
+These checks run in every phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - rule
+   * - LLR beats
+     - TDATA, TKEEP and TLAST equal the model's, and TUSER equals it under the
+       model's mask, beat by beat in order, with no beat missing or extra;
+       no beat appears during the drain of ``2 * 400 + 64`` cycles that ends
+       a phase
+   * - latency
+     - for every tone, the cycle its LLR beat is first presented minus the
+       cycle its data beat was accepted, less the output stall cycles in
+       between, equals the LATENCY register
+   * - LATENCY register
+     - read at the start of every phase, at most 400, equal to the package
+       constant ``LATENCY`` and the same in every phase
+   * - throughput
+     - a symbol whose 4,096 beats are accepted in consecutive cycles, with no
+       output stall until its last LLR beat, takes ``4096 + L`` cycles from
+       its first acceptance to its last LLR beat
+   * - APB
+     - PSLVERR and the read data under the model's mask match every access of
+       the model, registers complete without a wait state, and a read of the
+       RU window takes exactly one
+   * - interrupt
+     - ``o_irq`` equals the model's level at each point the model checks it
+   * - meetings
+     - items that the model asks to meet are presented in one cycle, and the
+       data beat among them is accepted in that cycle
+   * - reset
+     - after a cut, the LLR beats seen before the reset are the first beats
+       of the expected list, and the next phase starts clean from the model's
+       reset state
+   * - progress
+     - a phase fails when it runs past its cycle budget or when no transfer
+       happens on any port for 60,000 cycles
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - scenario
+     - what it checks
+     - covers
+   * - qpsk_ppdu
+     - A 4x4 QPSK PPDU of four symbols after one channel set, with an RU
+       table and a commit before the PPDU start, derotation phase and slope
+       on every symbol, skipped tones and the counters after the drain. The
+       output is never stalled. Register reset values are checked first.
+     - requirement 1 (latency), throughput acceptance, requirement 3, build
+       order step 1
+   * - backpressure
+     - The same PPDU with random stalls and data gaps, single-cycle stalls
+       with data and channel gaps, long stalls, and stalls around the marked
+       start beat.
+     - requirement 1 (freeze keeps spacing), DR-1, DR-5, DR-13
+   * - gain_change
+     - A gain and clip change committed mid-PPDU with no new channel set,
+       refused shadow and RU writes while the commit is pending, an ordinary
+       symbol with the PPDU flag but no mark, and the first tone of the next
+       PPDU using the new gain.
+     - DR-3, DR-15, requirement 2, requirement 5
+   * - reset
+     - A reset in mid-traffic under random stalls, then a phase whose first
+       channel and data beats and first APB transfer meet the first cycle
+       after reset, a reset just after the PPDU start, and the register reset
+       values after it.
+     - requirement on resets (mid-traffic and first cycle), interface section
+       *Reset*
+   * - registers
+     - Every register, unmapped addresses, strobes, field widths, RU window
+       writes with partial strobes, and refusals while a commit is pending.
+     - requirement 5, DR-15
+   * - framing
+     - Detection before any channel set, a short channel set that is
+       discarded, stray beats outside a symbol, a start inside a symbol, an
+       early TLAST and a missing TLAST, with the flags and counters.
+     - interface section *Symbol framing*, missing-channel path
+   * - qam16, qam64
+     - Noise-free and noisy PPDUs at 16-QAM and 64-QAM.
+     - DR-2, requirement 3 (labels, scaling)
+   * - qam4096
+     - A noise-free 4x4 4096-QAM PPDU with the output never stalled.
+     - throughput acceptance at 4096-QAM, DR-2
+   * - far_point
+     - Received samples at full scale for every constellation, and points
+       six times outside the constellation.
+     - corner case far point, DR-7
+   * - ru_switch
+     - Adjacent tones whose RU changes between four streams and one, every
+       constellation, an inactive entry and a last entry.
+     - corner case RU switch, requirement 4
+   * - identical_columns
+     - Channels with two identical columns and zero columns.
+     - corner case identical columns
+   * - min_noise
+     - Noise-variance codes 0, 1 and 65,535, each with its own channel set
+       and marked symbol.
+     - corner case minimum noise
+   * - midamble_swap_frozen
+     - A midamble swap to a set written during the preceding symbols, with
+       stalls landing around the marked beat and long stalls.
+     - corner case midamble swap while frozen, DR-1, DR-6, DR-9
+   * - commit_midamble
+     - A commit made mid-PPDU before a midamble, with the table changing only
+       at the next PPDU start.
+     - DR-4
+
+Invariants
+----------
+
+These assertions hold in every cycle of every phase. They are checked from
+the first reset edge on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - rule
+   * - ``a_quiet_in_reset``
+     - while ``i_rst_n`` is low, ``o_ch_tready``, ``o_data_tready``,
+       ``o_llr_tvalid``, ``o_pready`` and ``o_irq`` are low
+   * - ``a_known_controls``
+     - the control outputs are never unknown
+   * - ``a_llr_known``
+     - a presented LLR beat has no unknown bit
+   * - ``a_llr_hold``
+     - a stalled LLR beat stays presented and unchanged
+   * - ``a_llr_bytes``
+     - an LLR byte with TKEEP low is 0, every byte of a no-channel tone is 0,
+       and a kept byte of any other tone is neither 0 nor -128
+   * - ``a_llr_lanes``
+     - a lane's TKEEP bits are 0 or a run of 1, 2, 4, 6, 8, 10 or 12 from bit
+       0, and are nonzero exactly when the lane-valid bit is set
+   * - ``a_llr_last_tone``
+     - tone 4,095 leaves with TLAST
+   * - ``a_llr_ppdu_tone``
+     - the PPDU bit appears only on tone 0 of symbol 0
+   * - ``a_data_ready_after_stall``
+     - ``o_data_tready`` is low in the cycle after an output stall
+   * - ``a_ch_ready``
+     - ``o_ch_tready`` is low out of reset only in a cycle that accepts a
+       data beat with start and mark set
+   * - ``a_apb_known``
+     - PSLVERR, and the read data outside the RU window, are known when
+       PREADY completes a transfer
+
+The single latency value, the order of the LLR beats and the bit-true match
+with the model are checked by the scoreboard (see *Checks*).
+
+Cover points
+------------
+
+The covergroups and cover properties are in ``dv/tb/top/tb_cover.sv`` and
+are collected by the coverage build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - bins or sequence
+   * - ``llr_beat_cg``
+     - stream count 0 to 4, LLRs in lane 0 (0, 1, 2, 4, 6, 8, 10, 12), LLRs
+       in lane 3 (0, 2, 12), PPDU tone, no-channel tone, TLAST, a kept LLR of
+       magnitude 127, one of magnitude 1, a skipped or inactive tone
+   * - ``stall_cg``
+     - output stall runs of 1, 2 to 3, 4 to 15, 16 to 255 and 256 or more
+       cycles
+   * - ``data_beat_cg``
+     - tone, symbol start, PPDU flag without mark, midamble mark, PPDU start,
+       skip, TLAST, a presented beat held by TREADY
+   * - ``apb_cg``
+     - register read, write and refused write, counter read, RU window read,
+       write and refused write, unmapped read and write
+   * - ``c_stall_on_accept``
+     - an output stall in the cycle a data beat is accepted
+   * - ``c_swap_refuses_channel``
+     - a channel set's first beat refused by a swap in the same cycle
+   * - ``c_set_start_with_mark``
+     - a channel set's first beat presented with a marked start beat
+   * - ``c_stall_after_mark_1`` to ``_3``
+     - an output stall 1, 2 and 3 cycles after a marked start beat
+   * - ``c_single_stall``
+     - a one-cycle output stall
+   * - ``c_data_held_by_channel``
+     - a data beat held with no stall in the cycle before (a trailing read)
+   * - ``c_midamble_while_frozen``
+     - a midamble start beat presented during an output stall
+   * - ``c_apb_wait_state``
+     - an APB wait state
+   * - ``c_irq_rise``
+     - ``o_irq`` rising
+   * - ``c_reset_in_traffic``
+     - reset asserted while LLR and data beats are presented
+   * - ``c_reset_refuses_data``, ``c_reset_refuses_channel``
+     - a beat presented during reset
+   * - ``c_data_first_cycle``, ``c_channel_first_cycle``, ``c_apb_first_cycle``
+     - a beat accepted, or an APB transfer started, in the first cycle after
+       reset
+
+Vector files
+------------
+
+The model writes one folder per scenario (``ch_beats.hex``,
+``data_beats.hex``, ``llr_expected.hex`` and its command list ``apb.txt``).
+``gen.py`` turns the command list into three stimulus files, which the
+testbench reads together with ``llr_expected.hex``. Every line of a stimulus
+file starts with six timing fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - after_ch, after_data, after_apb, after_llr
+     - the item waits until this many channel beats, data beats, APB items
+       and LLR beats of the phase have completed
+   * - gap
+     - idle cycles after those waits, before the item is presented
+   * - sync
+     - items of one nonzero sync id are presented in one cycle
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - fields after the timing
+   * - ``ch_stim.txt``
+     - TUSER and TLAST (decimal), TDATA (hex)
+   * - ``data_stim.txt``
+     - TUSER (hex), TLAST (decimal), TDATA (hex)
+   * - ``apb_stim.txt``
+     - operation (``W`` write, ``R`` read, ``I`` interrupt level), address,
+       write data, strobe, expected read data, read mask (all hex) and
+       expected PSLVERR
+   * - ``llr_expected.hex``
+     - TDATA, TKEEP, TUSER, TLAST and TUSER mask (hex), no timing
+   * - ``sent_bits.hex``
+     - one line per LLR beat, read in phases with the sign check, bit
+       ``12t + j`` is the transmitted label bit of LLR ``j`` of lane ``t``,
+       and a line ``-`` marks a beat that is not checked
+
+The command list is replayed in order. A command's first item waits until
+every item of the earlier commands on the other ports has completed, so the
+model's order of events is kept, while the beats of one command follow each
+other at full rate. ``drain`` makes later commands wait for every LLR beat
+so far, ``idle N`` adds ``N`` idle cycles, and ``sync N`` lets the first
+items of the next ``N`` commands meet in one cycle instead of waiting for
+each other. A register access waits 16 cycles after data beats or a drain,
+and 400 cycles after a channel set, so that it sees the effect of the beats
+before it.
+
+Status
+------
+
+The testbench runs in both simulators against the design and the model as
+first integrated. Every LLR beat of every scenario matched the model, every
+one of 281,115 tones gave a latency of 322 cycles, and 34 symbols passed at
+full rate in ``4096 + L`` cycles. In Verilator the run stops in
+``min_noise`` at an assertion inside the tree, so the later scenarios were
+run there one at a time. The failures left are the interrupt status and the
+saturation counter after reset, the missing-channel counter, and the
+first-cycle phase of ``reset``, whose model scenario starts with register
+accesses. No scenario yet meets a swap with a channel set's first beat in
+one cycle (DR-6) or covers DR-8, DR-12, DR-14 or the deadline.

@@ -1,0 +1,252 @@
+import argparse
+import sys
+import traceback
+from dataclasses import dataclass
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
+
+from dv.model.pkg import DU_START, N_TONE  # noqa: E402
+
+# cycles between a stream command and the next register access, so that the access sees the stream's
+# events; after a channel set this covers the QR depth as well
+SETTLE_AFTER_DATA = 16
+SETTLE_AFTER_CHANNEL = 400
+SETTLE_AFTER_DRAIN = 16
+
+
+@dataclass
+class Phase:
+    source: str
+    ready: str = "always"
+    data_gap: int = 0
+    ch_gap: int = 0
+    cut: int = 0
+    overlap: bool = False
+    regcheck: bool = False
+    hard: bool = False
+    throughput: bool = False
+
+
+SCENARIOS = {
+    "qpsk_ppdu": [Phase("qpsk_ppdu", regcheck=True, throughput=True)],
+    "backpressure": [
+        Phase("backpressure", ready="random", data_gap=2),
+        Phase("backpressure", ready="single", data_gap=3, ch_gap=2),
+        Phase("backpressure", ready="long"),
+        Phase("backpressure", ready="boundary"),
+    ],
+    "gain_change": [Phase("gain_change", throughput=True)],
+    "reset": [
+        Phase("qpsk_ppdu", ready="random", cut=6000),
+        Phase("reset", overlap=True),
+        Phase("qpsk_ppdu", cut=150),
+        Phase("registers", overlap=True, regcheck=True),
+    ],
+    "registers": [Phase("registers")],
+    "framing": [Phase("framing", ready="single")],
+    "qam16": [Phase("qam16", throughput=True)],
+    "qam64": [Phase("qam64", ready="single")],
+    "qam4096": [Phase("qam4096", hard=True, throughput=True)],
+    "far_point": [Phase("far_point")],
+    "ru_switch": [Phase("ru_switch", ready="random", data_gap=1)],
+    "identical_columns": [Phase("identical_columns")],
+    "min_noise": [Phase("min_noise", ready="boundary")],
+    "midamble_swap_frozen": [
+        Phase("midamble_swap_frozen", ready="boundary"),
+        Phase("midamble_swap_frozen", ready="long"),
+    ],
+    "commit_midamble": [Phase("commit_midamble", ready="boundary")],
+}
+
+
+class Translation:
+    """Turns the model's command list and beat files into the testbench's stimulus files."""
+
+    def __init__(self, folder):
+        self.folder = folder
+        self.ch_lines = self._lines("ch_beats.hex")
+        self.data_lines = self._lines("data_beats.hex")
+        self.llr_count = len(self._lines("llr_expected.hex"))
+        self.ch_items = []
+        self.data_items = []
+        self.apb_items = []
+        self.emitted = 0
+        self.in_symbol = False
+        self.tone = 0
+        self.drained = 0
+        self.idle = 0
+        self.settle = 0
+        self.sync_id = 0
+        self.meeting = 0
+        self.meeting_id = 0
+        self.meeting_counts = {}
+
+    def _lines(self, name):
+        path = self.folder / name
+        if not path.exists():
+            raise FileNotFoundError(f"{path} is missing")
+        return [line.split() for line in path.read_text().splitlines() if line.strip()]
+
+    def _timing(self, port):
+        timing = {"gap": self.idle, "ch": 0, "data": 0, "apb": 0, "llr": self.drained, "sync": 0}
+        counts = {"ch": len(self.ch_items), "data": len(self.data_items), "apb": len(self.apb_items)}
+        if self.meeting:
+            timing["sync"] = self.meeting_id
+            counts = self.meeting_counts
+            self.meeting -= 1
+        for other in ("ch", "data", "apb"):
+            if other != port:
+                timing[other] = counts[other]
+        if port == "apb":
+            timing["gap"] += self.settle
+            self.settle = 0
+        self.idle = 0
+        return timing
+
+    def _emits(self, tuser, last):
+        if (tuser >> DU_START) & 1:
+            self.in_symbol = True
+            self.tone = 0
+        elif self.in_symbol:
+            self.tone += 1
+        else:
+            return
+        self.emitted += 1
+        if last or self.tone == N_TONE - 1:
+            self.in_symbol = False
+
+    def channel(self, count):
+        start = len(self.ch_items)
+        if start + count > len(self.ch_lines):
+            raise ValueError("the command list names more channel beats than ch_beats.hex holds")
+        for n in range(count):
+            timing = self._timing("ch") if n == 0 else None
+            tuser, last, tdata = self.ch_lines[start + n]
+            self.ch_items.append((timing, f"{int(tuser, 16)} {int(last, 16)} {tdata}"))
+        self.settle = max(self.settle, SETTLE_AFTER_CHANNEL)
+
+    def data(self, count):
+        start = len(self.data_items)
+        if start + count > len(self.data_lines):
+            raise ValueError("the command list names more data beats than data_beats.hex holds")
+        for n in range(count):
+            timing = self._timing("data") if n == 0 else None
+            tuser, last, tdata = self.data_lines[start + n]
+            self._emits(int(tuser, 16), int(last, 16))
+            self.data_items.append((timing, f"{tuser} {int(last, 16)} {tdata}"))
+        self.settle = max(self.settle, SETTLE_AFTER_DATA)
+
+    def apb(self, op, address, wdata, strobe, rdata, mask, error):
+        self.apb_items.append((self._timing("apb"), f"{op} {address} {wdata} {strobe} {rdata} {mask} {error}"))
+
+    def run(self):
+        for number, line in enumerate((self.folder / "apb.txt").read_text().splitlines()):
+            words = line.split()
+            if not words:
+                continue
+            command = words[0]
+            if command == "channel":
+                self.channel(int(words[1]))
+            elif command == "data":
+                self.data(int(words[1]))
+            elif command == "write":
+                address, data, strobe, error = words[1:5]
+                self.apb("W", address, data, strobe, "0", "0", error)
+            elif command == "read":
+                address, data, mask, error = words[1:5]
+                self.apb("R", address, "0", "0", data, mask, error)
+            elif command == "irq":
+                self.apb("I", "0", "0", "0", words[1], "1", "0")
+            elif command == "drain":
+                self.drained = self.emitted
+                self.settle = max(self.settle, SETTLE_AFTER_DRAIN)
+            elif command == "idle":
+                self.idle += int(words[1])
+            elif command == "sync":
+                self.meeting_id += 1
+                self.meeting = int(words[1])
+                self.meeting_counts = {"ch": len(self.ch_items), "data": len(self.data_items),
+                                       "apb": len(self.apb_items)}
+            elif command == "end":
+                break
+            else:
+                raise ValueError(f"apb.txt:{number + 1}: unknown command {command}")
+        if len(self.ch_items) != len(self.ch_lines) or len(self.data_items) != len(self.data_lines):
+            raise ValueError("the command list does not use every beat of the beat files")
+        if self.emitted != self.llr_count:
+            raise ValueError(f"{self.emitted} data beats emit, llr_expected.hex holds {self.llr_count} beats")
+
+    @staticmethod
+    def _write(path, items):
+        with open(path, "w") as stream:
+            for timing, payload in items:
+                timing = timing or {"gap": 0, "ch": 0, "data": 0, "apb": 0, "llr": 0, "sync": 0}
+                fields = (timing[key] for key in ("gap", "ch", "data", "apb", "llr", "sync"))
+                stream.write(" ".join(str(value) for value in fields) + " " + payload + "\n")
+
+    def write(self):
+        self._write(self.folder / "ch_stim.txt", self.ch_items)
+        self._write(self.folder / "data_stim.txt", self.data_items)
+        self._write(self.folder / "apb_stim.txt", self.apb_items)
+
+
+def model_scenarios():
+    try:
+        from dv.model import scenarios
+    except ImportError as error:
+        print(f"the model has no scenario list: {error}")
+        return {}
+    return scenarios.SCENARIOS
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="write the top-level testbench's vectors")
+    parser.add_argument("--scenario", default="all", help="comma-separated names, or all")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args(argv)
+
+    names = list(SCENARIOS) if args.scenario == "all" else args.scenario.split(",")
+    unknown = [name for name in names if name not in SCENARIOS]
+    if unknown:
+        print(f"unknown scenarios: {', '.join(unknown)}; known: {', '.join(SCENARIOS)}")
+        return 2
+
+    out = Path(args.out)
+    (out / "model").mkdir(parents=True, exist_ok=True)
+    available = model_scenarios()
+    written = {}
+    lines = ["# scenario directory ready data_gap ch_gap cut overlap regcheck hard throughput"]
+    for name in names:
+        for phase in SCENARIOS[name]:
+            if phase.source not in written:
+                if phase.source not in available:
+                    print(f"{name}: the model has no scenario {phase.source}")
+                    written[phase.source] = None
+                else:
+                    scenario = available[phase.source](args.seed)
+                    folder = scenario.write_files(out / "model")
+                    translation = Translation(folder)
+                    translation.run()
+                    translation.write()
+                    written[phase.source] = folder.relative_to(out).as_posix()
+                    print(f"{name}: {phase.source}, {len(translation.data_items)} data beats, "
+                          f"{translation.llr_count} llr beats")
+            directory = written[phase.source] or "-"
+            hard = phase.hard and directory != "-"
+            if hard and not (out / directory / "sent_bits.hex").exists():
+                print(f"{name}: the model wrote no sent_bits.hex for {phase.source}, so its sign check fails")
+            lines.append(" ".join(str(value) for value in (
+                name, directory, phase.ready, phase.data_gap, phase.ch_gap, phase.cut, int(phase.overlap),
+                int(phase.regcheck), int(hard), int(phase.throughput))))
+    (out / "run.cfg").write_text("\n".join(lines) + "\n")
+    return 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except Exception:
+        traceback.print_exc()
+        sys.exit(1)

@@ -1,0 +1,8 @@
+-f rtl/hsd.f
+-f dv/models.f
+dv/tb/top/tb_pkg.sv
+dv/tb/top/tb_apb_master.sv
+dv/tb/top/tb_scoreboard.sv
+dv/tb/top/tb_port_checks.sv
+dv/tb/top/tb_cover.sv
+dv/tb/top/tb.sv

@@ -1,0 +1,748 @@
+module tb;
+  import hsd_pkg::*;
+  import tb_pkg::*;
+
+  localparam realtime HALF_PERIOD = 0.938ns;
+  localparam int RESET_CYCLES = 8;
+  localparam int PROGRESS_LIMIT = 60000;
+
+  // clock, with the cycle count advanced just before each rising edge
+  logic clk;
+  longint unsigned cycle;
+
+  initial begin
+    clk   = 0;
+    cycle = 0;
+    forever begin
+      #(HALF_PERIOD);
+      cycle++;
+      clk = 1;
+      #(HALF_PERIOD);
+      clk = 0;
+    end
+  end
+
+  // design ports
+  logic rst_n;
+  logic ch_tvalid;
+  logic ch_tready;
+  logic [CH_TDATA_W-1:0] ch_tdata;
+  logic [CH_TUSER_W-1:0] ch_tuser;
+  logic ch_tlast;
+  logic data_tvalid;
+  logic data_tready;
+  logic [DATA_TDATA_W-1:0] data_tdata;
+  logic [DATA_TUSER_W-1:0] data_tuser;
+  logic data_tlast;
+  logic llr_tvalid;
+  logic llr_tready;
+  logic [LLR_TDATA_W-1:0] llr_tdata;
+  logic [LLR_TKEEP_W-1:0] llr_tkeep;
+  logic [LLR_TUSER_W-1:0] llr_tuser;
+  logic llr_tlast;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [APB_DATA_W/8-1:0] pstrb;
+  logic [2:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  hsd_top dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_ch_tvalid(ch_tvalid),
+      .o_ch_tready(ch_tready),
+      .i_ch_tdata(ch_tdata),
+      .i_ch_tuser(ch_tuser),
+      .i_ch_tlast(ch_tlast),
+      .i_data_tvalid(data_tvalid),
+      .o_data_tready(data_tready),
+      .i_data_tdata(data_tdata),
+      .i_data_tuser(data_tuser),
+      .i_data_tlast(data_tlast),
+      .o_llr_tvalid(llr_tvalid),
+      .i_llr_tready(llr_tready),
+      .o_llr_tdata(llr_tdata),
+      .o_llr_tkeep(llr_tkeep),
+      .o_llr_tuser(llr_tuser),
+      .o_llr_tlast(llr_tlast),
+      .i_psel(psel),
+      .i_penable(penable),
+      .i_pwrite(pwrite),
+      .i_paddr(paddr),
+      .i_pwdata(pwdata),
+      .i_pstrb(pstrb),
+      .i_pprot(pprot),
+      .o_prdata(prdata),
+      .o_pready(pready),
+      .o_pslverr(pslverr),
+      .o_irq(irq)
+  );
+
+  tb_apb_master apb (
+      .clk(clk),
+      .cycle(cycle),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  tb_scoreboard scoreboard (
+      .clk(clk),
+      .cycle(cycle),
+      .rst_n(rst_n),
+      .data_tvalid(data_tvalid),
+      .data_tready(data_tready),
+      .data_tuser(data_tuser),
+      .data_tlast(data_tlast),
+      .llr_tvalid(llr_tvalid),
+      .llr_tready(llr_tready),
+      .llr_tdata(llr_tdata),
+      .llr_tkeep(llr_tkeep),
+      .llr_tuser(llr_tuser),
+      .llr_tlast(llr_tlast)
+  );
+
+  tb_port_checks port_checks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ch_tvalid(ch_tvalid),
+      .ch_tready(ch_tready),
+      .data_tvalid(data_tvalid),
+      .data_tready(data_tready),
+      .data_tuser(data_tuser),
+      .llr_tvalid(llr_tvalid),
+      .llr_tready(llr_tready),
+      .llr_tdata(llr_tdata),
+      .llr_tkeep(llr_tkeep),
+      .llr_tuser(llr_tuser),
+      .llr_tlast(llr_tlast),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
+
+  tb_cover cover_points (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ch_tvalid(ch_tvalid),
+      .ch_tready(ch_tready),
+      .ch_tuser(ch_tuser),
+      .data_tvalid(data_tvalid),
+      .data_tready(data_tready),
+      .data_tuser(data_tuser),
+      .data_tlast(data_tlast),
+      .llr_tvalid(llr_tvalid),
+      .llr_tready(llr_tready),
+      .llr_tdata(llr_tdata),
+      .llr_tkeep(llr_tkeep),
+      .llr_tuser(llr_tuser),
+      .llr_tlast(llr_tlast),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
+
+  // handshake counts, updated after each edge so every waiting process sees the same values
+  int ch_count;
+  int data_count;
+  int apb_count;
+  int llr_count;
+  longint unsigned last_progress;
+
+  always @(posedge clk) begin
+    if (rst_n && ch_tvalid && ch_tready) ch_count <= ch_count + 1;
+    if (rst_n && data_tvalid && data_tready) data_count <= data_count + 1;
+    if (rst_n && llr_tvalid && llr_tready) llr_count <= llr_count + 1;
+    if (rst_n && ((ch_tvalid && ch_tready) || (data_tvalid && data_tready) || (llr_tvalid && llr_tready) ||
+                  (psel && penable && pready)))
+      last_progress <= cycle;
+  end
+
+  // phase state
+  phase_t phase;
+  int phase_index;
+  int seed;
+  ch_item_t ch_items[$];
+  data_item_t data_items[$];
+  apb_item_t apb_items[$];
+  bit abort;
+  bit ch_done;
+  bit data_done;
+  bit apb_done;
+  bit phase_over;
+  bit cut_done;
+  longint unsigned release_cycle;
+  longint unsigned first_ch_accept;
+  longint unsigned first_data_accept;
+  int sync_parties[int];
+  int sync_arrived[int];
+  longint unsigned sync_cycles[int][$];
+
+  // llr tready
+  ready_mode_e ready_mode;
+  bit drain;
+  int sync_hold;
+  bit stall_plan[longint unsigned];
+  int boundary_step;
+
+  initial begin
+    rst_n = 0;
+    ch_tvalid = 0;
+    ch_tdata = '0;
+    ch_tuser = '0;
+    ch_tlast = 0;
+    data_tvalid = 0;
+    data_tdata = '0;
+    data_tuser = '0;
+    data_tlast = 0;
+    llr_tready = 0;
+    ch_count = 0;
+    data_count = 0;
+    apb_count = 0;
+    llr_count = 0;
+    last_progress = 0;
+    ready_mode = READY_ALWAYS;
+    drain = 0;
+    sync_hold = 0;
+    boundary_step = 0;
+    abort = 0;
+    phase_over = 1;
+  end
+
+  // stall shapes
+  initial begin
+    int hold;
+    hold = 0;
+    process::self().srandom(7);
+    forever begin
+      @(posedge clk);
+      if (sync_hold > 0) sync_hold--;
+      if (drain || sync_hold > 0 || ready_mode == READY_ALWAYS) llr_tready <= 1;
+      else if (ready_mode == READY_RANDOM) llr_tready <= $urandom_range(99) < 70;
+      else if (ready_mode == READY_SINGLE) begin
+        if (hold == 0) begin
+          llr_tready <= 0;
+          hold = $urandom_range(12, 2);
+        end else begin
+          llr_tready <= 1;
+          hold--;
+        end
+      end else if (ready_mode == READY_LONG) begin
+        if (hold > 0) begin
+          hold--;
+          llr_tready <= hold == 0;
+        end else if ($urandom_range(1499) == 0) begin
+          hold = $urandom_range(700, 40);
+          llr_tready <= 0;
+        end else llr_tready <= 1;
+      end else begin
+        llr_tready <= !stall_plan.exists(cycle + 1);
+        if (stall_plan.exists(cycle)) stall_plan.delete(cycle);
+      end
+    end
+  end
+
+  // stalls around a marked start beat, planned two cycles ahead so that the stall generator reads the plan
+  // after it is written. A marked beat that should follow its neighbours without a gap is planned when
+  // the beat two ahead of it is presented, and a wait it still meets only moves the stalls earlier. Any
+  // other marked beat waits one cycle and plans for itself.
+  localparam int BOUNDARY_SHAPES = 9;
+  localparam int BOUNDARY_OFFSET[BOUNDARY_SHAPES] = '{0, 1, 2, 3, 4, 0, 1, 0, -1};
+  localparam int BOUNDARY_LENGTH[BOUNDARY_SHAPES] = '{1, 1, 1, 1, 1, 2, 3, 40, 1};
+
+  function automatic void plan_boundary_stall(input longint unsigned marked_cycle, input bit late);
+    int shape, offset;
+    shape = boundary_step % BOUNDARY_SHAPES;
+    boundary_step++;
+    offset = BOUNDARY_OFFSET[shape];
+    if (late && offset < 0) offset = 0;
+    for (int k = 0; k < BOUNDARY_LENGTH[shape]; k++)
+    stall_plan[longint'(marked_cycle)+longint'(offset)+longint'(k)] = 1;
+  endfunction
+
+  function automatic int random_gap(input int limit);
+    if (limit <= 0 || $urandom_range(3) != 0) return 0;
+    return $urandom_range(limit, 1);
+  endfunction
+
+  // counts include the handshakes of the edge just passed, so a beat can follow the one it waits for
+  // without an idle cycle
+  function automatic bit turn_ready(input timing_t timing);
+    int ch_now, data_now, llr_now;
+    ch_now   = ch_count + int'(rst_n && ch_tvalid && ch_tready);
+    data_now = data_count + int'(rst_n && data_tvalid && data_tready);
+    llr_now  = llr_count + int'(rst_n && llr_tvalid && llr_tready);
+    return ch_now >= timing.after_ch && data_now >= timing.after_data && apb_count >= timing.after_apb &&
+        llr_now >= timing.after_llr;
+  endfunction
+
+  // wait for an item's turn; returns right after a clock edge. Items of one sync id meet here, and then
+  // present two cycles later (the apb setup phase one cycle later), which leaves the stall generator one
+  // cycle to see sync_hold, so no output stall refuses the meeting data beat.
+  task automatic await_turn(input timing_t timing, input int extra_gap);
+    while (!turn_ready(timing) && !abort) @(posedge clk);
+    repeat (timing.gap + extra_gap) begin
+      if (abort) return;
+      @(posedge clk);
+    end
+    if (timing.sync != 0 && !abort) begin
+      sync_arrived[timing.sync]++;
+      wait (sync_arrived[timing.sync] >= sync_parties[timing.sync] || abort);
+      sync_hold = 4;
+    end
+  endtask
+
+  function automatic void count_sync(input timing_t timing);
+    if (timing.sync == 0) return;
+    if (!sync_parties.exists(timing.sync)) begin
+      sync_parties[timing.sync] = 0;
+      sync_arrived[timing.sync] = 0;
+    end
+    sync_parties[timing.sync]++;
+  endfunction
+
+  task automatic drive_ch();
+    bit early;
+    early = phase.overlap && ch_items.size() > 0 && first_cycle_item(ch_items[0].timing);
+    process::self().srandom(seed + 1);
+    for (int i = 0; i < ch_items.size() && !abort; i++) begin
+      ch_item_t item;
+      int extra;
+      longint unsigned presented;
+      item  = ch_items[i];
+      extra = random_gap(phase.ch_gap);
+      if (!(early && i == 0) && (item.timing.gap + extra > 0 || item.timing.sync != 0 || !turn_ready(
+              item.timing
+          ))) begin
+        ch_tvalid <= 0;
+        await_turn(item.timing, extra);
+        if (item.timing.sync != 0) repeat (2) @(posedge clk);
+      end
+      if (abort) break;
+      ch_tvalid <= 1;
+      ch_tdata  <= item.tdata;
+      ch_tuser  <= item.tuser;
+      ch_tlast  <= item.tlast;
+      @(posedge clk);
+      presented = cycle;
+      while (!(rst_n && ch_tready) && !abort) @(posedge clk);
+      if (abort) break;
+      if (i == 0) first_ch_accept = cycle;
+      if (item.timing.sync != 0) begin
+        sync_cycles[item.timing.sync].push_back(presented);
+      end
+    end
+    ch_tvalid <= 0;
+    ch_done = 1;
+  endtask
+
+  // a first item that waits only for its meeting can be presented in the last reset cycle
+  function automatic bit first_cycle_item(input timing_t timing);
+    return timing.gap == 0 && timing.after_ch == 0 && timing.after_data == 0 && timing.after_apb == 0 &&
+        timing.after_llr == 0;
+  endfunction
+
+  function automatic bit marked(input data_item_t item);
+    return item.tuser[DU_START] && item.tuser[DU_MARK];
+  endfunction
+
+  function automatic bit untimed(input timing_t timing);
+    return timing.gap == 0 && timing.after_ch == 0 && timing.after_data == 0 && timing.after_apb == 0 &&
+        timing.after_llr == 0 && timing.sync == 0;
+  endfunction
+
+  task automatic drive_data();
+    int planned;
+    bit early;
+    planned = -1;
+    early   = phase.overlap && data_items.size() > 0 && first_cycle_item(data_items[0].timing);
+    process::self().srandom(seed + 2);
+    for (int i = 0; i < data_items.size() && !abort; i++) begin
+      data_item_t item;
+      int extra;
+      longint unsigned presented;
+      item  = data_items[i];
+      extra = random_gap(phase.data_gap);
+      if (!(early && i == 0) && (item.timing.gap + extra > 0 || item.timing.sync != 0 || !turn_ready(
+              item.timing
+          ))) begin
+        data_tvalid <= 0;
+        await_turn(item.timing, extra);
+        if (item.timing.sync != 0) repeat (2) @(posedge clk);
+      end
+      if (abort) break;
+      if (ready_mode == READY_BOUNDARY) begin
+        if (i + 2 < data_items.size() && marked(
+                data_items[i+2]
+            ) && untimed(
+                data_items[i+1].timing
+            ) && data_items[i+2].timing.gap == 0 && data_items[i+2].timing.sync == 0) begin
+          plan_boundary_stall(cycle + 3, 0);
+          planned = i + 2;
+        end
+        if (marked(item) && planned != i && item.timing.sync == 0) begin
+          data_tvalid <= 0;
+          plan_boundary_stall(cycle + 2, 1);
+          @(posedge clk);
+        end
+      end
+      data_tvalid <= 1;
+      data_tdata  <= item.tdata;
+      data_tuser  <= item.tuser;
+      data_tlast  <= item.tlast;
+      @(posedge clk);
+      presented = cycle;
+      while (!(rst_n && data_tready) && !abort) @(posedge clk);
+      if (abort) break;
+      if (i == 0) first_data_accept = cycle;
+      if (item.timing.sync != 0) begin
+        sync_cycles[item.timing.sync].push_back(presented);
+        check(cycle == presented, $sformatf(
+              "%s: data beat %0d of sync %0d held %0d cycles by tready",
+              phase.scenario,
+              i,
+              item.timing.sync,
+              cycle - presented
+              ));
+      end
+    end
+    data_tvalid <= 0;
+    data_done = 1;
+  endtask
+
+  // one checked apb transfer; returns the read data
+  task automatic apb_access(input logic write, input logic [APB_ADDR_W-1:0] address, input logic [APB_DATA_W-1:0] wdata,
+                            input logic [APB_DATA_W/8-1:0] strobe, input logic expect_slverr,
+                            input logic [APB_DATA_W-1:0] expect_rdata, input logic [APB_DATA_W-1:0] mask,
+                            input string label, output logic [APB_DATA_W-1:0] rdata, output bit completed);
+    logic slverr;
+    int wait_states;
+    string what;
+    what = $sformatf("%s: apb %s 0x%03h (%s)", phase.scenario, write ? "write" : "read", address, label);
+    apb.transfer(write, address, wdata, strobe, rdata, slverr, wait_states, completed);
+    if (abort) return;
+    check(completed, {what, " got no pready"});
+    if (!completed) return;
+    check(slverr === expect_slverr, $sformatf("%s: pslverr %b, want %b", what, slverr, expect_slverr));
+    if (!write && mask != '0)
+      check((rdata & mask) === (expect_rdata & mask), $sformatf(
+            "%s: read 0x%08h, want 0x%08h under mask 0x%08h", what, rdata, expect_rdata, mask));
+    if (!write && !expect_slverr && apb_region(address) == REGION_RU_WINDOW)
+      check(wait_states == 1, $sformatf("%s: %0d wait states, want 1", what, wait_states));
+    else if (apb_region(address) != REGION_RU_WINDOW)
+      check(wait_states == 0, $sformatf("%s: %0d wait states, want 0", what, wait_states));
+  endtask
+
+  task automatic read_latency();
+    logic [APB_DATA_W-1:0] value;
+    bit completed;
+    longint unsigned started;
+    started = cycle;
+    apb_access(0, REG_LATENCY, '0, '0, 0, 32'(LATENCY), '1, "LATENCY", value, completed);
+    if (abort || !completed) return;
+    if (phase.overlap)
+      check(cycle == release_cycle + 2, $sformatf(
+            "%s: apb read started with reset release completed in cycle %0d, want %0d",
+            phase.scenario,
+            cycle - release_cycle,
+            2
+            ));
+    check(value <= LATENCY_MAX, $sformatf("LATENCY register %0d exceeds %0d", value, LATENCY_MAX));
+    if (scoreboard.latency < 0) scoreboard.latency = int'(value);
+    else
+      check(int'(value) == scoreboard.latency, $sformatf(
+            "LATENCY register read %0d, earlier %0d", value, scoreboard.latency));
+  endtask
+
+  // reset values and field widths, written back to the reset values afterwards
+  task automatic check_registers();
+    logic [APB_DATA_W-1:0] value;
+    bit completed;
+    logic [APB_ADDR_W-1:0] unmapped[8] = '{12'h018, 12'h01C, 12'h02C, 12'h0FC, 12'h124, 12'h13C, 12'h164, 12'h7FC};
+    apb_access(0, REG_ID, '0, '0, 0, ID_VALUE, '1, "ID", value, completed);
+    apb_access(0, REG_CTRL, '0, '0, 0, '0, '1, "CTRL", value, completed);
+    apb_access(0, REG_STATUS, '0, '0, 0, '0, '1, "STATUS", value, completed);
+    apb_access(0, REG_IRQ_STATUS, '0, '0, 0, '0, '1, "IRQ_STATUS", value, completed);
+    apb_access(0, REG_IRQ_ENABLE, '0, '0, 0, '0, '1, "IRQ_ENABLE", value, completed);
+    apb_access(0, REG_GAIN, '0, '0, 0, GAIN_RESET, '1, "GAIN", value, completed);
+    apb_access(0, REG_CLIP, '0, '0, 0, CLIP_RESET, '1, "CLIP", value, completed);
+    apb_access(0, REG_DEADLINE, '0, '0, 0, '0, '1, "DEADLINE", value, completed);
+    for (int k = 0; k < N_COUNTERS; k++) begin
+      apb_access(0, REG_COUNT + 12'(4 * k), '0, '0, 0, '0, '1, $sformatf("COUNT %0d", k), value, completed);
+      apb_access(0, REG_LAST_COUNT + 12'(4 * k), '0, '0, 0, '0, '1, $sformatf("LAST_COUNT %0d", k), value, completed);
+    end
+    foreach (unmapped[i]) begin
+      apb_access(0, unmapped[i], '0, '0, 1, '0, '1, "unmapped", value, completed);
+      apb_access(1, unmapped[i], '1, 4'hF, 1, '0, '0, "unmapped", value, completed);
+    end
+
+    apb_access(1, REG_GAIN, 32'h1234_ABCD, 4'b0001, 0, '0, '0, "GAIN byte 0", value, completed);
+    apb_access(0, REG_GAIN, '0, '0, 0, 32'h0000_04CD, '1, "GAIN byte 0", value, completed);
+    apb_access(1, REG_GAIN, 32'h1234_ABCD, 4'b1110, 0, '0, '0, "GAIN bytes 3 to 1", value, completed);
+    apb_access(0, REG_GAIN, '0, '0, 0, 32'h0000_ABCD, '1, "GAIN bytes 3 to 1", value, completed);
+    apb_access(1, REG_GAIN, GAIN_RESET, 4'hF, 0, '0, '0, "GAIN", value, completed);
+    apb_access(1, REG_CLIP, '1, 4'hF, 0, '0, '0, "CLIP", value, completed);
+    apb_access(0, REG_CLIP, '0, '0, 0, 32'h0000_007F, '1, "CLIP width", value, completed);
+    apb_access(1, REG_CLIP, 32'h0000_0055, 4'hF, 0, '0, '0, "CLIP", value, completed);
+    apb_access(0, REG_CLIP, '0, '0, 0, 32'h0000_0055, '1, "CLIP", value, completed);
+    apb_access(1, REG_CLIP, CLIP_RESET, 4'hF, 0, '0, '0, "CLIP", value, completed);
+    apb_access(1, REG_DEADLINE, '1, 4'hF, 0, '0, '0, "DEADLINE", value, completed);
+    apb_access(0, REG_DEADLINE, '0, '0, 0, 32'h0000_FFFF, '1, "DEADLINE width", value, completed);
+    apb_access(1, REG_DEADLINE, '0, 4'hF, 0, '0, '0, "DEADLINE", value, completed);
+    apb_access(1, REG_IRQ_ENABLE, '1, 4'hF, 0, '0, '0, "IRQ_ENABLE", value, completed);
+    apb_access(0, REG_IRQ_ENABLE, '0, '0, 0, 32'h0000_001F, '1, "IRQ_ENABLE width", value, completed);
+    check(irq === 1'b0, $sformatf("%s: irq raised with IRQ_STATUS clear", phase.scenario));
+    apb_access(1, REG_IRQ_ENABLE, '0, 4'hF, 0, '0, '0, "IRQ_ENABLE", value, completed);
+    apb_access(0, RU_WINDOW, '0, '0, 0, '0, '0, "RU entry 0", value, completed);
+    apb_access(0, REG_STATUS, '0, '0, 0, '0, '1, "STATUS", value, completed);
+  endtask
+
+  task automatic drive_apb();
+    process::self().srandom(seed + 3);
+    if (!abort) read_latency();
+    if (phase.regcheck && !abort) check_registers();
+    for (int i = 0; i < apb_items.size() && !abort; i++) begin
+      apb_item_t item;
+      logic [APB_DATA_W-1:0] value;
+      bit completed;
+      item = apb_items[i];
+      if (item.timing.gap > 0 || item.timing.sync != 0 || !turn_ready(item.timing)) begin
+        apb.idle();
+        await_turn(item.timing, 0);
+        if (item.timing.sync != 0) @(posedge clk);
+      end
+      if (abort) break;
+      if (item.op == APB_IRQ) begin
+        check(irq === item.rdata[0], $sformatf(
+              "%s: apb item %0d: irq %b, want %b", phase.scenario, i, irq, item.rdata[0]));
+      end else begin
+        apb_access(item.op == APB_WRITE, item.address, item.wdata, item.strobe, item.slverr, item.rdata, item.mask,
+                   $sformatf("item %0d", i), value, completed);
+        if (abort) break;
+        if (item.timing.sync != 0) sync_cycles[item.timing.sync].push_back(apb.access_cycle);
+      end
+      apb_count <= i + 1;
+    end
+    apb.idle();
+    apb_done = 1;
+  endtask
+
+  // reset in mid-traffic once the cut point is passed
+  task automatic watch_cut();
+    int delay;
+    if (phase.cut <= 0) return;
+    while (data_count < phase.cut && !phase_over && !abort) @(posedge clk);
+    if (phase_over || abort) return;
+    delay = $urandom_range(24);
+    repeat (delay) @(posedge clk);
+    rst_n <= 0;
+    cut_done = 1;
+    repeat (RESET_CYCLES) @(posedge clk);
+    abort = 1;
+    apb.abort = 1;
+  endtask
+
+  task automatic watchdog(input longint unsigned budget);
+    longint unsigned started;
+    started = cycle;
+    while (!phase_over && !abort) begin
+      @(posedge clk);
+      if (cycle - started > budget || cycle - last_progress > longint'(PROGRESS_LIMIT)) begin
+        fail($sformatf(
+             "%s: watchdog after %0d cycles: channel %0d of %0d, data %0d of %0d, apb %0d of %0d, llr %0d of %0d",
+             phase.scenario,
+             cycle - started,
+             ch_count,
+             ch_items.size(),
+             data_count,
+             data_items.size(),
+             apb_count,
+             apb_items.size(),
+             scoreboard.received,
+             scoreboard.expected.size()
+             ));
+        rst_n <= 0;
+        abort = 1;
+        apb.abort = 1;
+      end
+    end
+  endtask
+
+  function automatic void check_syncs();
+    foreach (sync_parties[id]) begin
+      bit met;
+      met = sync_cycles.exists(id) && sync_cycles[id].size() == sync_parties[id];
+      if (met) for (int k = 1; k < sync_cycles[id].size(); k++) if (sync_cycles[id][k] != sync_cycles[id][0]) met = 0;
+      check(met, $sformatf(
+            "%s: the %0d items of sync %0d were not presented in one cycle", phase.scenario, sync_parties[id], id));
+    end
+  endfunction
+
+  task automatic run_phase();
+    string directory;
+    longint unsigned budget;
+    bit loaded;
+
+    directory = phase.directory;
+    if (phase.missing) begin
+      fail($sformatf("%s: no vectors, the model has no such scenario", phase.scenario));
+      return;
+    end
+    loaded = read_ch({directory, "/ch_stim.txt"}, ch_items);
+    loaded &= read_data({directory, "/data_stim.txt"}, data_items);
+    loaded &= read_apb({directory, "/apb_stim.txt"}, apb_items);
+    if (!loaded) return;
+    sync_parties.delete();
+    sync_arrived.delete();
+    sync_cycles.delete();
+    foreach (ch_items[i]) count_sync(ch_items[i].timing);
+    foreach (data_items[i]) count_sync(data_items[i].timing);
+    foreach (apb_items[i]) count_sync(apb_items[i].timing);
+    scoreboard.begin_phase(phase.scenario, directory, phase.hard);
+    $display("[%0t] phase %0d: %s from %s, %0d channel, %0d data, %0d apb items, %0d llr beats expected", $time,
+             phase_index, phase.scenario, directory, ch_items.size(), data_items.size(), apb_items.size(),
+             scoreboard.expected.size());
+
+    budget = 200000 + 16 * (longint'(ch_items.size()) + longint'(data_items.size()) + 8 * longint'(apb_items.size()));
+    foreach (data_items[i]) budget += longint'(data_items[i].timing.gap);
+    foreach (ch_items[i]) budget += longint'(ch_items[i].timing.gap);
+    foreach (apb_items[i]) budget += longint'(apb_items[i].timing.gap);
+    if (phase.ready == READY_LONG || phase.ready == READY_RANDOM) budget *= 3;
+
+    seed = 1000 * phase_index + 1;
+    abort = 0;
+    apb.abort = 0;
+    ch_done = 0;
+    data_done = 0;
+    apb_done = 0;
+    cut_done = 0;
+    phase_over = 0;
+    drain = 0;
+    ch_count = 0;
+    data_count = 0;
+    apb_count = 0;
+    llr_count = 0;
+    first_ch_accept = 0;
+    first_data_accept = 0;
+    ready_mode = phase.ready;
+    stall_plan.delete();
+    last_progress = cycle;
+
+    // with overlap the first beats wait through the last reset cycle and the apb read starts right after it
+    if (phase.overlap) begin
+      fork
+        drive_ch();
+        drive_data();
+      join_none
+      @(posedge clk);
+    end
+    rst_n <= 1;
+    release_cycle = cycle;
+    if (!phase.overlap) begin
+      fork
+        drive_ch();
+        drive_data();
+      join_none
+    end
+    fork
+      drive_apb();
+      watch_cut();
+      watchdog(budget);
+    join_none
+
+    while (!(ch_done && data_done && apb_done && scoreboard.all_received()) && !abort) @(posedge clk);
+    if (!abort) begin
+      drain = 1;
+      repeat (2 * LATENCY_MAX + 64) @(posedge clk);
+    end
+    phase_over = 1;
+    while (!(ch_done && data_done && apb_done)) @(posedge clk);
+
+    if (phase.overlap && !cut_done && ch_items.size() > 0) begin
+      check(first_cycle_item(ch_items[0].timing), $sformatf(
+            "%s: the first channel beat waits for earlier commands, so it cannot meet the first cycle after reset",
+            phase.scenario
+            ));
+      check(first_ch_accept == release_cycle + 1, $sformatf(
+            "%s: first channel beat accepted %0d cycles after reset release, want 1",
+            phase.scenario,
+            first_ch_accept - release_cycle
+            ));
+    end
+    if (phase.overlap && !cut_done && data_items.size() > 0) begin
+      check(first_cycle_item(data_items[0].timing), $sformatf(
+            "%s: the first data beat waits for earlier commands, so it cannot meet the first cycle after reset",
+            phase.scenario
+            ));
+      check(first_data_accept == release_cycle + 1, $sformatf(
+            "%s: first data beat accepted %0d cycles after reset release, want 1",
+            phase.scenario,
+            first_data_accept - release_cycle
+            ));
+    end
+    if (!cut_done) check_syncs();
+    if (phase.cut > 0)
+      check(cut_done, $sformatf("%s: traffic ended before the cut at data beat %0d", phase.scenario, phase.cut));
+    scoreboard.end_phase(cut_done || abort, phase.throughput && !cut_done);
+
+    // every phase ends in reset
+    if (!cut_done) begin
+      rst_n <= 0;
+      repeat (RESET_CYCLES) @(posedge clk);
+    end
+    drain = 0;
+  endtask
+
+  initial begin
+    string vecdir, selected;
+    phase_t phases[$];
+    int ran;
+
+    if (!$value$plusargs("vecdir=%s", vecdir)) vecdir = ".";
+    if (!$value$plusargs("scenario=%s", selected)) selected = "";
+    void'($value$plusargs("messages=%d", messages_left));
+    void'(read_phases({vecdir, "/run.cfg"}, phases));
+
+    repeat (RESET_CYCLES) @(posedge clk);
+    ran = 0;
+    foreach (phases[i]) begin
+      if (selected != "" && phases[i].scenario != selected) continue;
+      phase = phases[i];
+      if (!phase.missing) phase.directory = {vecdir, "/", phase.directory};
+      phase_index = ran;
+      ran++;
+      run_phase();
+    end
+    if (ran == 0) fail($sformatf("no phase of %s/run.cfg matches scenario '%s'", vecdir, selected));
+
+    $display("latency %0d cycles on %0d tones (measured %0d to %0d), register %0d, %0d symbols at full rate",
+             scoreboard.latency, scoreboard.tones_measured, scoreboard.latency_min, scoreboard.latency_max,
+             scoreboard.latency, scoreboard.symbols_timed);
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    if (checks_failed > 0 || checks_passed == 0) $fatal(1, "top-level test failed");
+    $finish;
+  end
+
+endmodule

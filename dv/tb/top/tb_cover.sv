@@ -1,0 +1,207 @@
+module tb_cover
+  import hsd_pkg::*;
+  import tb_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    ch_tvalid,
+    input logic                    ch_tready,
+    input logic [  CH_TUSER_W-1:0] ch_tuser,
+    input logic                    data_tvalid,
+    input logic                    data_tready,
+    input logic [DATA_TUSER_W-1:0] data_tuser,
+    input logic                    data_tlast,
+    input logic                    llr_tvalid,
+    input logic                    llr_tready,
+    input logic [ LLR_TDATA_W-1:0] llr_tdata,
+    input logic [ LLR_TKEEP_W-1:0] llr_tkeep,
+    input logic [ LLR_TUSER_W-1:0] llr_tuser,
+    input logic                    llr_tlast,
+    input logic                    psel,
+    input logic                    penable,
+    input logic                    pwrite,
+    input logic [  APB_ADDR_W-1:0] paddr,
+    input logic                    pready,
+    input logic                    pslverr,
+    input logic                    irq
+);
+
+  wire ch_beat = rst_n && ch_tvalid && ch_tready;
+  wire data_beat = rst_n && data_tvalid && data_tready;
+  wire llr_beat = rst_n && llr_tvalid && llr_tready;
+  wire out_stall = rst_n && llr_tvalid && !llr_tready;
+  wire apb_done = rst_n && psel && penable && pready;
+  wire marked_start = data_beat && data_tuser[DU_START] && data_tuser[DU_MARK];
+
+  localparam int APB_REGISTER_READ = 0;
+  localparam int APB_REGISTER_WRITE = 1;
+  localparam int APB_REGISTER_REFUSED = 2;
+  localparam int APB_COUNTER_READ = 3;
+  localparam int APB_RU_READ = 4;
+  localparam int APB_RU_WRITE = 5;
+  localparam int APB_RU_REFUSED = 6;
+  localparam int APB_UNMAPPED_READ = 7;
+  localparam int APB_UNMAPPED_WRITE = 8;
+  localparam int APB_OTHER = 9;
+
+  function automatic int apb_outcome(input apb_region_e region, input logic write, input logic error);
+    case (region)
+      REGION_REGISTER: return !write ? APB_REGISTER_READ : error ? APB_REGISTER_REFUSED : APB_REGISTER_WRITE;
+      REGION_COUNTER: return !write ? APB_COUNTER_READ : APB_OTHER;
+      REGION_RU_WINDOW: return !write ? APB_RU_READ : error ? APB_RU_REFUSED : APB_RU_WRITE;
+      default: return write ? APB_UNMAPPED_WRITE : APB_UNMAPPED_READ;
+    endcase
+  endfunction
+
+  function automatic int lane_llrs(input logic [LLR_TKEEP_W-1:0] keep, input int lane);
+    return $countones(keep[lane*LANE_LLR+:LANE_LLR]);
+  endfunction
+
+  function automatic bit any_magnitude(input logic [LLR_TDATA_W-1:0] data, input logic [LLR_TKEEP_W-1:0] keep,
+                                       input int magnitude);
+    for (int i = 0; i < LLR_TKEEP_W; i++) begin
+      if (keep[i] && (data[8*i+:8] == 8'(magnitude) || data[8*i+:8] == 8'(-magnitude))) return 1;
+    end
+    return 0;
+  endfunction
+
+  // llr beats
+  covergroup llr_beat_cg with function sample (
+      int streams,
+      int lane0,
+      int lane3,
+      bit ppdu_tone,
+      bit no_channel,
+      bit last_tone,
+      bit saturated,
+      bit unit,
+      bit skipped
+  );
+    streams_cp: coverpoint streams {bins none = {0}; bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};}
+    lane0_cp: coverpoint lane0 {
+      bins off = {0};
+      bins bpsk = {1};
+      bins qpsk = {2};
+      bins qam16 = {4};
+      bins qam64 = {6};
+      bins qam256 = {8};
+      bins qam1k = {10};
+      bins qam4k = {12};
+    }
+    lane3_cp: coverpoint lane3 {bins off = {0}; bins qpsk = {2}; bins qam4k = {12};}
+    ppdu_cp: coverpoint ppdu_tone {bins set = {1};}
+    no_channel_cp: coverpoint no_channel {bins set = {1};}
+    last_cp: coverpoint last_tone {bins set = {1};}
+    saturated_cp: coverpoint saturated {bins set = {1};}
+    unit_cp: coverpoint unit {bins set = {1};}
+    skipped_cp: coverpoint skipped {bins set = {1};}
+  endgroup
+
+  // stall runs at the llr port
+  covergroup stall_cg with function sample (int length);
+    length_cp: coverpoint length {
+      bins one = {1};
+      bins two_three = {[2 : 3]};
+      bins short_run = {[4 : 15]};
+      bins medium_run = {[16 : 255]};
+      bins long_run = {[256 : $]};
+    }
+  endgroup
+
+  // data beats
+  covergroup data_beat_cg with function sample (
+      bit start_flag, bit mark_flag, bit ppdu_flag, bit skip_flag, bit last_flag, bit refused
+  );
+    flags_cp: coverpoint {
+      start_flag, mark_flag, ppdu_flag
+    } {
+      bins tone = {3'b000, 3'b001, 3'b010, 3'b011};
+      bins symbol = {3'b100};
+      bins ppdu_without_mark = {3'b101};
+      bins midamble = {3'b110};
+      bins ppdu_start = {3'b111};
+    }
+    skip_cp: coverpoint skip_flag {bins set = {1};}
+    last_cp: coverpoint last_flag {bins set = {1};}
+    refused_cp: coverpoint refused {bins held = {1};}
+  endgroup
+
+  // apb transfers, one bin per legal outcome since crosses cannot exclude bins here
+  covergroup apb_cg with function sample (int outcome);
+    outcome_cp: coverpoint outcome {
+      bins register_read = {APB_REGISTER_READ};
+      bins register_write = {APB_REGISTER_WRITE};
+      bins register_refused = {APB_REGISTER_REFUSED};
+      bins counter_read = {APB_COUNTER_READ};
+      bins ru_read = {APB_RU_READ};
+      bins ru_write = {APB_RU_WRITE};
+      bins ru_refused = {APB_RU_REFUSED};
+      bins unmapped_read = {APB_UNMAPPED_READ};
+      bins unmapped_write = {APB_UNMAPPED_WRITE};
+    }
+  endgroup
+
+  llr_beat_cg llr_beat_cov = new();
+  stall_cg stall_cov = new();
+  data_beat_cg data_beat_cov = new();
+  apb_cg apb_cov = new();
+
+  int stall_run;
+  initial stall_run = 0;
+
+  always @(posedge clk) begin
+    if (llr_beat)
+      llr_beat_cov.sample($countones(llr_tuser[LU_LANE_VALID+:N_STREAM]), lane_llrs(llr_tkeep, 0), lane_llrs(
+                          llr_tkeep, 3), llr_tuser[LU_PPDU], llr_tuser[LU_NO_CHANNEL], llr_tlast, any_magnitude(
+                          llr_tdata, llr_tkeep, LLR_MAX), any_magnitude(llr_tdata, llr_tkeep, 1), llr_tkeep == '0);
+    if (out_stall) stall_run <= stall_run + 1;
+    else begin
+      if (stall_run > 0) stall_cov.sample(stall_run);
+      stall_run <= 0;
+    end
+    if (rst_n && data_tvalid)
+      data_beat_cov.sample(data_tuser[DU_START], data_tuser[DU_MARK], data_tuser[DU_PPDU], data_tuser[DU_SKIP],
+                           data_tlast, !data_tready);
+    if (apb_done) apb_cov.sample(apb_outcome(apb_region(paddr), pwrite, pslverr));
+  end
+
+  // meetings and boundaries
+  c_stall_on_accept :
+  cover property (@(posedge clk) out_stall && data_beat);
+  c_swap_refuses_channel :
+  cover property (@(posedge clk) marked_start && ch_tvalid && !ch_tready && ch_tuser[0]);
+  c_set_start_with_mark :
+  cover property (@(posedge clk) marked_start && ch_tvalid && ch_tuser[0]);
+  c_stall_after_mark_1 :
+  cover property (@(posedge clk) marked_start ##1 out_stall);
+  c_stall_after_mark_2 :
+  cover property (@(posedge clk) marked_start ##2 out_stall);
+  c_stall_after_mark_3 :
+  cover property (@(posedge clk) marked_start ##3 out_stall);
+  c_single_stall :
+  cover property (@(posedge clk) !out_stall ##1 out_stall ##1 !out_stall && llr_tvalid);
+  c_data_held_by_channel :
+  cover property (@(posedge clk) rst_n && data_tvalid && !data_tready && !$past(out_stall));
+  c_midamble_while_frozen :
+  cover property (@(posedge clk)
+      rst_n && data_tvalid && data_tuser[DU_START] && data_tuser[DU_MARK] && !data_tuser[DU_PPDU] && out_stall);
+  c_apb_wait_state :
+  cover property (@(posedge clk) rst_n && psel && penable && !pready);
+  c_irq_rise :
+  cover property (@(posedge clk) rst_n && $rose(irq));
+
+  // resets
+  c_reset_in_traffic :
+  cover property (@(posedge clk) llr_tvalid && data_tvalid ##1 !rst_n);
+  c_reset_refuses_data :
+  cover property (@(posedge clk) !rst_n && data_tvalid);
+  c_reset_refuses_channel :
+  cover property (@(posedge clk) !rst_n && ch_tvalid);
+  c_data_first_cycle :
+  cover property (@(posedge clk) !rst_n ##1 data_beat);
+  c_channel_first_cycle :
+  cover property (@(posedge clk) !rst_n ##1 ch_beat);
+  c_apb_first_cycle :
+  cover property (@(posedge clk) !rst_n ##1 rst_n && psel && !penable ##1 apb_done);
+
+endmodule

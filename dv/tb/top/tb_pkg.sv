@@ -1,0 +1,431 @@
+package tb_pkg;
+  import hsd_pkg::*;
+
+  // register map
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_LATENCY = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_GAIN = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_CLIP = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_DEADLINE = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNT = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] REG_LAST_COUNT = 12'h140;
+  localparam logic [APB_ADDR_W-1:0] RU_WINDOW = 12'h800;
+  localparam int N_COUNTERS = 9;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4853_4401;
+  localparam logic [APB_DATA_W-1:0] GAIN_RESET = 32'h0000_0400;
+  localparam logic [APB_DATA_W-1:0] CLIP_RESET = 32'h0000_007F;
+
+  typedef enum int {
+    REGION_REGISTER,
+    REGION_COUNTER,
+    REGION_RU_WINDOW,
+    REGION_UNMAPPED
+  } apb_region_e;
+
+  function automatic apb_region_e apb_region(input logic [APB_ADDR_W-1:0] address);
+    logic [APB_ADDR_W-1:0] word;
+    word = {address[APB_ADDR_W-1:2], 2'b00};
+    if (word >= RU_WINDOW) return REGION_RU_WINDOW;
+    if (word >= REG_COUNT && word <= REG_COUNT + APB_ADDR_W'(4 * (N_COUNTERS - 1))) return REGION_COUNTER;
+    if (word >= REG_LAST_COUNT && word <= REG_LAST_COUNT + APB_ADDR_W'(4 * (N_COUNTERS - 1))) return REGION_COUNTER;
+    case (word)
+      REG_ID, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_LATENCY, REG_GAIN, REG_CLIP, REG_DEADLINE:
+      return REGION_REGISTER;
+      default: return REGION_UNMAPPED;
+    endcase
+  endfunction
+
+  // tally
+  int unsigned checks_passed;
+  int unsigned checks_failed;
+  int unsigned messages_left = 40;
+
+  function automatic void pass();
+    checks_passed++;
+  endfunction
+
+  function automatic void fail(input string what);
+    checks_failed++;
+    if (messages_left > 0) begin
+      messages_left--;
+      $display("[%0t] FAIL %s", $time, what);
+      if (messages_left == 0) $display("[%0t] further failure messages suppressed", $time);
+    end
+  endfunction
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) pass();
+    else fail(what);
+  endfunction
+
+  // stimulus timing: wait for the counts of other ports, then the idle cycles, then meet the items of
+  // other ports that carry the same nonzero sync id
+  typedef struct {
+    int gap;
+    int after_ch;
+    int after_data;
+    int after_apb;
+    int after_llr;
+    int sync;
+  } timing_t;
+
+  typedef struct {
+    timing_t timing;
+    logic [CH_TDATA_W-1:0] tdata;
+    logic [CH_TUSER_W-1:0] tuser;
+    logic tlast;
+  } ch_item_t;
+
+  typedef struct {
+    timing_t timing;
+    logic [DATA_TDATA_W-1:0] tdata;
+    logic [DATA_TUSER_W-1:0] tuser;
+    logic tlast;
+  } data_item_t;
+
+  typedef enum byte {
+    APB_WRITE = "W",
+    APB_READ  = "R",
+    APB_IRQ   = "I"
+  } apb_op_e;
+
+  typedef struct {
+    timing_t timing;
+    apb_op_e op;
+    logic [APB_ADDR_W-1:0] address;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [APB_DATA_W/8-1:0] strobe;
+    logic [APB_DATA_W-1:0] rdata;
+    logic [APB_DATA_W-1:0] mask;
+    logic slverr;
+  } apb_item_t;
+
+  // tuser_mask holds the tag bits that the model predicts
+  typedef struct {
+    logic [LLR_TDATA_W-1:0] tdata;
+    logic [LLR_TKEEP_W-1:0] tkeep;
+    logic [LLR_TUSER_W-1:0] tuser;
+    logic [LLR_TUSER_W-1:0] tuser_mask;
+    logic tlast;
+  } llr_item_t;
+
+  typedef enum int {
+    READY_ALWAYS,
+    READY_RANDOM,
+    READY_SINGLE,
+    READY_LONG,
+    READY_BOUNDARY
+  } ready_mode_e;
+
+  // one line of run.cfg
+  typedef struct {
+    string scenario;
+    string directory;
+    ready_mode_e ready;
+    int data_gap;
+    int ch_gap;
+    int cut;
+    bit overlap;
+    bit regcheck;
+    bit hard;
+    bit throughput;
+    bit missing;
+  } phase_t;
+
+  function automatic bit parse_ready(input string word, output ready_mode_e mode);
+    parse_ready = 1;
+    case (word)
+      "always": mode = READY_ALWAYS;
+      "random": mode = READY_RANDOM;
+      "single": mode = READY_SINGLE;
+      "long": mode = READY_LONG;
+      "boundary": mode = READY_BOUNDARY;
+      default: begin
+        mode = READY_ALWAYS;
+        parse_ready = 0;
+      end
+    endcase
+  endfunction
+
+  function automatic bit blank_line(input string line);
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == "#") return 1;
+      if (line[i] != " " && line[i] != "\t" && line[i] != "\n" && line[i] != "\r") return 0;
+    end
+    return 1;
+  endfunction
+
+  // every stimulus line starts with the six timing fields
+  function automatic int timing_fields(input string line, output timing_t timing);
+    return $sscanf(
+        line,
+        "%d %d %d %d %d %d",
+        timing.gap,
+        timing.after_ch,
+        timing.after_data,
+        timing.after_apb,
+        timing.after_llr,
+        timing.sync
+    );
+  endfunction
+
+  // drop the first n whitespace-separated words
+  function automatic string skip_words(input string line, input int n);
+    int i;
+    i = 0;
+    for (int word = 0; word < n; word++) begin
+      while (i < line.len() && (line[i] == " " || line[i] == "\t")) i++;
+      while (i < line.len() && line[i] != " " && line[i] != "\t") i++;
+    end
+    return line.substr(i, line.len() - 1);
+  endfunction
+
+  function automatic int open_vectors(input string path, input bit required);
+    int fd;
+    fd = $fopen(path, "r");
+    if (fd == 0 && required) fail($sformatf("cannot open %s", path));
+    return fd;
+  endfunction
+
+  function automatic bit read_ch(input string path, ref ch_item_t items[$]);
+    int fd, line_number, fields;
+    string line;
+    ch_item_t item;
+    logic [CH_TDATA_W-1:0] tdata;
+    int tuser, tlast;
+    items.delete();
+    fd = open_vectors(path, 1);
+    if (fd == 0) return 0;
+    line_number = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_number++;
+      if (blank_line(line)) continue;
+      fields = timing_fields(line, item.timing);
+      fields += $sscanf(skip_words(line, 6), "%d %d %h", tuser, tlast, tdata);
+      if (fields != 9) begin
+        fail($sformatf("%s:%0d: cannot parse", path, line_number));
+        $fclose(fd);
+        return 0;
+      end
+      item.tuser = tuser[CH_TUSER_W-1:0];
+      item.tlast = tlast[0];
+      item.tdata = tdata;
+      items.push_back(item);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  function automatic bit read_data(input string path, ref data_item_t items[$]);
+    int fd, line_number, fields;
+    string line;
+    data_item_t item;
+    logic [DATA_TDATA_W-1:0] tdata;
+    logic [DATA_TUSER_W-1:0] tuser;
+    int tlast;
+    items.delete();
+    fd = open_vectors(path, 1);
+    if (fd == 0) return 0;
+    line_number = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_number++;
+      if (blank_line(line)) continue;
+      fields = timing_fields(line, item.timing);
+      fields += $sscanf(skip_words(line, 6), "%h %d %h", tuser, tlast, tdata);
+      if (fields != 9) begin
+        fail($sformatf("%s:%0d: cannot parse", path, line_number));
+        $fclose(fd);
+        return 0;
+      end
+      item.tuser = tuser;
+      item.tlast = tlast[0];
+      item.tdata = tdata;
+      items.push_back(item);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  function automatic bit read_apb(input string path, ref apb_item_t items[$]);
+    int fd, line_number, fields;
+    string line, op;
+    apb_item_t item;
+    logic [31:0] address, wdata, strobe, rdata, mask;
+    int slverr;
+    items.delete();
+    fd = open_vectors(path, 1);
+    if (fd == 0) return 0;
+    line_number = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_number++;
+      if (blank_line(line)) continue;
+      fields = timing_fields(line, item.timing);
+      fields += $sscanf(skip_words(line, 6), "%s %h %h %h %h %h %d", op, address, wdata, strobe, rdata, mask, slverr);
+      if (fields != 13 || !(op == "W" || op == "R" || op == "I")) begin
+        fail($sformatf("%s:%0d: cannot parse", path, line_number));
+        $fclose(fd);
+        return 0;
+      end
+      item.op = apb_op_e'(op[0]);
+      item.address = address[APB_ADDR_W-1:0];
+      item.wdata = wdata;
+      item.strobe = strobe[APB_DATA_W/8-1:0];
+      item.rdata = rdata;
+      item.mask = mask;
+      item.slverr = slverr[0];
+      items.push_back(item);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  function automatic bit read_llr(input string path, ref llr_item_t items[$]);
+    int fd, line_number;
+    string line;
+    llr_item_t item;
+    logic [LLR_TDATA_W-1:0] tdata;
+    logic [LLR_TKEEP_W-1:0] tkeep;
+    logic [LLR_TUSER_W-1:0] tuser, tuser_mask;
+    int tlast;
+    items.delete();
+    fd = open_vectors(path, 1);
+    if (fd == 0) return 0;
+    line_number = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_number++;
+      if (blank_line(line)) continue;
+      if ($sscanf(line, "%h %h %h %d %h", tdata, tkeep, tuser, tlast, tuser_mask) != 5) begin
+        fail($sformatf("%s:%0d: cannot parse", path, line_number));
+        $fclose(fd);
+        return 0;
+      end
+      item.tuser = tuser;
+      item.tuser_mask = tuser_mask;
+      item.tlast = tlast[0];
+      item.tkeep = tkeep;
+      item.tdata = tdata;
+      items.push_back(item);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // transmitted label bits, one line per llr beat, bit 12t + j for llr j of lane t; a line "-" marks a
+  // beat without a known decision and is kept as unknown
+  function automatic bit read_sent(input string path, ref logic [LLR_TKEEP_W-1:0] items[$]);
+    int fd, line_number;
+    string line;
+    logic [LLR_TKEEP_W-1:0] bits;
+    items.delete();
+    fd = open_vectors(path, 1);
+    if (fd == 0) return 0;
+    line_number = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_number++;
+      if (blank_line(line)) continue;
+      if (line[0] == "-") begin
+        items.push_back('x);
+        continue;
+      end
+      if ($sscanf(line, "%h", bits) != 1) begin
+        fail($sformatf("%s:%0d: cannot parse", path, line_number));
+        $fclose(fd);
+        return 0;
+      end
+      items.push_back(bits);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  function automatic bit read_phases(input string path, ref phase_t phases[$]);
+    int fd, line_number, fields;
+    string line, scenario, directory, ready;
+    int data_gap, ch_gap, cut, overlap, regcheck, hard, throughput;
+    phase_t phase;
+    phases.delete();
+    fd = open_vectors(path, 1);
+    if (fd == 0) return 0;
+    line_number = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_number++;
+      if (blank_line(line)) continue;
+      fields = $sscanf(
+          line,
+          "%s %s %s %d %d %d %d %d %d %d",
+          scenario,
+          directory,
+          ready,
+          data_gap,
+          ch_gap,
+          cut,
+          overlap,
+          regcheck,
+          hard,
+          throughput
+      );
+      phase.scenario = scenario;
+      phase.directory = directory;
+      phase.missing = (directory == "-");
+      if (fields != 10 || !parse_ready(ready, phase.ready)) begin
+        fail($sformatf("%s:%0d: cannot parse", path, line_number));
+        $fclose(fd);
+        return 0;
+      end
+      phase.data_gap = data_gap;
+      phase.ch_gap = ch_gap;
+      phase.cut = cut;
+      phase.overlap = overlap[0];
+      phase.regcheck = regcheck[0];
+      phase.hard = hard[0];
+      phase.throughput = throughput[0];
+      phases.push_back(phase);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // llr tuser fields
+  function automatic int tuser_tone(input logic [LLR_TUSER_W-1:0] tuser);
+    return int'(tuser[LU_TONE+:TONE_W]);
+  endfunction
+
+  function automatic int tuser_symbol(input logic [LLR_TUSER_W-1:0] tuser);
+    return int'(tuser[LU_SYMBOL+:SYMCNT_W]);
+  endfunction
+
+  function automatic string describe_beat(input llr_item_t beat);
+    return $sformatf(
+        "tone %0d symbol %0d lanes %b ru %0d ppdu %b no_channel %b tlast %b tkeep %h",
+        tuser_tone(
+            beat.tuser
+        ),
+        tuser_symbol(
+            beat.tuser
+        ),
+        beat.tuser[LU_LANE_VALID+:N_STREAM],
+        beat.tuser[LU_RU_IDX+:RU_IDX_W],
+        beat.tuser[LU_PPDU],
+        beat.tuser[LU_NO_CHANNEL],
+        beat.tlast,
+        beat.tkeep
+    );
+  endfunction
+
+endpackage

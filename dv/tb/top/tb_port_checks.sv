@@ -1,0 +1,142 @@
+module tb_port_checks
+  import hsd_pkg::*;
+  import tb_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    ch_tvalid,
+    input logic                    ch_tready,
+    input logic                    data_tvalid,
+    input logic                    data_tready,
+    input logic [DATA_TUSER_W-1:0] data_tuser,
+    input logic                    llr_tvalid,
+    input logic                    llr_tready,
+    input logic [ LLR_TDATA_W-1:0] llr_tdata,
+    input logic [ LLR_TKEEP_W-1:0] llr_tkeep,
+    input logic [ LLR_TUSER_W-1:0] llr_tuser,
+    input logic                    llr_tlast,
+    input logic                    psel,
+    input logic                    penable,
+    input logic                    pwrite,
+    input logic [  APB_ADDR_W-1:0] paddr,
+    input logic [  APB_DATA_W-1:0] prdata,
+    input logic                    pready,
+    input logic                    pslverr,
+    input logic                    irq
+);
+
+  // checks start once the first reset edge has passed, before which four-state outputs are unknown
+  bit reset_seen;
+  initial reset_seen = 0;
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1;
+
+  wire out_stall = llr_tvalid && !llr_tready;
+
+  function automatic bit lane_keep_legal(input logic [LANE_LLR-1:0] keep);
+    case (keep)
+      12'h000, 12'h001, 12'h003, 12'h00F, 12'h03F, 12'h0FF, 12'h3FF, 12'hFFF: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit llr_bytes_legal(input logic [LLR_TDATA_W-1:0] data, input logic [LLR_TKEEP_W-1:0] keep,
+                                         input logic no_channel);
+    for (int i = 0; i < LLR_TKEEP_W; i++) begin
+      logic [7:0] value;
+      value = data[8*i+:8];
+      if (!keep[i] || no_channel) begin
+        if (value != 8'h00) return 0;
+      end else if (value == 8'h00 || value == 8'h80) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit lanes_consistent(input logic [LLR_TKEEP_W-1:0] keep, input logic [N_STREAM-1:0] lane_valid);
+    for (int lane = 0; lane < N_STREAM; lane++) begin
+      logic [LANE_LLR-1:0] lane_keep;
+      lane_keep = keep[lane*LANE_LLR+:LANE_LLR];
+      if (!lane_keep_legal(lane_keep)) return 0;
+      if (lane_valid[lane] != (lane_keep != '0)) return 0;
+    end
+    return 1;
+  endfunction
+
+  // reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !ch_tready && !data_tready && !llr_tvalid && !pready && !irq)
+  else fail("a port is active while reset is asserted");
+
+  a_known_controls :
+  assert property (@(posedge clk) reset_seen |-> !$isunknown({ch_tready, data_tready, llr_tvalid, pready, irq}))
+  else
+    fail($sformatf(
+         "unknown control output: ch_tready %b data_tready %b llr_tvalid %b pready %b irq %b",
+         ch_tready,
+         data_tready,
+         llr_tvalid,
+         pready,
+         irq
+         ));
+
+  // llr stream
+  a_llr_known :
+  assert property (@(posedge clk) reset_seen && llr_tvalid |-> !$isunknown(
+      {llr_tdata, llr_tkeep, llr_tuser, llr_tlast}
+  ))
+  else fail("unknown value on a presented llr beat");
+
+  a_llr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) out_stall |=> llr_tvalid && $stable(
+      llr_tdata
+  ) && $stable(
+      llr_tkeep
+  ) && $stable(
+      llr_tuser
+  ) && $stable(
+      llr_tlast
+  ))
+  else fail("llr beat changed or withdrawn during a stall");
+
+  a_llr_bytes :
+  assert property (@(posedge clk) rst_n && llr_tvalid |-> llr_bytes_legal(
+      llr_tdata, llr_tkeep, llr_tuser[LU_NO_CHANNEL]
+  ))
+  else fail("llr byte value breaks the tkeep and zero rules");
+
+  a_llr_lanes :
+  assert property (@(posedge clk) rst_n && llr_tvalid |-> lanes_consistent(
+      llr_tkeep, llr_tuser[LU_LANE_VALID+:N_STREAM]
+  ))
+  else fail("llr lane valid bits and tkeep disagree");
+
+  a_llr_last_tone :
+  assert property (@(posedge clk) rst_n && llr_tvalid && llr_tuser[LU_TONE+:TONE_W] == TONE_W'(N_TONE - 1) |-> llr_tlast)
+  else fail("tone 4095 left without tlast");
+
+  a_llr_ppdu_tone :
+  assert property (@(posedge clk) rst_n && llr_tvalid && llr_tuser[LU_PPDU] |->
+      llr_tuser[LU_TONE+:TONE_W] == '0 && llr_tuser[LU_SYMBOL+:SYMCNT_W] == '0)
+  else fail("ppdu flag on a tone other than tone 0 of symbol 0");
+
+  // input handshakes
+  a_data_ready_after_stall :
+  assert property (@(posedge clk) rst_n && out_stall ##1 rst_n |-> !data_tready)
+  else fail("data tready high in the cycle after an output stall");
+
+  a_ch_ready :
+  assert property (@(posedge clk) rst_n && !ch_tready |->
+      data_tvalid && data_tready && data_tuser[DU_START] && data_tuser[DU_MARK])
+  else fail("channel tready low without reset or a marked start beat");
+
+  // apb, where the ru window may read unwritten macro words
+  a_apb_known :
+  assert property (@(posedge clk) rst_n && psel && penable && pready |-> !$isunknown(
+      pslverr
+  ) && (pwrite || apb_region(
+      paddr
+  ) == REGION_RU_WINDOW || !$isunknown(
+      prdata
+  )))
+  else fail($sformatf("unknown apb response, prdata %h pslverr %b", prdata, pslverr));
+
+endmodule
