@@ -138,7 +138,8 @@ that the slice below is consistent with the distances. With
 ``(y, s, t) = rsqrt(Reff_ii^2, 48)`` of the *QR arithmetic* chapter, the
 5-bit recip ``inv_r_eff`` (value ``m * 2^-(e + 12)`` per LSB/256) has the
 mantissa ``y >> 6`` and the exponent ``23 - t``. The exponent lies in 4 to
-22, and the relative error is below ``2^-11 + 2.5e-5``.
+22, and the relative error is below ``2^-11 + 2.5e-5``. A zero ``Reff_ii``
+(a tone without a channel) gives the mantissa 0 and the exponent 31.
 
 A stream beyond the tone's stream count, and the imaginary axis of a BPSK
 stream, is detected as a single symbol 0 (``n = 0``). Its R column is still

@@ -23,6 +23,7 @@ rtl/hsd_ingress_channel.sv
 rtl/hsd_ingress_data.sv
 rtl/hsd_ingress.sv
 rtl/hsd_sincos_table.sv
+rtl/hsd_rotate_setup.sv
 rtl/hsd_rotate.sv
 rtl/hsd_list_advance.sv
 rtl/hsd_enum.sv

@@ -13,20 +13,28 @@ module hsd_llr
 );
 
   localparam int N_RIVAL = K_BEST - 1;
-  localparam int PIECE_W = LLR_SCALE_MANT_W;
-  localparam int PIECE_PRODUCT_W = PD_W / 2 + PIECE_W;
+
+  // delta times the scale mantissa in three pieces of delta, low to high
+  localparam int PIECE_W = 16;
+  localparam int TOP_PIECE_W = PD_W - 2 * PIECE_W;
+  localparam int PIECE_PRODUCT_W = PIECE_W + LLR_SCALE_MANT_W;
+  localparam int TOP_PRODUCT_W = TOP_PIECE_W + LLR_SCALE_MANT_W;
+  localparam int LOW_SUM_W = PIECE_PRODUCT_W + 1;
+  localparam int HIGH_SUM_W = TOP_PRODUCT_W + 1;
   localparam int PRESHIFT = LLR_SCALE_BIAS - 1;
-  localparam int SHIFTED_W = PD_W + PIECE_W - PRESHIFT;
+  localparam int SHIFTED_W = PD_W + LLR_SCALE_MANT_W - PRESHIFT;
   localparam int COARSE_STEP = 8;
   localparam int HALF_W = LLR_W + 1;
   localparam int MAG_W = LLR_W - 1;
 
   // stages holding each result
-  localparam int MAG_STAGE = 9;
-  localparam int LANE_STAGE = 10;
+  localparam int PRODUCT_STAGE = 5;
+  localparam int COARSE_STAGE = 8;
+  localparam int MAG_STAGE = 10;
+  localparam int LANE_STAGE = 11;
   localparam int OUT_PAD = LLR_DEPTH - LANE_STAGE;
   localparam int SIDE_DELAY = LANE_STAGE - 1;
-  localparam int SCALE_DELAY = 7;
+  localparam int SCALE_DELAY = COARSE_STAGE;
 
   typedef logic [BITS_AXIS_MAX-1:0] axis_bits_t;
   typedef logic [N_RIVAL-1:0] rival_t;
@@ -55,7 +63,10 @@ module hsd_llr
   logic       [       PD_W-1:0]                                         best_r;
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][           PD_W-1:0] delta_r;
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0] low_product_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0] high_product_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0] middle_product_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][  TOP_PRODUCT_W-1:0] high_product_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      LOW_SUM_W-1:0] low_sum_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][  TOP_PRODUCT_W-1:0] high_product_2_r;
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      SHIFTED_W-1:0] shifted_r;
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      SHIFTED_W-1:0] coarse_r;
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][          LLR_W-1:0] fine_nxt;
@@ -198,47 +209,60 @@ module hsd_llr
     end
   end
 
-  // stage 5: delta times the scale mantissa in two halves
+  // stage 5: delta times the scale mantissa in three pieces
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
         for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-          low_product_r[l][k]  <= delta_r[l][k][PD_W/2-1:0] * scale_r[3].mantissa;
-          high_product_r[l][k] <= delta_r[l][k][PD_W-1:PD_W/2] * scale_r[3].mantissa;
+          low_product_r[l][k] <= delta_r[l][k][PIECE_W-1:0] * scale_r[PRODUCT_STAGE-2].mantissa;
+          middle_product_r[l][k] <= delta_r[l][k][2*PIECE_W-1:PIECE_W] * scale_r[PRODUCT_STAGE-2].mantissa;
+          high_product_r[l][k] <= delta_r[l][k][PD_W-1:2*PIECE_W] * scale_r[PRODUCT_STAGE-2].mantissa;
         end
       end
     end
   end
 
-  // stage 6: join the halves, the fixed part of the shift is free
+  // stage 6: low and middle pieces, the low piece's own low bits never reach the result
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
         for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-          shifted_r[l][k] <= SHIFTED_W'((high_product_r[l][k] + PIECE_PRODUCT_W'(low_product_r[l][k] >> (PD_W / 2)))
-                                        >> (PRESHIFT - PD_W / 2));
+          low_sum_r[l][k] <= LOW_SUM_W'(middle_product_r[l][k]) + LOW_SUM_W'(low_product_r[l][k] >> PIECE_W);
+          high_product_2_r[l][k] <= high_product_r[l][k];
         end
       end
     end
   end
 
-  // stage 7: coarse variable shift
+  // stage 7: high piece, and the fixed part of the shift
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
         for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-          coarse_r[l][k] <= shifted_r[l][k] >> (scale_r[5].exponent & ~LLR_SCALE_EXP_W'(COARSE_STEP - 1));
+          shifted_r[l][k] <= SHIFTED_W'({HIGH_SUM_W'(high_product_2_r[l][k]) + HIGH_SUM_W'(low_sum_r[l][k] >> PIECE_W),
+                                         low_sum_r[l][k][PIECE_W-1:0]} >> (PRESHIFT - PIECE_W));
         end
       end
     end
   end
 
-  // stage 8: fine variable shift, keeping one bit below the rounding point
+  // stage 8: coarse variable shift
+  always_ff @(posedge i_clk) begin
+    if (enable) begin
+      for (int l = 0; l < N_LEVEL; l++) begin
+        for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+          coarse_r[l][k] <= shifted_r[l][k] >> (scale_r[COARSE_STAGE-2].exponent & ~LLR_SCALE_EXP_W'(COARSE_STEP - 1));
+        end
+      end
+    end
+  end
+
+  // stage 9: fine variable shift, keeping one bit below the rounding point
   always_comb begin
     logic [SHIFTED_W-1:0] fine;
     for (int l = 0; l < N_LEVEL; l++) begin
       for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-        fine = coarse_r[l][k] >> scale_r[6].exponent[$clog2(COARSE_STEP)-1:0];
+        fine = coarse_r[l][k] >> scale_r[COARSE_STAGE-1].exponent[$clog2(COARSE_STEP)-1:0];
         fine_nxt[l][k] = fine[LLR_W-1:0];
         large_nxt[l][k] = |fine[SHIFTED_W-1:LLR_W];
       end
@@ -252,7 +276,7 @@ module hsd_llr
     end
   end
 
-  // stage 9: round, limit to 1..127, clip, sign
+  // stage 10: round, limit to 1..127, clip, sign
   assign clip_value = (side_r[MAG_STAGE-2].clip == '0) ? MAG_W'(1) : side_r[MAG_STAGE-2].clip;
 
   always_comb begin
@@ -285,7 +309,7 @@ module hsd_llr
     end
   end
 
-  // stage 10: lanes in original stream order
+  // stage 11: lanes in original stream order
   always_comb begin
     level_cfg_t cfg;
     logic zero;
@@ -324,7 +348,7 @@ module hsd_llr
     end
   end
 
-  // stage 11: beat flags, raised only by tones that carry llrs
+  // stage 12: beat flags, raised only by tones that carry llrs
   always_comb begin
     beat_nxt.overflow = (lane_channel_r && |lane_keep_r && overflow_r[LANE_STAGE-1]) || |lane_limit_r;
     beat_nxt.clipped = |lane_clip_r;
@@ -347,8 +371,8 @@ module hsd_llr
   initial begin
     assert (OUT_PAD >= 1)
     else $fatal(1, "llr pipeline deeper than LLR_DEPTH");
-    assert (PRESHIFT >= PD_W / 2)
-    else $fatal(1, "scale bias too small for the split product");
+    assert (PRESHIFT >= PIECE_W && TOP_PIECE_W > 0 && TOP_PIECE_W <= PIECE_W)
+    else $fatal(1, "distance width or scale bias does not suit the split product");
   end
 
   property p_valid_known;

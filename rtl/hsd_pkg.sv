@@ -231,12 +231,12 @@ package hsd_pkg;
       ((STORE_WORD_W + MACRO_WIDTH - 1) / MACRO_WIDTH) * ((STORE_DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH);
 
   // detection fixed point, in units of the input sample lsb
-  localparam int D_FRAC = 4;
-  localparam int Z_W = 20;
-  localparam int REFF_W = 20;
-  localparam int B_W = 22;
+  localparam int D_FRAC = 8;
+  localparam int Z_W = 24;
+  localparam int REFF_W = 24;
+  localparam int B_W = 26;
   localparam int SYM_W = 7;
-  localparam int PD_W = 32;
+  localparam int PD_W = 40;
   localparam logic [PD_W-1:0] PD_SAT = '1;
 
   typedef struct packed {
@@ -261,7 +261,7 @@ package hsd_pkg;
     logic [N_LEVEL-1:0][SYM_W-1:0] path;
   } survivor_t;
 
-  // inverse scaled diagonal, value = mantissa * 2^-(exponent + 12) per lsb/16
+  // inverse scaled diagonal, value = mantissa * 2^-(exponent + 12) per lsb/256
   localparam int INVR_EXP_W = 5;
 
   typedef struct packed {

@@ -10,7 +10,8 @@ N_STREAM = 4
 N_LEVEL = 2 * N_STREAM
 K_BEST = 16
 LANE_LLR = 12
-PD_MAX = (1 << 32) - 1
+PD_W = 40
+PD_MAX = (1 << PD_W) - 1
 
 
 def rnd(value, shift):
@@ -96,7 +97,7 @@ def pack_input(case):
     for rank in reversed(range(K_BEST)):
         survivor = case["survivors"][rank]
         p.put(survivor["valid"], 1)
-        p.put(survivor["pd"], 32)
+        p.put(survivor["pd"], PD_W)
         for level in reversed(range(N_LEVEL)):
             p.put(survivor["path"][level], 7)
     side = case["side"]
@@ -110,7 +111,7 @@ def pack_input(case):
         p.put(side["cfg"][level][0], 2)
         p.put(side["cfg"][level][1], 3)
     p.put(case["tree_overflow"], 1)
-    assert p.width == K_BEST * 89 + 75 + 1
+    assert p.width == K_BEST * (1 + PD_W + 7 * N_LEVEL) + 75 + 1
     return p
 
 
@@ -154,10 +155,11 @@ class Stimulus:
             lane_valid = 0
         elif self.chance(0.05):
             lane_valid &= self.integer(0, 15)
+        # the rotate unit gives exponents 8 to 35, the unit takes any
         if self.chance(0.05):
             scale = (0, 0)
         elif self.chance(0.7):
-            scale = (self.integer(0, 65535), self.integer(0, 27))
+            scale = (self.integer(0, 65535), self.integer(8, 35))
         else:
             scale = (self.integer(0, 65535), self.integer(0, 63))
         return {
@@ -176,20 +178,27 @@ class Stimulus:
         return 2 * self.integer(0, size - 1) - (size - 1)
 
     def distances(self, count):
-        mode = self.integer(0, 4)
+        mode = self.integer(0, 5)
         if mode == 0:
             values = self.rng.integers(0, PD_MAX, size=count, endpoint=True)
         elif mode == 1:
             base = self.integer(0, PD_MAX - 1000)
             values = base + self.rng.integers(0, 4, size=count)
         elif mode == 2:
-            values = self.rng.integers(0, 1 << self.integer(0, 24), size=count, endpoint=True)
+            values = self.rng.integers(0, 1 << self.integer(0, PD_W - 1), size=count, endpoint=True)
         elif mode == 3:
             values = np.full(count, PD_MAX)
             values[0] = self.integer(0, 3)
-        else:
+        elif mode == 4:
             values = np.full(count, self.integer(0, PD_MAX))
+        else:
+            return self.targeted(count)
         return sorted(int(v) for v in values)
+
+    def targeted(self, count):
+        # log-uniform differences above one base, so every width of delta occurs
+        base = self.integer(0, 1 << self.integer(0, PD_W - 2))
+        return sorted([base] + [base + self.integer(0, 1 << self.integer(0, PD_W - 2)) for _ in range(count - 1)])
 
     def survivors(self, side, count=None):
         if count is None:
@@ -267,6 +276,29 @@ def build_cases(stim, count):
         case["side"]["scale"] = (0, 0)
         cases.append(case)
 
+    # magnitudes 0 to 130 and rounding ties, each difference placed exactly for its scale
+    for _ in range(400):
+        case = stim.case(code=stim.integer(2, 7), streams=4, count=K_BEST)
+        side = case["side"]
+        side["no_channel"] = 0
+        side["lane_valid"] = 0xF
+        exponent = stim.integer(0, 63)
+        if stim.chance(0.5):
+            # a power-of-two mantissa makes an exact half reachable
+            mantissa = 1 << stim.integer(0, 15)
+        else:
+            mantissa = stim.integer(1, 65535)
+        side["scale"] = (mantissa, exponent)
+        best = stim.integer(0, 1 << stim.integer(0, PD_W - 2))
+        distances = [best]
+        for _ in range(K_BEST - 1):
+            half = 2 * stim.integer(0, 130) + 1
+            delta = (half << (exponent + 19)) // mantissa + stim.integer(-1, 1)
+            distances.append(min(max(best + delta, best), PD_MAX))
+        for survivor, distance in zip(case["survivors"], sorted(distances)):
+            survivor["pd"] = distance
+        cases.append(case)
+
     while len(cases) < count:
         cases.append(stim.case())
     return cases
@@ -276,7 +308,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--count", type=int, default=6000)
+    parser.add_argument("--count", type=int, default=7000)
     args = parser.parse_args()
 
     stim = Stimulus(args.seed)
@@ -294,6 +326,7 @@ def main():
                         magnitudes[abs(beat["llr"][stream][position])] += 1
             input_file.write(f"{pack_input(case).value:x}\n")
             expect_file.write(f"{pack_beat(beat).value:x}\n")
+    assert all(magnitudes[1:128]), [m for m in range(1, 128) if not magnitudes[m]]
     (args.out / "count.txt").write_text(f"{len(cases)}\n")
     print(f"{len(cases)} cases, {clipped} with a clipped llr, llr magnitudes 0: {magnitudes[0]}, 1: {magnitudes[1]}, "
           f"2..126: {magnitudes[2:127].sum()}, 127: {magnitudes[127]}")

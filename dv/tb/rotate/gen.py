@@ -2,6 +2,7 @@
 """Vectors for the rotate testbench: tone jobs and the rows and side record each one must give."""
 
 import argparse
+from math import isqrt
 from pathlib import Path
 
 import numpy as np
@@ -38,9 +39,45 @@ def energy(code):
     return 2.0 * (size * size - 1) / 3.0
 
 
-# kmod as unsigned Q1.17 and sqrt(Es) as unsigned Q6.10, from the constellation energies
+# kmod as unsigned Q1.17, from the constellation energies
 KMOD = [int(np.floor(2**17 / np.sqrt(energy(code)) + 0.5)) for code in range(8)]
-IKMOD = [int(np.floor(2**10 * np.sqrt(energy(code)) + 0.5)) for code in range(8)]
+
+
+def bl(value):
+    return value.bit_length()
+
+
+def nearest_seed(index):
+    # the integer nearest to 2^21 / sqrt(i + 1/2), the largest y with (2y - 1)^2 (2i + 1) <= 2^45
+    y = isqrt((1 << 43) // (2 * index + 1)) + 2
+    while (2 * y - 1) ** 2 * (2 * index + 1) > 1 << 45:
+        y -= 1
+    return y
+
+
+RSQRT_SEED = [0 if i < 64 else nearest_seed(i) for i in range(256)]
+RSQRT_SQUARE = [rnd(seed * seed, 18) for seed in RSQRT_SEED]
+
+
+def rsqrt(n, width):
+    """(y, s, t) of the reciprocal square root of the QR arithmetic chapter."""
+    assert 0 <= n < 1 << width and width % 2 == 0 and width >= 18
+    t = (width - bl(n)) >> 1
+    u = (n * 4**t) >> (width - 18)
+    i = u >> 10
+    y0 = RSQRT_SEED[i]
+    q = RSQRT_SQUARE[i]
+    p = u * q
+    d = (1 << 18) - rnd(p, 16)
+    y = y0 + rnd(y0 * d, 19)
+    s = rnd(u * y, 17)
+    return y, s, t
+
+
+def inverse_reff(reff):
+    """inv_r_eff from the rounded diagonal; reff = 0 gives mantissa 0 and the exponent 23 - 24 in five bits."""
+    y, _, t = rsqrt(reff * reff, 48)
+    return y >> 6, (23 - t) % 32
 
 
 def bits_per_axis(code, imag):
@@ -80,8 +117,8 @@ def rotate_model(job):
             y_re, y_im = derotated[k]
             sum_re += q_re * y_re - q_im * y_im
             sum_im += q_re * y_im + q_im * y_re
-        re, sat_re = sat(rnd(sum_re, 14), 20)
-        im, sat_im = sat(rnd(sum_im, 14), 20)
+        re, sat_re = sat(rnd(sum_re, 10), 24)
+        im, sat_im = sat(rnd(sum_im, 10), 24)
         overflow |= sat_re or sat_im
         z.append((re, im))
 
@@ -91,28 +128,17 @@ def rotate_model(job):
         column_stream = list(record["perm"])
     column_mod = [job["modulation"][column_stream[j]] for j in range(N_STREAM)]
 
-    reff_diag = [rnd(record["r_diag"][i] * KMOD[column_mod[i]], 15) for i in range(N_STREAM)]
+    reff_diag = [rnd(record["r_diag"][i] * KMOD[column_mod[i]], 11) for i in range(N_STREAM)]
     reff_off = {}
     for i in range(N_STREAM):
         for j in range(i + 1, N_STREAM):
             re, im = record["r_offdiag"][offdiag_index(i, j)]
-            reff_off[(i, j)] = (rnd(re * KMOD[column_mod[j]], 15), rnd(im * KMOD[column_mod[j]], 15))
+            reff_off[(i, j)] = (rnd(re * KMOD[column_mod[j]], 11), rnd(im * KMOD[column_mod[j]], 11))
+    # the scaled values fit their 24-bit fields without saturation
+    assert all(0 <= value < 1 << 24 for value in reff_diag)
+    assert all(-(1 << 23) <= part < 1 << 23 for pair in reff_off.values() for part in pair)
 
-    inv_reff = []
-    for i in range(N_STREAM):
-        mantissa, exponent = record["inv_r_diag"][i]
-        product = mantissa * IKMOD[column_mod[i]]
-        length = product.bit_length()
-        scaled = product >> (length - 12) if length >= 12 else product << (12 - length)
-        new_exponent = exponent + 26 - length
-        if new_exponent < 0:
-            inv_reff.append((4095, 0))
-            overflow = True
-        elif new_exponent > 31:
-            inv_reff.append((scaled, 31))
-            overflow = True
-        else:
-            inv_reff.append((scaled, new_exponent))
+    inv_reff = [inverse_reff(value) for value in reff_diag]
 
     noise_mantissa, noise_exponent = record["inv_noise"]
     product = job["gain"] * noise_mantissa
@@ -120,7 +146,7 @@ def rotate_model(job):
         scale = (0, 0)
     else:
         shift = max(product.bit_length() - 16, 0)
-        scale = (product >> shift, noise_exponent + 32 - shift - 20)
+        scale = (product >> shift, noise_exponent + 20 - shift)
 
     cfg = []
     for level in range(N_LEVEL):
@@ -212,11 +238,11 @@ def pack_result(rows, side):
         row = rows[level]
         p.put(row["cfg"][0], 2)
         p.put(row["cfg"][1], 3)
-        p.put(row["z"], 20)
-        p.put(row["r_diag"], 20)
+        p.put(row["z"], 24)
+        p.put(row["r_diag"], 24)
         for offset in reversed(range(N_STREAM - 1)):
-            p.put(row["r_off"][offset][1], 20)
-            p.put(row["r_off"][offset][0], 20)
+            p.put(row["r_off"][offset][1], 24)
+            p.put(row["r_off"][offset][0], 24)
         p.put(row["inv_r"][1], 5)
         p.put(row["inv_r"][0], 12)
     p.put(side["overflow"], 1)
@@ -228,7 +254,7 @@ def pack_result(rows, side):
     for level in reversed(range(N_LEVEL)):
         p.put(side["cfg"][level][0], 2)
         p.put(side["cfg"][level][1], 3)
-    assert p.width == N_LEVEL * 182 + 75
+    assert p.width == N_LEVEL * 214 + 75
     return p
 
 
@@ -319,7 +345,7 @@ def build_jobs(stim, count):
             for phase in (0, 1, 32768, 65535):
                 jobs.append(stim.job(tone=tone, phase=phase, slope=slope))
 
-    # every constellation and stream count, with low reciprocal exponents
+    # every constellation and stream count
     for code in range(8):
         for streams_minus_one in range(N_STREAM):
             job = stim.job()
@@ -327,18 +353,37 @@ def build_jobs(stim, count):
             job["streams_minus_one"] = streams_minus_one
             job["no_channel"] = 0
             job["record"] = stim.record()
-            job["record"]["inv_r_diag"] = [(stim.integer(2048, 4095), stim.integer(0, 2)) for _ in range(N_STREAM)]
             jobs.append(job)
 
-    # zero reciprocal mantissas, whose exponent clamps at the top
-    for exponent in (0, 5, 6, 15):
+    # diagonal edges at every constellation: zero, tiny, powers of two and the largest
+    edges = [0, 1, 2, 3, 4, 15, 16, 17, 65535]
+    edges += [v for k in range(5, 16) for v in ((1 << k) - 1, 1 << k, (1 << k) + 1)]
+    for code in range(8):
+        for first in range(0, len(edges), N_STREAM):
+            job = stim.job()
+            job["modulation"] = [code] * N_STREAM
+            job["no_channel"] = 0
+            job["record"] = stim.record()
+            job["record"]["r_diag"] = [edges[(first + i) % len(edges)] for i in range(N_STREAM)]
+            jobs.append(job)
+
+    # every seed table entry: at BPSK the diagonal scales by 64, and r in [2048, 4096) has index r^2 >> 16
+    for first in range(64, 256, N_STREAM):
         job = stim.job()
+        job["modulation"] = [0] * N_STREAM
         job["no_channel"] = 0
         job["record"] = stim.record()
-        job["record"]["inv_r_diag"] = [(0, exponent)] * N_STREAM
+        diagonal = []
+        for index in range(first, first + N_STREAM):
+            r = isqrt(index << 16)
+            if (r * r) >> 16 < index:
+                r += 1
+            assert (r * r) >> 16 == index
+            diagonal.append(r)
+        job["record"]["r_diag"] = diagonal
         jobs.append(job)
 
-    # z at the positive limit, which only the most negative q and y reach
+    # z at the positive limit, reached with the most negative q and y
     for row in range(N_STREAM):
         job = stim.job(phase=0, slope=0)
         job["no_channel"] = 0
@@ -360,20 +405,37 @@ def main():
     args = parser.parse_args()
 
     assert KMOD == [131072, 92682, 41449, 20225, 10053, 5019, 2509, 2509]
-    assert IKMOD == [1024, 1448, 3238, 6636, 13351, 26742, 53503, 53503]
 
     stim = Stimulus(args.seed)
     jobs = build_jobs(stim, args.count)
     args.out.mkdir(parents=True, exist_ok=True)
     overflow = 0
+    indices = set()
+    exponents = set()
+    worst = 0.0
     with open(args.out / "jobs.hex", "w") as job_file, open(args.out / "expect.hex", "w") as expect_file:
         for job in jobs:
             rows, side = rotate_model(job)
             overflow += side["overflow"]
+            for row in rows:
+                mantissa, exponent = row["inv_r"]
+                exponents.add(exponent)
+                if row["r_diag"]:
+                    square = row["r_diag"] ** 2
+                    indices.add((square * 4 ** ((48 - bl(square)) >> 1) >> 30) >> 10)
+                    error = mantissa * 2.0**-(exponent + 12) * row["r_diag"] - 1
+                    worst = max(worst, abs(error))
+                    if row["r_diag"] >= 20:
+                        assert 4 <= exponent <= 22
+                else:
+                    assert (mantissa, exponent) == (0, 31)
             job_file.write(f"{pack_job(job).value:x}\n")
             expect_file.write(f"{pack_result(rows, side).value:x}\n")
     (args.out / "count.txt").write_text(f"{len(jobs)}\n")
-    print(f"{len(jobs)} jobs, {overflow} with saturation")
+    assert worst < 2**-11 + 2.5e-5, worst
+    assert indices == set(range(64, 256)), sorted(set(range(64, 256)) - indices)
+    print(f"{len(jobs)} jobs, {overflow} with saturation, reciprocal exponents {sorted(exponents)}, "
+          f"largest relative error {worst:.3g}")
 
 
 if __name__ == "__main__":

@@ -1,4 +1,6 @@
 rtl/hsd_pkg.sv
 rtl/hsd_sincos_table.sv
+rtl/hsd_rsqrt_table.sv
+rtl/hsd_rotate_setup.sv
 rtl/hsd_rotate.sv
 dv/tb/rotate/tb.sv

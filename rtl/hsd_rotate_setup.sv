@@ -1,0 +1,348 @@
+module hsd_rotate_setup
+  import hsd_pkg::*;
+#(
+    parameter int OUT_STAGE = 12
+) (
+    input  logic                                   i_clk,
+    input  logic                                   i_enable,
+    input  logic       [ N_STREAM-1:0][   R_W-1:0] i_r_diag,
+    input  r_cplx_t    [N_OFFDIAG-1:0]             i_r_offdiag,
+    input  logic       [ N_STREAM-1:0][PERM_W-1:0] i_perm,
+    input  recip_t                                 i_inv_noise,
+    input  mod_e       [ N_STREAM-1:0]             i_modulation,
+    input  logic       [          1:0]             i_streams_minus_one,
+    input  logic                                   i_no_channel,
+    input  logic       [   GAIN_W-1:0]             i_gain,
+    output logic       [ N_STREAM-1:0][REFF_W-1:0] o_reff_diag,
+    output reff_cplx_t [N_OFFDIAG-1:0]             o_reff_off,
+    output inv_reff_t  [ N_STREAM-1:0]             o_inv_reff,
+    output level_cfg_t [  N_LEVEL-1:0]             o_cfg,
+    output llr_scale_t                             o_scale
+);
+
+  // column scaling
+  localparam int REFF_SHIFT = KMOD_FRAC + R_FRAC - D_FRAC;
+  localparam int DIAG_PRODUCT_W = R_W + KMOD_W;
+  localparam int OFF_PRODUCT_W = R_W + KMOD_W + 1;
+
+  // reciprocal square root of reff^2, in the reff domain
+  localparam int SHIFT_W = $clog2(REFF_W + 1);
+  localparam int LOW_W = REFF_W / 2;
+  localparam int HIGH_W = REFF_W - LOW_W;
+  localparam int CROSS_W = HIGH_W + LOW_W;
+  localparam int MIDDLE_W = CROSS_W + 1;
+  localparam int MIDDLE_SHIFT = LOW_W + 1;
+  localparam int TOP_SHIFT = LOW_W - 1;
+  localparam int SUM_W = 2 * HIGH_W + 1;
+  localparam int U_W = 18;
+  localparam int U_SHIFT = 2 * REFF_W - U_W - 2 * LOW_W;
+  localparam int INDEX_W = 8;
+  localparam int SEED_W = 18;
+  localparam int Y_W = 18;
+  localparam int D_W = 13;
+  localparam int ERROR_PRODUCT_W = U_W + SEED_W;
+  localparam int CORRECTION_W = SEED_W + 1 + D_W;
+  localparam int CORRECTION_SHIFT = 19;
+  localparam int MANT_SHIFT = Y_W - RECIP_MANT_W;
+  localparam int INV_EXP_OFFSET = REFF_W - 1;
+
+  // d = 2^18 - rnd(p, 16) as one subtraction and a shift
+  localparam int NEWTON_ONE_W = 18;
+  localparam int ERROR_SHIFT = 16;
+  localparam logic [ERROR_PRODUCT_W-1:0] ERROR_BIAS = (ERROR_PRODUCT_W'(1) << (NEWTON_ONE_W + ERROR_SHIFT)) +
+      (ERROR_PRODUCT_W'(1) << (ERROR_SHIFT - 1)) - ERROR_PRODUCT_W'(1);
+
+  // llr scale: distances in lsb^2/65536, sigma^2 = 16 nv, gain q8.8, recip mantissa 12 bits
+  localparam int GAIN_FRAC = 8;
+  localparam int NOISE_UNIT_SHIFT = 4;
+  localparam int SCALE_PRODUCT_W = GAIN_W + RECIP_MANT_W;
+  localparam int SCALE_EXP_OFFSET = 2 * D_FRAC + NOISE_UNIT_SHIFT + GAIN_FRAC + RECIP_MANT_W - LLR_SCALE_BIAS;
+  localparam int LENGTH_W = 6;
+
+  // stages holding each result
+  localparam int KMOD_STAGE = 1;
+  localparam int REFF_STAGE = 3;
+  localparam int INV_STAGE = 12;
+  localparam int CFG_DELAY = OUT_STAGE - KMOD_STAGE + 1;
+  localparam int REFF_DELAY = OUT_STAGE - REFF_STAGE + 1;
+  localparam int INV_DELAY = OUT_STAGE - INV_STAGE + 1;
+  localparam int RECIP_SHIFT_DELAY = INV_STAGE - REFF_STAGE - 1;
+  localparam int SEED_DELAY = 4;
+
+  function automatic logic [LENGTH_W-1:0] bit_length(input logic [31:0] value);
+    logic [LENGTH_W-1:0] length;
+    length = '0;
+    for (int b = 0; b < 32; b++) begin
+      if (value[b]) length = LENGTH_W'(b + 1);
+    end
+    return length;
+  endfunction
+
+  logic        [       N_STREAM-1:0][         PERM_W-1:0] column_stream;
+  logic        [       N_STREAM-1:0][         KMOD_W-1:0] kmod_nxt;
+  logic        [       N_STREAM-1:0][         KMOD_W-1:0] kmod_r;
+  level_cfg_t  [        N_LEVEL-1:0]                      cfg_nxt;
+  level_cfg_t  [        N_LEVEL-1:0]                      cfg_r            [        CFG_DELAY];
+  logic        [       N_STREAM-1:0][            R_W-1:0] r_diag_r;
+  r_cplx_t     [      N_OFFDIAG-1:0]                      r_offdiag_r;
+
+  logic        [SCALE_PRODUCT_W-1:0]                      scale_product_r;
+  logic        [SCALE_PRODUCT_W-1:0]                      scale_value_r;
+  logic        [       LENGTH_W-1:0]                      scale_length_r;
+  logic        [    RECIP_EXP_W-1:0]                      noise_exp_r      [                2];
+  llr_scale_t                                             scale_nxt;
+  llr_scale_t                                             scale_r          [       REFF_DELAY];
+
+  logic        [       N_STREAM-1:0][ DIAG_PRODUCT_W-1:0] diag_product_nxt;
+  logic        [       N_STREAM-1:0][ DIAG_PRODUCT_W-1:0] diag_product_r;
+  logic signed [  OFF_PRODUCT_W-1:0]                      off_product_nxt  [        N_OFFDIAG] [2];
+  logic signed [  OFF_PRODUCT_W-1:0]                      off_product_r    [        N_OFFDIAG] [2];
+  logic        [       N_STREAM-1:0][         REFF_W-1:0] reff_diag_nxt;
+  reff_cplx_t  [      N_OFFDIAG-1:0]                      reff_off_nxt;
+  logic        [       N_STREAM-1:0][         REFF_W-1:0] reff_diag_r      [       REFF_DELAY];
+  reff_cplx_t  [      N_OFFDIAG-1:0]                      reff_off_r       [       REFF_DELAY];
+
+  logic        [       N_STREAM-1:0][         REFF_W-1:0] normal_nxt;
+  logic        [       N_STREAM-1:0][        SHIFT_W-1:0] recip_shift_nxt;
+  logic        [       N_STREAM-1:0][         REFF_W-1:0] normal_r;
+  logic        [       N_STREAM-1:0][        SHIFT_W-1:0] recip_shift_r    [RECIP_SHIFT_DELAY];
+  logic        [       N_STREAM-1:0][       2*HIGH_W-1:0] square_high_r;
+  logic        [       N_STREAM-1:0][        CROSS_W-1:0] square_cross_r;
+  logic        [       N_STREAM-1:0][        2*LOW_W-1:0] square_low_r;
+  logic        [       N_STREAM-1:0][       2*HIGH_W-1:0] square_high_2_r;
+  logic        [       N_STREAM-1:0][       MIDDLE_W-1:0] square_middle_r;
+  logic        [       N_STREAM-1:0][            U_W-1:0] mant_r;
+  logic        [       N_STREAM-1:0][         SEED_W-1:0] seed;
+  logic        [       N_STREAM-1:0][         SEED_W-1:0] seed_square;
+  logic        [       N_STREAM-1:0][            U_W-1:0] mant_2_r;
+  logic        [       N_STREAM-1:0][         SEED_W-1:0] seed_r           [       SEED_DELAY];
+  logic        [       N_STREAM-1:0][         SEED_W-1:0] seed_square_r;
+  logic        [       N_STREAM-1:0][ERROR_PRODUCT_W-1:0] error_product_r;
+  logic signed [            D_W-1:0]                      error_r          [         N_STREAM];
+  logic signed [   CORRECTION_W-1:0]                      correction_r     [         N_STREAM];
+  inv_reff_t   [       N_STREAM-1:0]                      inv_reff_nxt;
+  inv_reff_t   [       N_STREAM-1:0]                      inv_reff_r       [        INV_DELAY];
+
+  // stage 1: column constellations, level configuration, noise times gain
+  always_comb begin
+    for (int j = 0; j < N_STREAM; j++) begin
+      // a tone without a channel has an all-zero permutation, so the identity
+      // is used to keep the lane layout of its zero llrs
+      column_stream[j] = i_no_channel ? PERM_W'(j) : i_perm[j];
+      kmod_nxt[j] = KMOD_TABLE[i_modulation[column_stream[j]]];
+    end
+    for (int l = 0; l < N_LEVEL; l++) begin
+      cfg_nxt[l].stream = column_stream[N_STREAM-1-l/2];
+      if (column_stream[N_STREAM-1-l/2] <= i_streams_minus_one) begin
+        cfg_nxt[l].bits = bits_per_axis(i_modulation[column_stream[N_STREAM-1-l/2]], 1'(l % 2));
+      end else begin
+        cfg_nxt[l].bits = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      kmod_r <= kmod_nxt;
+      r_diag_r <= i_r_diag;
+      r_offdiag_r <= i_r_offdiag;
+      cfg_r[0] <= cfg_nxt;
+      for (int s = 1; s < CFG_DELAY; s++) begin
+        cfg_r[s] <= cfg_r[s-1];
+      end
+      scale_product_r <= i_gain * i_inv_noise.mantissa;
+      noise_exp_r[0]  <= i_inv_noise.exponent;
+    end
+  end
+
+  // stage 2: column scale products, bit length of the scale product
+  always_comb begin
+    for (int i = 0; i < N_STREAM; i++) begin
+      diag_product_nxt[i] = r_diag_r[i] * kmod_r[i];
+      for (int j = i + 1; j < N_STREAM; j++) begin
+        off_product_nxt[offdiag_index(i, j)][0] = r_offdiag_r[offdiag_index(i, j)].re * $signed({1'b0, kmod_r[j]});
+        off_product_nxt[offdiag_index(i, j)][1] = r_offdiag_r[offdiag_index(i, j)].im * $signed({1'b0, kmod_r[j]});
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      diag_product_r <= diag_product_nxt;
+      off_product_r  <= off_product_nxt;
+      scale_value_r  <= scale_product_r;
+      scale_length_r <= bit_length(32'(scale_product_r));
+      noise_exp_r[1] <= noise_exp_r[0];
+    end
+  end
+
+  // stage 3: rounding to reff, llr scale
+  always_comb begin
+    logic [LENGTH_W-1:0] shift;
+    for (int i = 0; i < N_STREAM; i++) begin
+      reff_diag_nxt[i] = REFF_W'((diag_product_r[i] + DIAG_PRODUCT_W'(2 ** (REFF_SHIFT - 1))) >> REFF_SHIFT);
+    end
+    for (int k = 0; k < N_OFFDIAG; k++) begin
+      reff_off_nxt[k].re = REFF_W'((off_product_r[k][0] + OFF_PRODUCT_W'(2 ** (REFF_SHIFT - 1))) >>> REFF_SHIFT);
+      reff_off_nxt[k].im = REFF_W'((off_product_r[k][1] + OFF_PRODUCT_W'(2 ** (REFF_SHIFT - 1))) >>> REFF_SHIFT);
+    end
+    shift = (scale_length_r > LENGTH_W'(LLR_SCALE_MANT_W)) ? scale_length_r - LENGTH_W'(LLR_SCALE_MANT_W) : '0;
+    scale_nxt.mantissa = LLR_SCALE_MANT_W'(scale_value_r >> shift);
+    if (scale_length_r == '0) begin
+      scale_nxt.exponent = '0;
+    end else begin
+      scale_nxt.exponent = LLR_SCALE_EXP_W'(noise_exp_r[1]) + LLR_SCALE_EXP_W'(SCALE_EXP_OFFSET) -
+          LLR_SCALE_EXP_W'(shift);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      reff_diag_r[0] <= reff_diag_nxt;
+      reff_off_r[0]  <= reff_off_nxt;
+      scale_r[0]     <= scale_nxt;
+      for (int s = 1; s < REFF_DELAY; s++) begin
+        reff_diag_r[s] <= reff_diag_r[s-1];
+        reff_off_r[s]  <= reff_off_r[s-1];
+        scale_r[s]     <= scale_r[s-1];
+      end
+    end
+  end
+
+  // stage 4: normalize reff, the shift t of rsqrt(reff^2) is REFF_W - bl(reff)
+  always_comb begin
+    logic [SHIFT_W-1:0] length;
+    for (int i = 0; i < N_STREAM; i++) begin
+      length = '0;
+      for (int b = 0; b < REFF_W; b++) begin
+        if (reff_diag_r[0][i][b]) length = SHIFT_W'(b + 1);
+      end
+      recip_shift_nxt[i] = SHIFT_W'(REFF_W) - length;
+      normal_nxt[i] = reff_diag_r[0][i] << recip_shift_nxt[i];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      normal_r <= normal_nxt;
+      recip_shift_r[0] <= recip_shift_nxt;
+      for (int s = 1; s < RECIP_SHIFT_DELAY; s++) begin
+        recip_shift_r[s] <= recip_shift_r[s-1];
+      end
+    end
+  end
+
+  // stage 5: square of the normalized value in three partial products
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      for (int i = 0; i < N_STREAM; i++) begin
+        square_high_r[i]  <= normal_r[i][REFF_W-1-:HIGH_W] * normal_r[i][REFF_W-1-:HIGH_W];
+        square_cross_r[i] <= normal_r[i][REFF_W-1-:HIGH_W] * normal_r[i][LOW_W-1:0];
+        square_low_r[i]   <= normal_r[i][LOW_W-1:0] * normal_r[i][LOW_W-1:0];
+      end
+    end
+  end
+
+  // stage 6: cross and low terms, exact in the bits that reach the mantissa
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      for (int i = 0; i < N_STREAM; i++) begin
+        square_middle_r[i] <= MIDDLE_W'(square_cross_r[i]) + MIDDLE_W'(square_low_r[i] >> MIDDLE_SHIFT);
+        square_high_2_r[i] <= square_high_r[i];
+      end
+    end
+  end
+
+  // stage 7: mantissa u, the top bits of reff^2 * 4^t
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      for (int i = 0; i < N_STREAM; i++) begin
+        mant_r[i] <= U_W'((SUM_W'(square_high_2_r[i]) + SUM_W'(square_middle_r[i] >> TOP_SHIFT)) >> U_SHIFT);
+      end
+    end
+  end
+
+  // stage 8: seed lookup
+  for (genvar i = 0; i < N_STREAM; i++) begin : g_seed
+    hsd_rsqrt_table u_table (
+        .i_index (mant_r[i][U_W-1-:INDEX_W]),
+        .o_seed  (seed[i]),
+        .o_square(seed_square[i])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      seed_r[0] <= seed;
+      seed_square_r <= seed_square;
+      mant_2_r <= mant_r;
+      for (int s = 1; s < SEED_DELAY; s++) begin
+        seed_r[s] <= seed_r[s-1];
+      end
+    end
+  end
+
+  // stage 9: newton step, p = u * y0^2
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      for (int i = 0; i < N_STREAM; i++) begin
+        error_product_r[i] <= mant_2_r[i] * seed_square_r[i];
+      end
+    end
+  end
+
+  // stage 10: d = 2^18 - rnd(p, 16), which fits D_W bits for reff > 0 and meets a zero seed otherwise
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      for (int i = 0; i < N_STREAM; i++) begin
+        error_r[i] <= D_W'((ERROR_BIAS - error_product_r[i]) >> ERROR_SHIFT);
+      end
+    end
+  end
+
+  // stage 11: y0 * d
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      for (int i = 0; i < N_STREAM; i++) begin
+        correction_r[i] <= $signed({1'b0, seed_r[SEED_DELAY-2][i]}) * error_r[i];
+      end
+    end
+  end
+
+  // stage 12: y = y0 + rnd(y0 * d, 19), mantissa y >> 6 and exponent 23 - t
+  always_comb begin
+    logic [Y_W-1:0] root;
+    for (int i = 0; i < N_STREAM; i++) begin
+      root = Y_W'(CORRECTION_W'($signed({1'b0, seed_r[SEED_DELAY-1][i]})) + (correction_r[i] >>> CORRECTION_SHIFT) +
+                  CORRECTION_W'($signed({1'b0, correction_r[i][CORRECTION_SHIFT-1]})));
+      inv_reff_nxt[i].mantissa = RECIP_MANT_W'(root >> MANT_SHIFT);
+      // reff = 0 gives t = REFF_W, and the exponent wraps to all ones beside a zero mantissa
+      inv_reff_nxt[i].exponent = INVR_EXP_W'(INV_EXP_OFFSET) - INVR_EXP_W'(recip_shift_r[RECIP_SHIFT_DELAY-1][i]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      inv_reff_r[0] <= inv_reff_nxt;
+      for (int s = 1; s < INV_DELAY; s++) begin
+        inv_reff_r[s] <= inv_reff_r[s-1];
+      end
+    end
+  end
+
+  assign o_reff_diag = reff_diag_r[REFF_DELAY-1];
+  assign o_reff_off = reff_off_r[REFF_DELAY-1];
+  assign o_scale = scale_r[REFF_DELAY-1];
+  assign o_cfg = cfg_r[CFG_DELAY-1];
+  assign o_inv_reff = inv_reff_r[INV_DELAY-1];
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (OUT_STAGE >= INV_STAGE)
+    else $fatal(1, "setup outputs requested before the reciprocal is ready");
+    assert (REFF_W % 2 == 0 && U_SHIFT >= 0 && MANT_SHIFT >= 0)
+    else $fatal(1, "reff width does not suit the reciprocal square root");
+  end
+`endif
+
+endmodule
