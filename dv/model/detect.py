@@ -59,7 +59,7 @@ def front(job):
     y_rot, derot_sat = rotate.derotate(job.y, job.phase, job.slope, job.tone)
     z, z_sat = rotate.compute_z(records.qh, y_rot)
     r_diag, r_off = rotate.scale_r(records, job.modulation)
-    inv_m, inv_e, inv_sat = rotate.inv_r_eff(records, job.modulation)
+    inv_m, inv_e = rotate.inv_r_eff(r_diag)
     scale_m, scale_e = rotate.llr_scale(job.gain, records.inv_noise)
     bits = search.level_bits(records, job.modulation, job.streams)
     return {
@@ -72,7 +72,7 @@ def front(job):
         "scale_mantissa": scale_m,
         "scale_exponent": scale_e,
         "bits": bits,
-        "overflow": derot_sat | z_sat | inv_sat,
+        "overflow": derot_sat | z_sat,
     }
 
 

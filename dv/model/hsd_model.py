@@ -166,11 +166,10 @@ class DataBeats:
 
 
 TUSER_ALL = (1 << LLR_TUSER_W) - 1
-TUSER_ENTRY_FIELDS = (0xFFFFFFFF << LU_USER) | (0xFF << LU_RU_IDX)
 
 
 class LlrBeats:
-    """Output beats in order. tuser_mask clears the tag bits that the specification leaves open."""
+    """Output beats in order. tuser_mask marks the tag bits that the model predicts."""
 
     def __init__(self, count=0):
         self.llr = np.zeros((count, N_STREAM, LANE_LLR), dtype=np.int64)
@@ -257,7 +256,7 @@ class Block:
         self.deadline_known = True
         self.in_symbol = False
         self.tone_index = 0
-        self.symbol_count = 0
+        self.symbol_count = None
         self.symbol_phase = 0
         self.symbol_slope = 0
         self.ru_pointer = 0
@@ -268,8 +267,8 @@ class Block:
         self.events = []
 
     # events
-    def _count(self, counter, flag=None):
-        self.counters[counter] = min(self.counters[counter] + 1, 0xFFFFFFFF)
+    def _count(self, counter, flag=None, events=1):
+        self.counters[counter] = min(self.counters[counter] + events, 0xFFFFFFFF)
         if flag is not None:
             self.irq_status |= 1 << flag
 
@@ -408,7 +407,7 @@ class Block:
         self.collecting = False
         self._count(C_SETS)
         if overflow.any():
-            self.irq_status |= 1 << IRQ_SATURATION
+            self._count(C_SATURATIONS, IRQ_SATURATION, int(overflow.sum()))
         self.events.append(("channel_set", self.target_bank))
 
     # data port
@@ -453,6 +452,8 @@ class Block:
                 ppdu_start = bool(beats.mark[index] and beats.ppdu[index])
                 if ppdu_start:
                     self._ppdu_start()
+                elif self.symbol_count is None:
+                    self.symbol_count = 0
                 else:
                     self.symbol_count = (self.symbol_count + 1) & ((1 << SYMCNT_W) - 1)
                 if self.in_symbol:
@@ -513,7 +514,6 @@ class Block:
             tag.update(ru_index=self.ru_pointer, users=entry["users"], modulation=entry["modulation"], streams=entry["streams"], active=entry["active"])
         else:
             tag.update(ru_index=0, users=[0] * N_STREAM, modulation=[0] * N_STREAM, streams=1, active=False)
-            tag["tuser_mask"] = TUSER_ALL & ~TUSER_ENTRY_FIELDS
 
         # channel
         bank = self.banks[self.active_bank]

@@ -55,12 +55,13 @@ RECIP_MANT_W = 12
 RECIP_EXP_W = 4
 
 # detection fixed point
-D_FRAC = 4
-PD_FRAC = 8
-Z_W = 20
-REFF_W = 20
-B_W = 22
-PD_W = 32
+D_FRAC = 8
+PD_FRAC = 2 * D_FRAC
+Z_W = 24
+REFF_W = 24
+B_W = 26
+PD_W = 40
+A_LIMIT = 1 << (PD_W // 2)
 PD_SAT = (1 << PD_W) - 1
 SYM_W = 7
 KMOD_FRAC = 17

@@ -6,7 +6,7 @@ from dv.model.pkg import N_RX, N_STREAM, bl, rnd, sat, vbl, vrnd, vsat
 from dv.model.record import Records, offdiag_index
 
 ELEMENT_W = 18
-SQR_DEPTH = 104
+SQR_DEPTH = 118
 
 
 def _seed(i):

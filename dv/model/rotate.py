@@ -1,9 +1,9 @@
 import numpy as np
 
 from dv.model.pkg import (
-    IKMOD_NP,
     KMOD_NP,
     N_STREAM,
+    REFF_W,
     ROT_COS,
     ROT_SIN,
     Z_W,
@@ -11,6 +11,7 @@ from dv.model.pkg import (
     vrnd,
     vsat,
 )
+from dv.model.qr import vrsqrt
 from dv.model.record import offdiag_index
 
 
@@ -36,13 +37,13 @@ def derotate(y, phase, slope, tone):
 
 
 def compute_z(qh, y_rot):
-    """qh: (T, 4, 4, 2) Q1.14, y_rot: (T, 4, 2) in LSB/16. Returns z (T, 4, 2) and a flag."""
+    """qh: (T, 4, 4, 2) Q1.14, y_rot: (T, 4, 2) in LSB/16. Returns z (T, 4, 2) in LSB/256 and a flag."""
     q_re, q_im = qh[..., 0], qh[..., 1]
     y_re, y_im = y_rot[:, None, :, 0], y_rot[:, None, :, 1]
     acc_re = (q_re * y_re - q_im * y_im).sum(axis=2)
     acc_im = (q_re * y_im + q_im * y_re).sum(axis=2)
-    z_re, sat_re = vsat(vrnd(acc_re, 14), Z_W)
-    z_im, sat_im = vsat(vrnd(acc_im, 14), Z_W)
+    z_re, sat_re = vsat(vrnd(acc_re, 10), Z_W)
+    z_im, sat_im = vsat(vrnd(acc_im, 10), Z_W)
     flag = (sat_re | sat_im).any(axis=1)
     return np.stack([z_re, z_im], axis=-1), flag
 
@@ -53,31 +54,22 @@ def column_modulation(records, modulation):
 
 
 def scale_r(records, modulation):
-    """Reff in LSB/16: diagonal (T, 4) and off-diagonal (T, 6, 2), row-major over i < j."""
+    """Reff in LSB/256: diagonal (T, 4) and off-diagonal (T, 6, 2), row-major over i < j."""
     kmod = KMOD_NP[column_modulation(records, modulation)]
-    r_diag = vrnd(records.r_diag * kmod, 15)
+    r_diag = vrnd(records.r_diag * kmod, 11)
     r_off = np.zeros_like(records.r_off)
     for i in range(N_STREAM):
         for j in range(i + 1, N_STREAM):
             k = offdiag_index(i, j)
-            r_off[:, k, :] = vrnd(records.r_off[:, k, :] * kmod[:, j : j + 1], 15)
+            r_off[:, k, :] = vrnd(records.r_off[:, k, :] * kmod[:, j : j + 1], 11)
     return r_diag, r_off
 
 
-def inv_r_eff(records, modulation):
-    """Reciprocal of the scaled diagonal: mantissa and exponent (T, 4), and a flag per tone."""
-    ikmod = IKMOD_NP[column_modulation(records, modulation)]
-    mantissa_in = records.inv_r_diag[..., 0]
-    exponent_in = records.inv_r_diag[..., 1]
-    p = mantissa_in * ikmod
-    b = vbl(p)
-    mantissa = np.where(b >= 12, p >> np.maximum(b - 12, 0), p << np.maximum(12 - b, 0))
-    exponent = exponent_in + 26 - b
-    low = exponent < 0
-    high = exponent > 31
-    mantissa = np.where(low, 4095, mantissa)
-    exponent = np.clip(exponent, 0, 31)
-    return mantissa, exponent, (low | high).any(axis=1)
+def inv_r_eff(r_diag):
+    """Reciprocal of the rounded scaled diagonal (T, 4): mantissa and exponent, value m * 2^-(e + 12) per LSB/256."""
+    r_diag = np.asarray(r_diag, dtype=np.int64)
+    y, _, t = vrsqrt(r_diag * r_diag, 2 * REFF_W)
+    return y >> 6, 23 - t
 
 
 def llr_scale(gain, inv_noise):
@@ -87,6 +79,6 @@ def llr_scale(gain, inv_noise):
     b = vbl(p)
     shift = np.maximum(b - 16, 0)
     mantissa = p >> shift
-    exponent = inv_noise[:, 1] + 32 - shift - 20
+    exponent = inv_noise[:, 1] + 20 - shift
     exponent = np.where(p == 0, 0, exponent)
     return mantissa, exponent

@@ -447,6 +447,33 @@ def framing(seed):
     return scenario
 
 
+def idle_tables(seed):
+    rng = np.random.default_rng(seed)
+    scenario = Scenario("idle_tables")
+    scenario.write(hm.A_IRQ_ENABLE, 0x1F)
+    scenario.write(hm.A_GAIN, 0x0010)
+    scenario.write_ru(all_streams(hm.MOD_QAM16))
+    h = rayleigh(rng, 300.0)
+
+    # no commit and no channel yet: every tone inactive, without a bank, symbol count from 0
+    y = rng.integers(-400, 400, size=(N_TONE, 4, 2))
+    scenario.data(hm.DataBeats.symbol(y, SKIPPED, mark=True))
+    scenario.drain()
+    register_checks(scenario)
+
+    # a swap with the RU copy still invalid, then the commit at the PPDU start
+    scenario.channel(hm.ChannelBeats.channel_set(h, 16))
+    scenario.read(hm.A_STATUS)
+    scenario.data(hm.DataBeats.symbol(y, SKIPPED, mark=True))
+    scenario.commit()
+    scenario.data(hm.DataBeats.symbol(y, SKIPPED, ppdu=True))
+    send_symbol(scenario, rng, h, 16.0, mark=True, ppdu=True)
+    send_symbol(scenario, rng, h, 16.0)
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
 SCENARIOS = {
     "qpsk_ppdu": qpsk_ppdu,
     "backpressure": backpressure,
@@ -463,4 +490,5 @@ SCENARIOS = {
     "min_noise": min_noise,
     "midamble_swap_frozen": midamble_swap_frozen,
     "commit_midamble": commit_midamble,
+    "idle_tables": idle_tables,
 }

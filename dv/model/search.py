@@ -1,9 +1,9 @@
 import numpy as np
 
-from dv.model.pkg import B_W, BITS_IM, BITS_RE, K_BEST, N_LEVEL, N_STREAM, PD_SAT, PD_W, vsat, vusat
+from dv.model.pkg import A_LIMIT, B_W, BITS_IM, BITS_RE, K_BEST, N_LEVEL, N_STREAM, PD_SAT, PD_W, vsat, vusat
 from dv.model.record import offdiag_index
 
-INVALID_KEY = np.int64(1) << 50
+INVALID_KEY = np.int64(1) << 62
 
 
 def level_column(level):
@@ -43,7 +43,7 @@ def interference(level, paths, r_off):
 
 
 def residual(level, z, paths, r_off):
-    """b = sat(z_i.part - I, 22) per parent, with the saturation mask."""
+    """b = sat(z_i.part - I, 26) per parent, with the saturation mask."""
     column = level_column(level)
     z_part = z[:, column, level % 2][:, None]
     return vsat(z_part - interference(level, paths, r_off), B_W)
@@ -75,12 +75,12 @@ def child_lists(distance, b, r_diag, inv_mantissa, inv_exponent, bits, k_best=K_
     s0 = np.broadcast_to(s0, shape)
     e0 = np.broadcast_to(e0, shape)
     up = np.where(e0 >= 0, 1, -1)
-    a = np.abs(e0)
+    a = np.minimum(np.abs(e0), A_LIMIT)
     rr = r * r
     out = {
         "symbol": s0,
         "error": e0,
-        "distance": vusat(distance + e0 * e0, PD_W),
+        "distance": vusat(distance + a * a, PD_W),
         "up": up,
         "toward_symbol": s0 + 2 * up,
         "toward_distance": vusat(distance + a * a - 4 * r * a + 4 * rr, PD_W),
@@ -217,10 +217,10 @@ class ListState:
             s0 += 2 * direction
             e0 -= 2 * direction * r_diag
         up = 1 if e0 >= 0 else -1
-        a = abs(e0)
+        a = min(abs(e0), A_LIMIT)
         cap = k_best - 1
         self.r_diag = r_diag
-        self.head = (min(distance + e0 * e0, PD_SAT), s0)
+        self.head = (min(distance + a * a, PD_SAT), s0)
         self.rays = [
             {
                 "distance": min(max(distance + a * a - 4 * r_diag * a + 4 * r_diag * r_diag, 0), PD_SAT),

@@ -54,6 +54,7 @@ def package_tables_match():
         "Z_W", "REFF_W", "B_W", "PD_W", "D_FRAC", "SYM_W", "LLR_SCALE_BIAS", "INVR_EXP_W", "GAIN_W", "CLIP_W",
     ):
         assert pkg.eval_package_int(params, name) == getattr(pkg, name), name
+    assert pkg.eval_package_int(params, "SQR_DEPTH") == qr.SQR_DEPTH
 
 
 @test
@@ -191,48 +192,74 @@ def z_and_scaling():
     records.qh[:, np.arange(4), np.arange(4), 0] = 16384
     y = rng.integers(-30000, 30000, size=(32, 4, 2))
     z, flag = rotate.compute_z(records.qh, y)
-    assert np.array_equal(z, y) and not flag.any()
+    assert np.array_equal(z, 16 * y) and not flag.any()
     records.qh[:, :, :, :] = 32767
     big, flag = rotate.compute_z(records.qh, np.full((32, 4, 2), 46000))
-    assert flag.all() and (np.abs(big) <= 1 << 19).all()
+    assert flag.all() and (np.abs(big) <= 1 << 23).all() and (big[..., 1] == (1 << 23) - 1).all()
 
     one = Records.empty(1)
     one.r_diag[0] = [123, 16, 1000, 65535]
-    one.inv_r_diag[0] = [[2128, 4], [2048, 2], [4095, 0], [2048, 15]]
     one.r_off[0, 0] = [-32768, 32767]
     r_diag, r_off = rotate.scale_r(one, [[6, 6, 0, 1]])
-    assert list(r_diag[0]) == [9, 1, 4000, pkg.rnd(65535 * 92682, 15)]
-    assert list(r_off[0, 0]) == [pkg.rnd(-32768 * 2509, 15), pkg.rnd(32767 * 2509, 15)]
-    mantissa, exponent, flag = rotate.inv_r_eff(one, [[6, 6, 0, 1]])
-    assert (mantissa[0, 0], exponent[0, 0]) == (3474, 3)
-    assert (mantissa[0, 2], exponent[0, 2]) == (4095, 4)
-    p = 2048 * 53503
-    assert (mantissa[0, 1], exponent[0, 1]) == (p >> (pkg.bl(p) - 12), 2 + 26 - pkg.bl(p))
-    assert not flag[0]
+    kmod = pkg.KMOD_TABLE
+    assert kmod[6] == 2509 and kmod[0] == 131072 and kmod[1] == 92682
+    assert list(r_diag[0]) == [pkg.rnd(123 * 2509, 11), 20, 1000 * 64, pkg.rnd(65535 * 92682, 11)]
+    assert list(r_off[0, 0]) == [pkg.rnd(-32768 * 2509, 11), pkg.rnd(32767 * 2509, 11)]
 
-    low = Records.empty(1)
-    low.inv_r_diag[0] = [[4095, 0]] * 4
-    mantissa, exponent, flag = rotate.inv_r_eff(low, [[6, 6, 6, 6]])
-    assert (mantissa == 4095).all() and (exponent == 0).all() and flag[0]
+    # reciprocal of the rounded diagonal, one case on python ints
+    mantissa, exponent = rotate.inv_r_eff(r_diag)
+    for column in range(4):
+        value = int(r_diag[0, column])
+        y_value, _, t = qr.rsqrt(value * value, 48)
+        assert (mantissa[0, column], exponent[0, column]) == (y_value >> 6, 23 - t)
+    assert exponent[0, 1] == 23 - (48 - pkg.bl(400)) // 2
 
-    # small products shift left into the mantissa, a zero product clamps the exponent
-    small = Records.empty(1)
-    small.inv_r_diag[0] = [[1, 3], [0, 2], [0, 9], [1, 0]]
-    mantissa, exponent, flag = rotate.inv_r_eff(small, [[0, 0, 0, 1]])
-    assert (mantissa[0, 0], exponent[0, 0]) == (2048, 3 + 26 - 11)
-    assert (mantissa[0, 1], exponent[0, 1]) == (0, 28) and (mantissa[0, 2], exponent[0, 2]) == (0, 31)
-    assert (mantissa[0, 3], exponent[0, 3]) == (1448 << 1, 26 - 11) and flag[0]
+
+@test
+def inv_r_eff_bounds_exhaustive():
+    largest = pkg.rnd(65535 * max(pkg.KMOD_TABLE), 11)
+    r_diag = np.arange(20, largest + 1, dtype=np.int64)
+    mantissa, exponent = rotate.inv_r_eff(r_diag)
+    assert mantissa.min() >= 2048 and mantissa.max() <= 4095
+    assert exponent.min() >= 4 and exponent.max() <= 22, (exponent.min(), exponent.max())
+    assert exponent.max() < 1 << pkg.INVR_EXP_W
+    relative = mantissa * np.ldexp(1.0, -(exponent + 12)) * r_diag - 1
+    assert np.abs(relative).max() < 2**-11 + 2.5e-5, (relative.min(), relative.max())
+
+
+@test
+def slice_lands_within_one_step():
+    # with the spec reciprocal every corrected residual is within R, or the toward ray is empty
+    rng = np.random.default_rng(7)
+    r_diag = np.concatenate([np.arange(20, 4000), rng.integers(4000, 1 << 22, size=4000)])[:, None]
+    mantissa, exponent = rotate.inv_r_eff(r_diag)
+    for bits in range(1, 7):
+        pam = 1 << bits
+        centers = np.arange(-(pam + 2), pam + 3, 2)[None, :]
+        offsets = np.array([-2, -1, 0, 1, 2])
+        b = (centers[..., None] * r_diag[..., None] + offsets).reshape(len(r_diag), -1)
+        b = np.concatenate([b, rng.integers(-(pam + 2), pam + 3, size=b.shape) * r_diag + rng.integers(-r_diag, r_diag + 1, size=b.shape)], axis=1)
+        b = np.clip(b, -(1 << 25), (1 << 25) - 1)
+        s0, e0 = search.center(b, r_diag, mantissa, exponent, bits)
+        assert ((s0 % 2) == 1).all() and (np.abs(s0) <= pam - 1).all()
+        edge = np.abs(s0 + 2 * np.sign(e0)) > pam - 1
+        assert ((np.abs(e0) <= r_diag) | edge).all(), bits
+        lists = search.child_lists(np.zeros_like(b[:300]), b[:300], r_diag[:300], mantissa[:300], exponent[:300], bits)
+        assert not search.expand(lists)[4].any(), bits
 
 
 @test
 def llr_scale_cases():
     mantissa, exponent = rotate.llr_scale([0x400, 0, 1, 0xFFFF], np.array([[4095, 0], [4095, 0], [2048, 15], [4095, 0]]))
-    assert (mantissa[0], exponent[0]) == (65520, 6)
+    assert (mantissa[0], exponent[0]) == (65520, 14)
     assert (mantissa[1], exponent[1]) == (0, 0)
-    assert (mantissa[2], exponent[2]) == (2048, 27)
+    assert (mantissa[2], exponent[2]) == (2048, 35)
     p = 0xFFFF * 4095
-    assert (mantissa[3], exponent[3]) == (p >> (pkg.bl(p) - 16), 32 - (pkg.bl(p) - 16) - 20)
-    assert abs(65520 * 2.0**-26 - 4 / (256 * 16)) < 1e-6
+    assert (mantissa[3], exponent[3]) == (p >> 12, 8) and pkg.bl(p) == 28
+    assert exponent.max() < 1 << pkg.LLR_SCALE_EXP_W
+
+    # gain 4 and nv 1: 4 / sigma^2 per LSB^2, distances in LSB^2/65536
+    assert abs(65520 * 2.0**-34 / (4 / 16 / 65536) - 1) < 2**-11
 
 
 # enumeration and selection
@@ -265,6 +292,21 @@ def single_symbol_levels():
     distance, symbol, position, valid, unsorted = search.expand(lists)
     assert valid.sum() == 1 and symbol[0, 0, 0] == 0 and distance[0, 0, 0] == 5 + 49
 
+    # a is limited to 2^20 before squaring, and D0 saturates at 2^40 - 1
+    b = np.array([[(1 << 20) - 1, 1 << 20, -(1 << 25)]])
+    lists = search.child_lists(np.full((1, 3), 5), b, 20, 2048, 0, 0)
+    assert lists["distance"].tolist() == [[5 + ((1 << 20) - 1) ** 2, pkg.PD_SAT, pkg.PD_SAT]]
+    assert pkg.PD_SAT == (1 << 40) - 1
+
+    # far outside at PAM 64: a clamped slice, an empty toward ray and a saturated away ray
+    r_diag = 1 << 15
+    mantissa, exponent = rotate.inv_r_eff(np.array([r_diag]))
+    lists = search.child_lists(np.array([[0]]), np.array([[(1 << 25) - 1]]), r_diag, mantissa[0], exponent[0], 6)
+    assert lists["symbol"][0, 0] == 63 and lists["toward_count"][0, 0] == 0 and lists["away_count"][0, 0] == 15
+    literal_e0 = (1 << 25) - 1 - 63 * r_diag
+    assert lists["error"][0, 0] == literal_e0 and lists["away_distance"][0, 0] == pkg.PD_SAT
+    assert lists["distance"][0, 0] == min(min(abs(literal_e0), 1 << 20) ** 2, pkg.PD_SAT)
+
 
 @test
 def kbest_matches_literal_merge():
@@ -283,7 +325,8 @@ def kbest_matches_literal_merge():
         job = detect.ToneJob(records, y, 0, 0, np.arange(count), mods, streams, 256, 127, np.ones((count, 4), dtype=bool))
         setup = detect.front(job)
         tree = search.run_tree(setup["z"], setup["r_diag"], setup["r_off"], setup["inv_mantissa"], setup["inv_exponent"], setup["bits"])
-        for t in np.flatnonzero(~tree.unsorted):
+        assert not tree.unsorted.any(), (modulation, int(tree.unsorted.sum()))
+        for t in range(count):
             literal = search.search_tone(
                 setup["z"][t].tolist(), setup["r_diag"][t].tolist(), setup["r_off"][t].tolist(),
                 setup["inv_mantissa"][t].tolist(), setup["inv_exponent"][t].tolist(), setup["bits"][t].tolist(),
@@ -516,6 +559,51 @@ def banks_swaps_and_missing_channel():
     block.channel(beats)
     assert block.banks[0].state == hm.INVALID and block.counters[hm.C_FRAMING] == framing + 3
     assert block.counters[hm.C_SETS] == 3
+
+
+@test
+def symbol_count_and_tags_after_reset():
+    rng = np.random.default_rng(21)
+    block = hm.Block()
+    small_table(block, [hm.ru_entry(0, True, True, 2, (7, 8, 0, 0), (1, 1, 0, 0))])
+    block.channel(channel_for(rng))
+    assert block.status() == 0x020
+
+    # no commit yet: the active copy is invalid, so the entry fields are 0 and exact
+    out = block.data(short_symbol(rng, 6, mark=True))
+    assert out.symbol.tolist() == [0] * 6 and out.ru_index.tolist() == [0] * 6
+    assert (out.users == 0).all() and not out.lane_valid.any() and not out.keep.any()
+    assert all(mask == hm.TUSER_ALL for mask in out.tuser_mask)
+    assert block.status() == 0x130 and not out.no_channel.any()
+    out = block.data(short_symbol(rng, 3))
+    assert out.symbol.tolist() == [1] * 3
+
+    block.write(hm.A_CTRL, 1)
+    out = block.data(short_symbol(rng, 3, mark=True, ppdu=True))
+    assert out.symbol.tolist() == [0] * 3 and out.users[0].tolist() == [7, 8, 0, 0]
+    assert block.banks[0].state == hm.INVALID and block.counters[hm.C_MISSING] == 1
+    block.reset()
+    out = block.data(short_symbol(rng, 2))
+    assert out.symbol.tolist() == [0, 0] and out.no_channel.all()
+
+
+@test
+def qr_saturation_counts():
+    rng = np.random.default_rng(22)
+    block = hm.Block()
+    real_qr = hm.qr_unit.qr
+
+    def forced(h, nv):
+        records, overflow = real_qr(h, nv)
+        overflow[[3, 9, 4000]] = True
+        return records, overflow
+
+    hm.qr_unit.qr = forced
+    try:
+        block.channel(channel_for(rng))
+    finally:
+        hm.qr_unit.qr = real_qr
+    assert block.counters[hm.C_SATURATIONS] == 3 and block.irq_status == 1 << hm.IRQ_SATURATION
 
 
 @test
