@@ -2,13 +2,11 @@
 TESTS := sqr rotate llr egress chstore regs enum kbest tree
 
 # reference model self-tests, each a command
-MODEL_TESTS := model model_order
-MODEL_ORDER_CHECK := enumerator_order_holds_at_every_constellation
-model_command := python3 dv/model/test_model.py -$(MODEL_ORDER_CHECK)
-model_order_command := python3 dv/model/test_model.py $(MODEL_ORDER_CHECK)
+MODEL_TESTS := model
+model_command := python3 dv/model/test_model.py
 
 # failing tests that stay in the suite, each listed with its reason in the README's known issues
-KNOWN_ISSUES := model_order
+KNOWN_ISSUES :=
 
 SEED ?= 1
 COVERAGE ?= 0
@@ -57,7 +55,7 @@ VECTOR_STATUS := $(TEST_DIRS:%=%/vectors.status)
 VERILATOR_STATUS := $(TEST_DIRS:%=%/verilator.status)
 FOURSTATE_STATUS := $(TEST_DIRS:%=%/fourstate.status)
 
-.PHONY: all lint test elab format format-check mutants check-tools clean FORCE test-runs
+.PHONY: all lint test elab format format-check mutants accuracy check-tools clean FORCE test-runs
 
 all: lint test elab
 
@@ -108,6 +106,10 @@ format-check:
 
 mutants:
 	dv/mutants/run.sh
+
+# detection accuracy of the bit-true model against the floating-point references
+accuracy:
+	python3 -m dv.model.accuracy
 
 # each run below records one status word and never stops the others
 test:

@@ -32,51 +32,66 @@ run_test() {
   cat "$1/build/test/$2/verilator.status" 2>/dev/null || echo no-status
 }
 
-declare -A baseline
+jobs=${MUTANT_JOBS:-4}
 mkdir -p "$work"
 results=$work/results.tsv
 : >"$results"
+
+# a row's result word into its own folder, so rows can run side by side
+mutate() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 dir=$work/$1
+  if [[ -z $test ]]; then echo no-test >"$work/$id.result"; return; fi
+  local base
+  base=$(cat "$work/base-$test.status")
+  if [[ $base != pass ]]; then echo "baseline-$base" >"$work/$id.result"; return; fi
+  prepare "$dir"
+  if ! OLD=$old NEW=$new awk -v target="$line" '
+      NR == target { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text)
+                     if (text != ENVIRON["OLD"]) exit 3
+                     match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]; hit = 1 }
+      { print }
+      END { if (!hit) exit 3 }' "$file" >"$dir/mutated.sv"; then
+    echo line-gone >"$work/$id.result"; return
+  fi
+  mv "$dir/mutated.sv" "$dir/$file"
+  case $(run_test "$dir" "$test") in
+    fail) echo killed ;;
+    pass) echo survived ;;
+    *) echo "not-killed-$(cat "$dir/build/test/$test/verilator.status" 2>/dev/null || echo no-status)" ;;
+  esac >"$work/$id.result"
+}
+
+# baselines first, one per named test
+selected=()
+declare -A tests
+for row in "${rows[@]}"; do
+  IFS=$'\037' read -r id file line old new test status kind <<<"$row"
+  [[ $wanted == "  " || $wanted == *" $id "* ]] || continue
+  selected+=("$row")
+  [[ -n $test ]] && tests[$test]=1
+done
+for test in "${!tests[@]}"; do
+  (prepare "$work/base-$test" && run_test "$work/base-$test" "$test" >"$work/base-$test.status") &
+  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+done
+wait
+
+for row in "${selected[@]}"; do
+  IFS=$'\037' read -r id file line old new test status kind <<<"$row"
+  rm -f "$work/$id.result"
+  mutate "$id" "$file" "$line" "$old" "$new" "$test" &
+  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+done
+wait
+
 killed=0
 accepted=0
 open=0
 waived=0
-
-for row in "${rows[@]}"; do
+for row in "${selected[@]}"; do
   IFS=$'\037' read -r id file line old new test status kind <<<"$row"
-  [[ $wanted == "  " || $wanted == *" $id "* ]] || continue
   [[ $status == waived* ]] && waived=$((waived + 1))
-  dir=$work/$id
-
-  if [[ -z $test ]]; then
-    result=no-test
-  else
-    if [[ -z ${baseline[$test]:-} ]]; then
-      prepare "$work/base-$test"
-      baseline[$test]=$(run_test "$work/base-$test" "$test")
-    fi
-    if [[ ${baseline[$test]} != pass ]]; then
-      result=baseline-${baseline[$test]}
-    else
-      prepare "$dir"
-      if ! OLD=$old NEW=$new awk -v target="$line" '
-          NR == target { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text)
-                         if (text != ENVIRON["OLD"]) exit 3
-                         match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]; hit = 1 }
-          { print }
-          END { if (!hit) exit 3 }' "$file" >"$dir/mutated.sv"; then
-        result=line-gone
-      else
-        mv "$dir/mutated.sv" "$dir/$file"
-        outcome=$(run_test "$dir" "$test")
-        case $outcome in
-          fail) result=killed ;;
-          pass) result=survived ;;
-          *) result=not-killed-$outcome ;;
-        esac
-      fi
-    fi
-  fi
-
+  result=$(cat "$work/$id.result" 2>/dev/null || echo no-result)
   if [[ $result == killed ]]; then
     killed=$((killed + 1))
   elif [[ $result == survived && ($status == equivalent* || $status == waived*) ]]; then
