@@ -441,7 +441,10 @@ The counters are 32 bits wide and saturate. Counter ``k`` is at
      - a bank swap
    * - 4
      - framing errors
-     - a data or channel framing error
+     - a data or channel framing error, counted once for a beat of either
+       port with more than one (such as a start beat inside a symbol that
+       carries an early TLAST), and twice for a data and a channel error in
+       the same cycle
    * - 5
      - missing channel
      - a mark without a set to swap in, or a tone detected without a bank,

@@ -97,7 +97,8 @@ These checks run in every phase.
      - ``o_irq`` equals the model's level at each point the model checks it
    * - meetings
      - items that the model asks to meet are presented in one cycle, and the
-       data beat among them is accepted in that cycle
+       data beat among them is accepted in that cycle. An item presented in
+       the last reset cycle counts as presented in the first cycle after it.
    * - reset
      - after a cut, the LLR beats seen before the reset are the first beats
        of the expected list, and the next phase starts clean from the model's
@@ -136,9 +137,12 @@ Test plan
      - DR-3, DR-15, requirement 2, requirement 5
    * - reset
      - A reset in mid-traffic under random stalls, then a phase whose first
-       channel and data beats and first APB transfer meet the first cycle
-       after reset, a reset just after the PPDU start, and the register reset
-       values after it.
+       channel beat, first data beat and first APB transfer meet the first
+       cycle after reset. That data beat is a PPDU start with nothing to swap
+       in and no RU table, so its symbol counts one missing-channel event per
+       tone. A table committed at the next PPDU start, a swap, a mark with
+       nothing to swap in, a reset just after the PPDU start, and the register
+       reset values after it follow.
      - requirement on resets (mid-traffic and first cycle), interface section
        *Reset*
    * - registers
@@ -179,6 +183,13 @@ Test plan
      - A commit made mid-PPDU before a midamble, with the table changing only
        at the next PPDU start.
      - DR-4
+   * - idle_tables
+     - A marked symbol before any commit or channel set, whose tones are all
+       inactive and without a bank, with symbol count 0 and RU index and user
+       fields 0. Then a swap while the RU copy is still invalid, a commit that
+       an ordinary symbol with the PPDU flag does not apply, and the PPDU
+       start that does, with the counters after each drain.
+     - interface sections *Reset* and *Shadowed registers and commits*
 
 Invariants
 ----------
@@ -327,13 +338,11 @@ before it.
 Status
 ------
 
-The testbench runs in both simulators against the design and the model as
-first integrated. Every LLR beat of every scenario matched the model, every
-one of 281,115 tones gave a latency of 322 cycles, and 34 symbols passed at
-full rate in ``4096 + L`` cycles. In Verilator the run stops in
-``min_noise`` at an assertion inside the tree, so the later scenarios were
-run there one at a time. The failures left are the interrupt status and the
-saturation counter after reset, the missing-channel counter, and the
-first-cycle phase of ``reset``, whose model scenario starts with register
-accesses. No scenario yet meets a swap with a channel set's first beat in
-one cycle (DR-6) or covers DR-8, DR-12, DR-14 or the deadline.
+The testbench runs in both simulators against the design and the model. In
+the four-state simulator every phase of every scenario passes, 627,223 checks
+in all. Every LLR beat matched the model, every one of 305,691 tones gave a
+latency of 322 cycles, and 35 symbols passed at full rate in ``4096 + L``
+cycles. In Verilator the run stops in ``min_noise`` at an assertion inside the
+tree, so the later scenarios were run there one at a time. No scenario yet
+meets a swap with a channel set's first beat in one cycle (DR-6) or covers
+DR-8, DR-12, DR-14 or the deadline.

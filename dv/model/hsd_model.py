@@ -362,9 +362,11 @@ class Block:
     def channel(self, beats):
         for index in range(len(beats)):
             first, last = bool(beats.first[index]), bool(beats.last[index])
+            discarded = False
             if first:
                 if self.collecting:
                     self._discard()
+                    discarded = True
                 self._claim()
                 self.collecting = True
                 self.set_beats = [index]
@@ -378,11 +380,17 @@ class Block:
             count = len(self.set_beats)
             if last and count < N_TONE:
                 self._discard()
+                discarded = True
             elif count == N_TONE:
                 if last:
                     self._complete(beats)
                 else:
                     self._discard()
+                    discarded = True
+
+            # a beat that ends the old set and its own counts one framing error
+            if discarded:
+                self._count(C_FRAMING, IRQ_FRAMING)
 
     def _claim(self):
         self.target_bank = 1 - self.active_bank
@@ -394,7 +402,6 @@ class Block:
         bank.state = INVALID
         bank.records = None
         self.collecting = False
-        self._count(C_FRAMING, IRQ_FRAMING)
         self.events.append(("channel_discard", self.target_bank))
 
     def _complete(self, beats):
@@ -422,9 +429,9 @@ class Block:
             self.banks[other].state = ACTIVE
             self._count(C_SWAPS)
             self.events.append(("swap", other))
-        else:
-            self._count(C_MISSING, IRQ_MISSING)
-            self.events.append(("missing_channel", None))
+            return True
+        self.events.append(("missing_channel", None))
+        return False
 
     def _ppdu_start(self):
         self._restart(INPUT_COUNTERS)
@@ -448,6 +455,8 @@ class Block:
         tags = []
         for index in range(len(beats)):
             start = bool(beats.start[index])
+            framing = False
+            missing = False
             if start:
                 ppdu_start = bool(beats.mark[index] and beats.ppdu[index])
                 if ppdu_start:
@@ -457,7 +466,7 @@ class Block:
                 else:
                     self.symbol_count = (self.symbol_count + 1) & ((1 << SYMCNT_W) - 1)
                 if self.in_symbol:
-                    self._count(C_FRAMING, IRQ_FRAMING)
+                    framing = True
                     self.events.append(("framing", "start inside a symbol"))
                 self.in_symbol = True
                 self.tone_index = 0
@@ -465,7 +474,7 @@ class Block:
                 self.symbol_slope = int(beats.slope[index])
                 self._count(C_SYMBOLS)
                 if beats.mark[index]:
-                    self._swap()
+                    missing = not self._swap()
                 if self.active["deadline"]:
                     self.deadline_known = False
                 self.ru_pointer = 0
@@ -477,15 +486,22 @@ class Block:
             tone = self.tone_index
             last = bool(beats.last[index])
             if last and tone != N_TONE - 1:
-                self._count(C_FRAMING, IRQ_FRAMING)
+                framing = True
                 self.events.append(("framing", "early tlast"))
             elif not last and tone == N_TONE - 1:
-                self._count(C_FRAMING, IRQ_FRAMING)
+                framing = True
                 self.events.append(("framing", "missing tlast"))
             out_last = last or tone == N_TONE - 1
             if out_last:
                 self.in_symbol = False
-            tags.append(self._tag(beats, index, tone, start, out_last))
+            tag = self._tag(beats, index, tone, start, out_last)
+            tags.append(tag)
+
+            # one event per beat and counter
+            if framing:
+                self._count(C_FRAMING, IRQ_FRAMING)
+            if missing or tag["bank"] is None:
+                self._count(C_MISSING, IRQ_MISSING)
         return self._detect(beats, tags)
 
     def _tag(self, beats, index, tone, start, out_last):
@@ -522,7 +538,6 @@ class Block:
             tag["records"] = bank.records
         else:
             tag["bank"] = None
-            self._count(C_MISSING, IRQ_MISSING)
         return tag
 
     def _detect(self, beats, tags):

@@ -66,10 +66,12 @@ def scale_r(records, modulation):
 
 
 def inv_r_eff(r_diag):
-    """Reciprocal of the rounded scaled diagonal (T, 4): mantissa and exponent, value m * 2^-(e + 12) per LSB/256."""
+    """Reciprocal of the rounded scaled diagonal (T, 4): mantissa and exponent, value m * 2^-(e + 12) per LSB/256.
+    A zero diagonal (a tone without a channel) gives mantissa 0 and exponent 31."""
     r_diag = np.asarray(r_diag, dtype=np.int64)
     y, _, t = vrsqrt(r_diag * r_diag, 2 * REFF_W)
-    return y >> 6, 23 - t
+    zero = r_diag == 0
+    return np.where(zero, 0, y >> 6), np.where(zero, 31, 23 - t)
 
 
 def llr_scale(gain, inv_noise):

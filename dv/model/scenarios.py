@@ -292,19 +292,24 @@ def gain_change(seed):
 def reset(seed):
     rng = np.random.default_rng(seed)
     scenario = Scenario("reset")
-    for address in (hm.A_ID, hm.A_CTRL, hm.A_STATUS, hm.A_IRQ_STATUS, hm.A_IRQ_ENABLE, hm.A_GAIN, hm.A_CLIP, hm.A_DEADLINE):
-        scenario.read(address)
-    scenario.write(hm.A_GAIN, 0x0005)
-    scenario.write_ru(all_streams(hm.MOD_QPSK))
-    scenario.commit()
     h = rayleigh(rng, 300.0)
 
-    # the first marked beat meets the first channel beat: nothing to swap yet
-    modulation, streams = tone_config(scenario, True)
-    x, _ = transmit(rng, modulation, streams)
+    # the first marked beat meets the first channel beat right after reset: nothing to swap yet, no RU table
+    x, _ = transmit(rng, hm.MOD_QPSK, 4)
     scenario.sync(2)
     scenario.data(hm.DataBeats.symbol(received(rng, h, x, 16.0), SKIPPED, mark=True, ppdu=True))
     scenario.channel(hm.ChannelBeats.channel_set(h, 16))
+    scenario.drain()
+    register_checks(scenario)
+
+    # registers after the first traffic, then a table committed at the next PPDU start
+    for address in (hm.A_ID, hm.A_IRQ_ENABLE, hm.A_GAIN, hm.A_CLIP, hm.A_DEADLINE):
+        scenario.read(address)
+    scenario.write(hm.A_IRQ_ENABLE, 0x1F)
+    scenario.write(hm.A_GAIN, 0x0005)
+    scenario.write_ru(all_streams(hm.MOD_QPSK))
+    scenario.commit()
+    send_symbol(scenario, rng, h, 16.0, mark=True, ppdu=True)
     send_symbol(scenario, rng, h, 16.0, mark=True)
     send_symbol(scenario, rng, h, 16.0, mark=True, ppdu=True)
     scenario.drain()

@@ -214,6 +214,11 @@ def z_and_scaling():
         assert (mantissa[0, column], exponent[0, column]) == (y_value >> 6, 23 - t)
     assert exponent[0, 1] == 23 - (48 - pkg.bl(400)) // 2
 
+    # a tone without a channel
+    mantissa, exponent = rotate.inv_r_eff(np.array([[0, 20, 0, 1]]))
+    assert mantissa[0].tolist()[::2] == [0, 0] and exponent[0].tolist()[::2] == [31, 31]
+    assert exponent.max() < 1 << pkg.INVR_EXP_W
+
 
 @test
 def inv_r_eff_bounds_exhaustive():
@@ -534,7 +539,7 @@ def banks_swaps_and_missing_channel():
     out = block.data(short_symbol(rng, 10, mark=True, ppdu=True))
     assert out.no_channel.all() and (out.llr == 0).all()
     assert np.array_equal(out.keep[:, 0, :2], np.ones((10, 2), dtype=bool)) and not out.keep[:, 1:].any()
-    assert block.counters[hm.C_MISSING] == 11 and block.irq_status & 2
+    assert block.counters[hm.C_MISSING] == 10 and block.irq_status & 2
     block.channel(channel_for(rng))
     assert block.status() == 0x220
     block.channel(channel_for(rng))
@@ -543,7 +548,7 @@ def banks_swaps_and_missing_channel():
     assert not out.no_channel.any() and block.status() == 0x330 and block.counters[hm.C_SWAPS] == 1
     assert out.symbol.tolist() == [1] * 10
     out = block.data(short_symbol(rng, 10, mark=True))
-    assert block.active_bank == 1 and block.counters[hm.C_MISSING] == 12 and not out.no_channel.any()
+    assert block.active_bank == 1 and block.counters[hm.C_MISSING] == 11 and not out.no_channel.any()
 
     framing = block.counters[hm.C_FRAMING]
     block.channel(hm.ChannelBeats.channel_set(scenarios.rayleigh(rng, 300.0)[:4095], 1))
@@ -559,6 +564,38 @@ def banks_swaps_and_missing_channel():
     block.channel(beats)
     assert block.banks[0].state == hm.INVALID and block.counters[hm.C_FRAMING] == framing + 3
     assert block.counters[hm.C_SETS] == 3
+
+
+@test
+def one_event_per_beat():
+    rng = np.random.default_rng(23)
+    block = hm.Block()
+
+    # a marked start beat with nothing to swap in, itself detected without a bank and cut by tlast
+    block.data(short_symbol(rng, 1, mark=True, ppdu=True))
+    assert block.counters[hm.C_MISSING] == 1 and block.counters[hm.C_FRAMING] == 1
+    assert block.irq_status == (1 << hm.IRQ_MISSING) | (1 << hm.IRQ_FRAMING)
+    block.data(short_symbol(rng, 5, mark=True))
+    assert block.counters[hm.C_MISSING] == 6 and block.counters[hm.C_FRAMING] == 2
+
+    # a start inside a symbol that also carries an early tlast
+    open_symbol = short_symbol(rng, 4)
+    open_symbol.last[-1] = False
+    block.data(open_symbol)
+    assert block.counters[hm.C_FRAMING] == 2
+    out = block.data(short_symbol(rng, 1))
+    assert block.counters[hm.C_FRAMING] == 3 and out.last.tolist() == [True]
+    assert block.events[-2:] == [("framing", "start inside a symbol"), ("framing", "early tlast")]
+
+    # a first beat with tlast inside a set ends both sets
+    h = scenarios.rayleigh(rng, 300.0)
+    beats = hm.ChannelBeats(h[:20], 4, False, False)
+    beats.first[[0, 12]] = True
+    beats.last[12] = True
+    block.channel(beats)
+    assert block.counters[hm.C_FRAMING] == 4 and block.banks[1].state == hm.INVALID
+    assert block.events[-2:] == [("channel_discard", 1), ("channel_discard", 1)]
+    assert block.counters[hm.C_SETS] == 0 and block.counters[hm.C_MISSING] == 11
 
 
 @test
@@ -723,7 +760,7 @@ def control_scenarios():
     assert "read 004 00000001 ffffffff 0" in lines and lines[-1].startswith("irq")
     scenario = scenarios.framing(1)
     model = scenario.model
-    assert model.counters[:6] == [5, 13288, 1, 1, 4, 4097]
+    assert model.counters[:6] == [5, 13288, 1, 1, 4, 4096]
     assert model.irq_status == 0b10001
     out = scenario.outputs()
     assert out.last.sum() == 4 and len(out) == 13288

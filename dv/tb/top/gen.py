@@ -57,6 +57,7 @@ SCENARIOS = {
         Phase("midamble_swap_frozen", ready="long"),
     ],
     "commit_midamble": [Phase("commit_midamble", ready="boundary")],
+    "idle_tables": [Phase("idle_tables", ready="random")],
 }
 
 

@@ -347,6 +347,10 @@ module tb;
       ch_tlast  <= item.tlast;
       @(posedge clk);
       presented = cycle;
+      if (early && i == 0) begin
+        while (!rst_n && !abort) @(posedge clk);
+        presented = cycle;
+      end
       while (!(rst_n && ch_tready) && !abort) @(posedge clk);
       if (abort) break;
       if (i == 0) first_ch_accept = cycle;
@@ -358,7 +362,8 @@ module tb;
     ch_done = 1;
   endtask
 
-  // a first item that waits only for its meeting can be presented in the last reset cycle
+  // a first item that waits only for its meeting can be presented in the last reset cycle, and its meeting
+  // then counts from the first cycle after reset, the first that can accept it
   function automatic bit first_cycle_item(input timing_t timing);
     return timing.gap == 0 && timing.after_ch == 0 && timing.after_data == 0 && timing.after_apb == 0 &&
         timing.after_llr == 0;
@@ -414,6 +419,10 @@ module tb;
       data_tlast  <= item.tlast;
       @(posedge clk);
       presented = cycle;
+      if (early && i == 0) begin
+        while (!rst_n && !abort) @(posedge clk);
+        presented = cycle;
+      end
       while (!(rst_n && data_tready) && !abort) @(posedge clk);
       if (abort) break;
       if (i == 0) first_data_accept = cycle;
