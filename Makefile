@@ -1,5 +1,5 @@
 # tests run by make test, each a folder under dv/tb (TESTS += NAME adds one)
-TESTS := sqr rotate llr egress chstore regs enum kbest tree
+TESTS := sqr rotate llr egress chstore regs enum kbest tree top
 
 # reference model self-tests, each a command
 MODEL_TESTS := model
