@@ -116,8 +116,10 @@ Channel path
 The QR accepts one channel beat per cycle and has a fixed depth of at most
 300 cycles, so a full refresh takes 4,096 cycles plus that depth. Its output
 records are written into the bank that the channel set claimed when its
-first beat was accepted. Each record carries its set identifier through the
-QR, and only records of the set that currently owns a bank are written or
+first beat was accepted. Each record carries its bank and tone through the
+QR, and the store keeps per bank the number of claims whose first record has
+not yet left the QR. Records of older sets are recognized from that count and
+dropped, so only records of the set that currently owns a bank are written or
 counted there.
 
 A macro word holds the records of an even and an odd tone. Each bank is one
