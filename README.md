@@ -57,13 +57,14 @@ the ports and registers, `doc/numerics.rst` the arithmetic, and
 
 The test command is
 
-    make lint test elab
+    make lint test elab mutants
 
 It needs Verilator, slang, Verible, Python 3 with NumPy, and the simulator
 and synthesis tools listed in `tools/README.rst`. `.ci/run` installs the
-Python packages and runs the same command. `make accuracy` runs the detection
-accuracy measurement on the reference model, and `make mutants` runs the
-mutant table.
+Python packages and runs the same command. `make mutants` plants each row
+of `dv/mutants/table.tsv` (deliberate test bugs) in a copy of `rtl/` and runs
+the named test against it. `make accuracy` runs the detection accuracy
+measurement on the reference model.
 
 ## Measured results
 
@@ -81,6 +82,9 @@ mutant table.
 The accuracy figures come from the bit-true model over 20,000 tones each. The
 RTL matches the model bit for bit on every top-level scenario, but the
 20,000-tone accuracy runs have not been made through the RTL.
+
+Of the 30 mutants, 28 are caught by their tests and two survive as waived,
+each with its reason in the table (`mutants`).
 
 ## Known issues
 
