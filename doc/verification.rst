@@ -190,6 +190,27 @@ Test plan
        an ordinary symbol with the PPDU flag does not apply, and the PPDU
        start that does, with the counters after each drain.
      - interface sections *Reset* and *Shadowed registers and commits*
+   * - noise_free_all
+     - A noise-free PPDU of three symbols over scaled unitary channels, which
+       mix every stream into every receive chain and keep every sample
+       inside 12 bits. The RU table holds every constellation from BPSK to
+       4096-QAM with four streams, BPSK with one and two streams, and RUs
+       with three and four streams of mixed constellations. The sign of
+       every kept LLR is checked against the transmitted bits.
+     - DR-2, requirement 3 (labels)
+   * - ppdu_boundary
+     - Three PPDUs back to back. The first starts before any channel set,
+       so its start beat and every tone miss their channel, and its tone
+       4,095 has no TLAST. The second starts on the next beat and swaps in
+       the set written alongside the first. The third starts inside a
+       symbol cut short after tone 2,999, with a swap and a commit of new
+       gain, clip and RU table, and later has a midamble mark with nothing
+       to swap in. Both PPDU-start tones and the last tone before the third
+       carry saturated and clipped LLRs. Every LAST_COUNT and the input-side
+       COUNT registers are read after the first symbol of the second and
+       third PPDU, and every counter after the drain. The phase runs with the output never stalled and with
+       stalls around the marked beats.
+     - DR-8, interface section *Counters*
 
 Invariants
 ----------
@@ -339,10 +360,10 @@ Status
 ------
 
 The testbench runs in both simulators against the design and the model. In
-the four-state simulator every phase of every scenario passes, 627,223 checks
-in all. Every LLR beat matched the model, every one of 305,691 tones gave a
-latency of 322 cycles, and 35 symbols passed at full rate in ``4096 + L``
+the four-state simulator every phase of every scenario passes, 742,353 checks
+in all. Every LLR beat matched the model, every one of 356,747 tones gave a
+latency of 322 cycles, and 43 symbols passed at full rate in ``4096 + L``
 cycles. In Verilator the run stops in ``min_noise`` at an assertion inside the
 tree, so the later scenarios were run there one at a time. No scenario yet
 meets a swap with a channel set's first beat in one cycle (DR-6) or covers
-DR-8, DR-12, DR-14 or the deadline.
+DR-12, DR-14 or the deadline.

@@ -12,6 +12,10 @@ SKIPPED[-5:] = True
 SKIPPED[2047:2050] = True
 SKIPPED[np.arange(100, N_TONE, 256)] = True
 
+# tone 0 carries LLRs, so output-side events can land on a PPDU-start tone
+PPDU_BOUNDARY_SKIP = SKIPPED.copy()
+PPDU_BOUNDARY_SKIP[0] = False
+
 
 # stimulus helpers
 def to_ints(values):
@@ -97,6 +101,13 @@ def clean_channel(rng, gain=1100.0, tones=N_TONE):
     phase = np.exp(2j * np.pi * rng.random((tones, 4)))
     h[np.arange(tones)[:, None], np.arange(4)[None, :], order] = gain * phase
     return to_ints(h)
+
+
+def unitary_channel(rng, low, high, tones=N_TONE):
+    """A scaled random unitary matrix per tone: every stream mixed into every chain, condition number 1."""
+    draws = rng.standard_normal((tones, 4, 4)) + 1j * rng.standard_normal((tones, 4, 4))
+    q, _ = np.linalg.qr(draws)
+    return to_ints(q * rng.uniform(low, high, size=(tones, 1, 1)))
 
 
 def new_scenario(name, entries, gain=None):
@@ -479,6 +490,89 @@ def idle_tables(seed):
     return scenario
 
 
+def noise_free_all(seed):
+    rng = np.random.default_rng(seed)
+    entries = [
+        hm.ru_entry(0, True, False, 1, (1, 0, 0, 0), (0, 0, 0, 0)),
+        hm.ru_entry(400, True, False, 2, (2, 3, 0, 0), (0, 0, 0, 0)),
+        hm.ru_entry(800, True, False, 4, (4, 5, 6, 7), (0, 0, 0, 0)),
+        hm.ru_entry(1100, True, False, 4, (8, 9, 10, 11), (1, 1, 1, 1)),
+        hm.ru_entry(1500, True, False, 4, (12, 13, 14, 15), (2, 2, 2, 2)),
+        hm.ru_entry(1900, True, False, 4, (16, 17, 18, 19), (3, 3, 3, 3)),
+        hm.ru_entry(2300, True, False, 4, (20, 21, 22, 23), (4, 4, 4, 4)),
+        hm.ru_entry(2700, True, False, 4, (24, 25, 26, 27), (5, 5, 5, 5)),
+        hm.ru_entry(3100, True, False, 4, (28, 29, 30, 31), (6, 6, 6, 6)),
+        hm.ru_entry(3500, True, False, 3, (32, 33, 34, 0), (6, 5, 1, 0)),
+        hm.ru_entry(3800, True, True, 4, (35, 36, 37, 38), (0, 2, 4, 6)),
+    ]
+    scenario = new_scenario("noise_free_all", entries, 0x0010)
+
+    # the largest 4096-QAM vector has norm 3.41, so a gain below 598 keeps every sample inside 12 bits
+    h = unitary_channel(rng, 420.0, 590.0)
+    ppdu(scenario, rng, h, 0, 3, 0.0, [(0, 0), (0x4000, 17), (0xC123, -29)])
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def counter_reads(scenario):
+    """Every LAST_COUNT, and COUNT of the input side only, since output-side events are still leaving."""
+    for k in range(hm.N_COUNTERS):
+        scenario.read(hm.A_LAST_COUNT + 4 * k)
+        scenario.read(hm.A_COUNT + 4 * k, 0xFFFFFFFF if k in hm.INPUT_COUNTERS else 0)
+    scenario.read(hm.A_STATUS)
+    scenario.read(hm.A_IRQ_STATUS, 1 << hm.IRQ_FRAMING | 1 << hm.IRQ_MISSING)
+
+
+def boundary_symbol(scenario, rng, h, tones=N_TONE, last=True, **flags):
+    modulation, streams = tone_config(scenario, flags.get("mark", False) and flags.get("ppdu", False))
+    x, bits = transmit(rng, modulation, streams)
+    beats = hm.DataBeats.symbol(received(rng, h, x, 16.0)[:tones], PPDU_BOUNDARY_SKIP[:tones], **flags)
+    beats.last[-1] = last
+    return beats, bits[:tones]
+
+
+def ppdu_boundary(seed):
+    rng = np.random.default_rng(seed)
+    first_table = [
+        hm.ru_entry(0, True, False, 4, (1, 2, 3, 4), (4, 4, 4, 4)),
+        hm.ru_entry(2048, True, True, 2, (5, 6, 0, 0), (3, 3, 0, 0)),
+    ]
+    second_table = [
+        hm.ru_entry(0, True, False, 3, (7, 8, 9, 0), (5, 5, 5, 0)),
+        hm.ru_entry(1500, True, True, 4, (10, 11, 12, 13), (2, 2, 2, 2)),
+    ]
+    # a gain of 64 saturates nearly every LLR, so the boundary tones carry saturation events
+    scenario = new_scenario("ppdu_boundary", first_table, 0x4000)
+    first, second = rayleigh(rng, 300.0), rayleigh(rng, 300.0)
+
+    # first ppdu before any bank: every tone misses its channel, and the last one has no tlast
+    beats, _ = boundary_symbol(scenario, rng, first, last=False, mark=True, ppdu=True)
+    scenario.sync(2)
+    scenario.data(beats)
+    scenario.channel(hm.ChannelBeats.channel_set(first, 16))
+
+    # second ppdu right behind it, swapping in the first set
+    scenario.data(*boundary_symbol(scenario, rng, first, mark=True, ppdu=True))
+    counter_reads(scenario)
+    scenario.write(hm.A_GAIN, 0x2000)
+    scenario.write(hm.A_CLIP, 0x30)
+    scenario.write_ru(second_table)
+    scenario.commit()
+    scenario.read(hm.A_CTRL)
+    scenario.channel(hm.ChannelBeats.channel_set(second, 16))
+    scenario.data(*boundary_symbol(scenario, rng, first, 3000, last=False))
+
+    # third ppdu starts inside the cut symbol, with a swap and the commit
+    scenario.data(*boundary_symbol(scenario, rng, second, mark=True, ppdu=True))
+    counter_reads(scenario)
+    scenario.read(hm.A_CTRL)
+    scenario.data(*boundary_symbol(scenario, rng, second, mark=True))
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
 SCENARIOS = {
     "qpsk_ppdu": qpsk_ppdu,
     "backpressure": backpressure,
@@ -496,4 +590,6 @@ SCENARIOS = {
     "midamble_swap_frozen": midamble_swap_frozen,
     "commit_midamble": commit_midamble,
     "idle_tables": idle_tables,
+    "noise_free_all": noise_free_all,
+    "ppdu_boundary": ppdu_boundary,
 }

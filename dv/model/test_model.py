@@ -751,6 +751,44 @@ def noise_free_scenario_decodes():
 
 
 @test
+def noise_free_all_decodes_every_constellation():
+    scenario = scenarios.noise_free_all(1)
+    assert all(bits is not None for bits in scenario.sent_bits)
+    samples = np.concatenate([beats.y for beats in scenario.data_beats])
+    assert np.abs(samples).max() < 2047
+    codes, streams = set(), set()
+    for beats, out, sent in zip(scenario.data_beats, scenario.llr_beats, scenario.sent_bits):
+        modulation, counts = scenarios.tone_config(scenario)
+        kept = out.keep & ~out.no_channel[:, None, None]
+        assert np.array_equal((out.llr < 0)[kept], (sent == 1)[kept])
+        active = ~beats.skip
+        codes |= set(np.unique(modulation[active][out.lane_valid[active]]).tolist())
+        streams |= set(counts[active].tolist())
+    assert codes == set(range(7)) and streams == {1, 2, 3, 4}
+
+
+@test
+def ppdu_boundary_events_and_counters():
+    scenario = scenarios.ppdu_boundary(1)
+    model = scenario.model
+    assert not any(bank.overflow.any() for bank in model.banks if bank.overflow is not None)
+    first, second, cut, third, fourth = scenario.llr_beats
+    assert first.no_channel.all() and first.last[-1] and not cut.last[-1]
+    for start in (second, third):
+        assert start.ppdu[0] and start.saturated[0] and start.clipped[0]
+    assert cut.saturated[-1] and cut.clipped[-1]
+
+    # the first ppdu as read during the second, the second as read during the third, the third at the end
+    lines = scenario.commands
+    assert "read 140 00000001 ffffffff 0" in lines and "read 150 00000001 ffffffff 0" in lines
+    assert "read 154 00001000 ffffffff 0" in lines and "read 14c 00000000 ffffffff 0" in lines
+    assert model.last_counters[:6] == [2, 4096 + 3000, 1, 1, 0, 0]
+    assert model.counters[:6] == [2, 2 * 4096, 0, 1, 1, 1]
+    assert model.last_counters[hm.C_CLIPS] == int(second.clipped.sum() + cut.clipped.sum())
+    assert model.counters[hm.C_SATURATIONS] == int(third.saturated.sum() + fourth.saturated.sum())
+
+
+@test
 def control_scenarios():
     scenario = scenarios.registers(1)
     lines = scenario.commands

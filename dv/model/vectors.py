@@ -33,9 +33,10 @@ class Scenario:
         self.commands.append(f"write {address:03x} {data & 0xFFFFFFFF:08x} {strobe:x} {int(error)}")
         return error
 
-    def read(self, address):
+    def read(self, address, mask=0xFFFFFFFF):
+        """mask: bits the caller expects to be exact at this point, on top of the model's own mask."""
         data, error = self.model.read(address)
-        mask = self.model.read_mask(address) if data is not None else 0
+        mask = self.model.read_mask(address) & mask if data is not None else 0
         self.commands.append(f"read {address:03x} {(data or 0) & mask:08x} {mask:08x} {int(error)}")
         return data, error
 

@@ -58,6 +58,8 @@ SCENARIOS = {
     ],
     "commit_midamble": [Phase("commit_midamble", ready="boundary")],
     "idle_tables": [Phase("idle_tables", ready="random")],
+    "noise_free_all": [Phase("noise_free_all", hard=True, throughput=True)],
+    "ppdu_boundary": [Phase("ppdu_boundary"), Phase("ppdu_boundary", ready="boundary")],
 }
 
 
