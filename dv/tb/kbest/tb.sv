@@ -1,6 +1,7 @@
 module kbest_bench
   import hsd_pkg::*;
   import hsd_kbest_pkg::*;
+  import tb_util_pkg::*;
 #(
     parameter int    LEVEL = 0,
     parameter int    K     = 16,
@@ -53,22 +54,10 @@ module kbest_bench
   );
 
   initial begin
-    string dir;
-    int fd;
     passed = 0;
     failed = 0;
-    if (!$value$plusargs("vecdir=%s", dir)) $fatal(1, "%s: +vecdir missing", NAME);
-    fd = $fopen({dir, "/", NAME, ".txt"}, "r");
-    if (fd == 0) $fatal(1, "%s: no vector file in %s", NAME, dir);
-    if ($fscanf(fd, "%d", tone_count) != 1) $fatal(1, "%s: bad header", NAME);
-    tones = new[tone_count];
-    for (int tone = 0; tone < tone_count; tone++) begin
-      tones[tone] = new[TONE_TOKENS];
-      for (int token = 0; token < TONE_TOKENS; token++) begin
-        if ($fscanf(fd, "%d", tones[tone][token]) != 1) $fatal(1, "%s: short vector file", NAME);
-      end
-    end
-    $fclose(fd);
+    tones = read_tokens(vector_path(NAME), TONE_TOKENS);
+    tone_count = tones.size();
   end
 
   function automatic child_list_t list_of(int tone, int list);
@@ -183,15 +172,15 @@ endmodule
 
 module tb;
 
+  import tb_util_pkg::*;
+
   logic   clk;
   logic   rst_n;
   logic   freeze;
   longint live;
-  longint cycle;
-  int     freeze_left;
-  int     passed      [2];
-  int     failed      [2];
-  logic   done        [2];
+  int     passed [2];
+  int     failed [2];
+  logic   done   [2];
 
   kbest_bench #(
       .LEVEL(5),
@@ -220,46 +209,22 @@ module tb;
       .done(done[1])
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
 
-  // reset at the start and once in mid-traffic, random freeze bursts
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    rst_n <= !(cycle < 4 || (cycle >= 1200 && cycle < 1203));
-    if (rst_n && !freeze) live <= live + 1;
-    if (freeze_left > 0) begin
-      freeze <= 1'b1;
-      freeze_left <= freeze_left - 1;
-    end else if ($urandom_range(99) < 8) begin
-      freeze <= 1'b1;
-      freeze_left <= $urandom_range(5);
-    end else begin
-      freeze <= 1'b0;
-    end
-    if (cycle > 100000) $fatal(1, "watchdog: no end after %0d cycles", cycle);
-  end
-
-  // every tone sent is either checked or dropped by the mid-traffic reset
-  task automatic account(int checked, int lost, int sent, inout int total_passed, inout int total_failed);
-    if (checked + lost == sent && checked > 0) total_passed++;
-    else begin
-      total_failed++;
-      $error("%0d tones checked and %0d lost in reset of %0d sent", checked, lost, sent);
-    end
-  endtask
+  tb_harness #(
+      .MID_RESET_START (1200),
+      .MID_RESET_CYCLES(3),
+      .WATCHDOG_CYCLES (100000)
+  ) harness (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .freeze(freeze),
+      .live  (live)
+  );
 
   initial begin
     int total_passed;
     int total_failed;
     void'($urandom(1));
-    cycle = 0;
-    live = 0;
-    rst_n = 1'b0;
-    freeze = 1'b0;
-    freeze_left = 0;
     repeat (10) @(posedge clk);
     wait (done[0] && done[1]);
     repeat (4) @(posedge clk);
@@ -271,9 +236,7 @@ module tb;
       total_passed += passed[bench];
       total_failed += failed[bench];
     end
-    $display("%0d passed, %0d failed", total_passed, total_failed);
-    if (total_failed != 0 || total_passed == 0) $fatal(1, "k-best test failed");
-    $finish;
+    finish_run(total_passed, total_failed, "k-best");
   end
 
 endmodule

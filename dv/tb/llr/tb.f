@@ -1,3 +1,4 @@
 rtl/hsd_pkg.sv
 rtl/hsd_llr.sv
+dv/tb/common/tb_util_pkg.sv
 dv/tb/llr/tb.sv

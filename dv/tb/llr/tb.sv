@@ -1,5 +1,6 @@
 module tb;
   import hsd_pkg::*;
+  import tb_util_pkg::*;
 
   typedef struct packed {
     survivor_t [K_BEST-1:0] survivors;
@@ -20,22 +21,16 @@ module tb;
   logic                     out_valid;
   llr_beat_t                beat;
 
-  logic       [INPUT_W-1:0] inputs                      [MAX_CASES];
-  logic       [ BEAT_W-1:0] expected                    [MAX_CASES];
+  logic       [INPUT_W-1:0] inputs              [MAX_CASES];
+  logic       [ BEAT_W-1:0] expected            [MAX_CASES];
   int                       case_count;
   string                    vecdir;
-
-  // expected occupancy of each stage
-  bit                       model_valid                 [LLR_DEPTH];
-  int                       model_index                 [LLR_DEPTH];
 
   int                       passed = 0;
   int                       failed = 0;
   int                       next_case = 0;
   int                       cycle = 0;
-  int                       discarded = 0;
   bit                       output_fresh = 1'b0;
-  logic       [       31:0] random_state = 32'h6b8b4567;
 
   hsd_llr dut (
       .i_clk          (clk),
@@ -59,48 +54,31 @@ module tb;
 
   always #5 clk = ~clk;
 
-  function automatic logic [31:0] next_random();
-    random_state ^= random_state << 13;
-    random_state ^= random_state >> 17;
-    random_state ^= random_state << 5;
-    return random_state;
-  endfunction
-
-  function automatic bit percent(int chance);
-    return (next_random() % 100) < chance;
-  endfunction
+  xorshift_random random = new(32'h6b8b4567);
+  stage_line #(LLR_DEPTH) stages = new();
 
   // the model stage line moves exactly when the design's should
   task automatic advance_model();
     output_fresh = rst_n && !freeze;
     if (!rst_n) begin
-      // the last stage was presented, and checked, before the reset
-      for (int s = 0; s < LLR_DEPTH; s++) begin
-        if (model_valid[s] && s < LLR_DEPTH - 1) discarded++;
-        model_valid[s] = 1'b0;
-      end
+      stages.flush();
     end else if (!freeze) begin
-      for (int s = LLR_DEPTH - 1; s > 0; s--) begin
-        model_valid[s] = model_valid[s-1];
-        model_index[s] = model_index[s-1];
-      end
-      model_valid[0] = valid;
-      model_index[0] = next_case;
+      stages.shift(valid, next_case);
       if (valid) next_case++;
     end
   endtask
 
   task automatic check_output();
-    if (out_valid !== model_valid[LLR_DEPTH-1]) begin
-      $error("cycle %0d: o_valid %b, expected %b", cycle, out_valid, model_valid[LLR_DEPTH-1]);
+    if (out_valid !== stages.last_valid()) begin
+      $error("cycle %0d: o_valid %b, expected %b", cycle, out_valid, stages.last_valid());
       failed++;
     end else if (out_valid) begin
       // a frozen output is checked again but counted once
-      if (beat === expected[model_index[LLR_DEPTH-1]]) begin
+      if (beat === expected[stages.last_index()]) begin
         if (output_fresh) passed++;
       end else begin
-        $error("case %0d: beat mismatch\n  got  %h\n  want %h", model_index[LLR_DEPTH-1], beat,
-               expected[model_index[LLR_DEPTH-1]]);
+        $error("case %0d: beat mismatch\n  got  %h\n  want %h", stages.last_index(), beat,
+               expected[stages.last_index()]);
         failed++;
       end
     end
@@ -110,9 +88,9 @@ module tb;
   task automatic run_cycle(input bit reset, input int valid_chance, input int freeze_chance);
     @(negedge clk);
     rst_n = !reset;
-    freeze = !reset && percent(freeze_chance);
-    valid = !reset && next_case < case_count && percent(valid_chance);
-    stimulus = valid ? llr_input_t'(inputs[next_case]) : llr_input_t'(inputs[next_random()%case_count]);
+    freeze = !reset && random.percent(freeze_chance);
+    valid = !reset && next_case < case_count && random.percent(valid_chance);
+    stimulus = valid ? llr_input_t'(inputs[next_case]) : llr_input_t'(inputs[random.next()%case_count]);
     @(posedge clk);
     advance_model();
     #1;
@@ -122,18 +100,10 @@ module tb;
   endtask
 
   initial begin
-    if (!$value$plusargs("vecdir=%s", vecdir)) $fatal(1, "+vecdir=DIR is required");
-    begin
-      int count_file;
-      count_file = $fopen({vecdir, "/count.txt"}, "r");
-      if (count_file == 0) $fatal(1, "cannot open %s/count.txt", vecdir);
-      if ($fscanf(count_file, "%d", case_count) != 1) $fatal(1, "bad count.txt");
-      $fclose(count_file);
-    end
-    if (case_count < 1 || case_count > MAX_CASES) $fatal(1, "case count %0d out of range", case_count);
+    vecdir = vector_dir();
+    case_count = read_count(vecdir, MAX_CASES);
     $readmemh({vecdir, "/inputs.hex"}, inputs, 0, case_count - 1);
     $readmemh({vecdir, "/expect.hex"}, expected, 0, case_count - 1);
-    for (int s = 0; s < LLR_DEPTH; s++) model_valid[s] = 1'b0;
 
     // reset, then a beat in the first cycle after it
     repeat (3) run_cycle(1'b1, 0, 0);
@@ -155,13 +125,8 @@ module tb;
     // drain
     repeat (LLR_DEPTH + 4) run_cycle(1'b0, 0, 0);
 
-    if (passed + discarded != case_count) begin
-      $error("%0d cases sent, %0d checked, %0d discarded by reset", case_count, passed + failed, discarded);
-      failed++;
-    end
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed > 0 || passed == 0) $fatal(1, "llr test failed");
-    $finish;
+    if (!tones_accounted(passed, stages.discarded, case_count)) failed++;
+    finish_run(passed, failed, "llr");
   end
 
 endmodule

@@ -3,4 +3,5 @@ rtl/hsd_sincos_table.sv
 rtl/hsd_rsqrt_table.sv
 rtl/hsd_rotate_setup.sv
 rtl/hsd_rotate.sv
+dv/tb/common/tb_util_pkg.sv
 dv/tb/rotate/tb.sv

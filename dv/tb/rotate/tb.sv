@@ -1,5 +1,6 @@
 module tb;
   import hsd_pkg::*;
+  import tb_util_pkg::*;
 
   localparam int JOB_W = $bits(tone_job_t);
   localparam int RESULT_W = N_LEVEL * $bits(level_row_t) + $bits(llr_side_t);
@@ -15,22 +16,16 @@ module tb;
   level_row_t [ N_LEVEL-1:0] rows;
   llr_side_t                 side;
 
-  logic       [   JOB_W-1:0] jobs                        [    MAX_JOBS];
-  logic       [RESULT_W-1:0] expected                    [    MAX_JOBS];
+  logic       [   JOB_W-1:0] jobs                [MAX_JOBS];
+  logic       [RESULT_W-1:0] expected            [MAX_JOBS];
   int                        job_count;
   string                     vecdir;
-
-  // expected occupancy of each stage
-  bit                        model_valid                 [ROTATE_DEPTH];
-  int                        model_index                 [ROTATE_DEPTH];
 
   int                        passed = 0;
   int                        failed = 0;
   int                        next_job = 0;
   int                        cycle = 0;
-  int                        discarded = 0;
   bit                        output_fresh = 1'b0;
-  logic       [        31:0] random_state = 32'h2545f491;
 
   hsd_rotate dut (
       .i_clk   (clk),
@@ -53,33 +48,16 @@ module tb;
 
   always #5 clk = ~clk;
 
-  function automatic logic [31:0] next_random();
-    random_state ^= random_state << 13;
-    random_state ^= random_state >> 17;
-    random_state ^= random_state << 5;
-    return random_state;
-  endfunction
-
-  function automatic bit percent(int chance);
-    return (next_random() % 100) < chance;
-  endfunction
+  xorshift_random random = new(32'h2545f491);
+  stage_line #(ROTATE_DEPTH) stages = new();
 
   // the model stage line moves exactly when the design's should
   task automatic advance_model();
     output_fresh = rst_n && !freeze;
     if (!rst_n) begin
-      // the last stage was presented, and checked, before the reset
-      for (int s = 0; s < ROTATE_DEPTH; s++) begin
-        if (model_valid[s] && s < ROTATE_DEPTH - 1) discarded++;
-        model_valid[s] = 1'b0;
-      end
+      stages.flush();
     end else if (!freeze) begin
-      for (int s = ROTATE_DEPTH - 1; s > 0; s--) begin
-        model_valid[s] = model_valid[s-1];
-        model_index[s] = model_index[s-1];
-      end
-      model_valid[0] = valid;
-      model_index[0] = next_job;
+      stages.shift(valid, next_job);
       if (valid) next_job++;
     end
   endtask
@@ -87,16 +65,16 @@ module tb;
   task automatic check_output();
     logic [RESULT_W-1:0] actual;
     actual = {rows, side};
-    if (out_valid !== model_valid[ROTATE_DEPTH-1]) begin
-      $error("cycle %0d: o_valid %b, expected %b", cycle, out_valid, model_valid[ROTATE_DEPTH-1]);
+    if (out_valid !== stages.last_valid()) begin
+      $error("cycle %0d: o_valid %b, expected %b", cycle, out_valid, stages.last_valid());
       failed++;
     end else if (out_valid) begin
       // a frozen output is checked again but counted once
-      if (actual === expected[model_index[ROTATE_DEPTH-1]]) begin
+      if (actual === expected[stages.last_index()]) begin
         if (output_fresh) passed++;
       end else begin
-        $error("job %0d: result mismatch\n  got  %h\n  want %h", model_index[ROTATE_DEPTH-1], actual,
-               expected[model_index[ROTATE_DEPTH-1]]);
+        $error("job %0d: result mismatch\n  got  %h\n  want %h", stages.last_index(), actual,
+               expected[stages.last_index()]);
         failed++;
       end
     end
@@ -106,9 +84,9 @@ module tb;
   task automatic run_cycle(input bit reset, input int valid_chance, input int freeze_chance);
     @(negedge clk);
     rst_n = !reset;
-    freeze = !reset && percent(freeze_chance);
-    valid = !reset && next_job < job_count && percent(valid_chance);
-    job = valid ? tone_job_t'(jobs[next_job]) : tone_job_t'(jobs[next_random()%job_count]);
+    freeze = !reset && random.percent(freeze_chance);
+    valid = !reset && next_job < job_count && random.percent(valid_chance);
+    job = valid ? tone_job_t'(jobs[next_job]) : tone_job_t'(jobs[random.next()%job_count]);
     @(posedge clk);
     advance_model();
     #1;
@@ -118,18 +96,10 @@ module tb;
   endtask
 
   initial begin
-    if (!$value$plusargs("vecdir=%s", vecdir)) $fatal(1, "+vecdir=DIR is required");
-    begin
-      int count_file;
-      count_file = $fopen({vecdir, "/count.txt"}, "r");
-      if (count_file == 0) $fatal(1, "cannot open %s/count.txt", vecdir);
-      if ($fscanf(count_file, "%d", job_count) != 1) $fatal(1, "bad count.txt");
-      $fclose(count_file);
-    end
-    if (job_count < 1 || job_count > MAX_JOBS) $fatal(1, "job count %0d out of range", job_count);
+    vecdir = vector_dir();
+    job_count = read_count(vecdir, MAX_JOBS);
     $readmemh({vecdir, "/jobs.hex"}, jobs, 0, job_count - 1);
     $readmemh({vecdir, "/expect.hex"}, expected, 0, job_count - 1);
-    for (int s = 0; s < ROTATE_DEPTH; s++) model_valid[s] = 1'b0;
 
     // reset, then a tone in the first cycle after it
     repeat (3) run_cycle(1'b1, 0, 0);
@@ -151,13 +121,8 @@ module tb;
     // drain
     repeat (ROTATE_DEPTH + 4) run_cycle(1'b0, 0, 0);
 
-    if (passed + discarded != job_count) begin
-      $error("%0d jobs sent, %0d checked, %0d discarded by reset", job_count, passed + failed, discarded);
-      failed++;
-    end
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed > 0 || passed == 0) $fatal(1, "rotate test failed");
-    $finish;
+    if (!tones_accounted(passed, stages.discarded, job_count)) failed++;
+    finish_run(passed, failed, "rotate");
   end
 
 endmodule

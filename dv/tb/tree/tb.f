@@ -5,4 +5,6 @@ rtl/hsd_kbest_step.sv
 rtl/hsd_kbest.sv
 rtl/hsd_enum.sv
 rtl/hsd_tree.sv
+dv/tb/common/tb_util_pkg.sv
+dv/tb/common/tb_harness.sv
 dv/tb/tree/tb.sv

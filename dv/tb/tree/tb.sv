@@ -2,6 +2,7 @@ module tb;
 
   import hsd_pkg::*;
   import hsd_kbest_pkg::*;
+  import tb_util_pkg::*;
 
   localparam int K = K_BEST;
   localparam int ROW_TOKENS = 12;
@@ -17,8 +18,6 @@ module tb;
   logic                     rst_n;
   logic                     freeze;
   longint                   live;
-  longint                   cycle;
-  int                       freeze_left;
   int                       passed;
   int                       failed;
 
@@ -49,20 +48,8 @@ module tb;
   );
 
   initial begin
-    string dir;
-    int fd;
-    if (!$value$plusargs("vecdir=%s", dir)) $fatal(1, "+vecdir missing");
-    fd = $fopen({dir, "/tree.txt"}, "r");
-    if (fd == 0) $fatal(1, "no vector file in %s", dir);
-    if ($fscanf(fd, "%d", tone_count) != 1) $fatal(1, "bad header");
-    tones = new[tone_count];
-    for (int tone = 0; tone < tone_count; tone++) begin
-      tones[tone] = new[TONE_TOKENS];
-      for (int token = 0; token < TONE_TOKENS; token++) begin
-        if ($fscanf(fd, "%d", tones[tone][token]) != 1) $fatal(1, "short vector file");
-      end
-    end
-    $fclose(fd);
+    tones = read_tokens(vector_path("tree"), TONE_TOKENS);
+    tone_count = tones.size();
   end
 
   function automatic level_row_t row_of(int tone, int level);
@@ -158,26 +145,14 @@ module tb;
     end
   end
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    rst_n <= cycle >= 4;
-    if (rst_n && !freeze) live <= live + 1;
-    if (freeze_left > 0) begin
-      freeze <= 1'b1;
-      freeze_left <= freeze_left - 1;
-    end else if ($urandom_range(99) < 8) begin
-      freeze <= 1'b1;
-      freeze_left <= $urandom_range(5);
-    end else begin
-      freeze <= 1'b0;
-    end
-    if (cycle > 20000) $fatal(1, "watchdog: no end after %0d cycles", cycle);
-  end
+  tb_harness #(
+      .WATCHDOG_CYCLES(20000)
+  ) harness (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .freeze(freeze),
+      .live  (live)
+  );
 
   initial begin
     void'($urandom(1));
@@ -185,19 +160,12 @@ module tb;
     failed = 0;
     next_tone = 0;
     checked = 0;
-    cycle = 0;
-    live = 0;
-    rst_n = 1'b0;
-    freeze = 1'b0;
-    freeze_left = 0;
     dut_valid = 1'b0;
     repeat (10) @(posedge clk);
     wait (next_tone == tone_count && !dut_valid && pending.size() == 0);
     repeat (4) @(posedge clk);
-    tally(checked == tone_count, $sformatf("%0d of %0d tones checked", checked, tone_count), -1, -1);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0 || passed == 0) $fatal(1, "tree test failed");
-    $finish;
+    account(checked, 0, tone_count, passed, failed);
+    finish_run(passed, failed, "tree");
   end
 
 endmodule
