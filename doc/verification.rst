@@ -359,11 +359,11 @@ before it.
 Status
 ------
 
-The testbench runs in both simulators against the design and the model. In
-the four-state simulator every phase of every scenario passes, 742,353 checks
-in all. Every LLR beat matched the model, every one of 356,747 tones gave a
-latency of 322 cycles, and 43 symbols passed at full rate in ``4096 + L``
-cycles. In Verilator the run stops in ``min_noise`` at an assertion inside the
-tree, so the later scenarios were run there one at a time. No scenario yet
-meets a swap with a channel set's first beat in one cycle (DR-6) or covers
-DR-12, DR-14 or the deadline.
+``make test`` runs the testbench in both simulators against the design and
+the model. Every phase of every scenario passes in both, 742,353 checks in
+the four-state simulator and 742,379 in Verilator (the random stall patterns
+differ). Every LLR beat matched the model, every one of about 356,750 tones
+gave a latency of 322 cycles, and 42 to 43 symbols passed at full rate in
+``4096 + L`` cycles. No scenario yet meets a swap with a channel set's first
+beat in one cycle (DR-6, covered by the chstore testbench), and none covers
+the deadline timers at the top level (covered by the egress testbench).
