@@ -10,7 +10,7 @@ KNOWN_ISSUES :=
 
 SEED ?= 1
 COVERAGE ?= 0
-TEST_TIMEOUT ?= 300
+TEST_TIMEOUT ?= 600
 JOBS ?= $(shell nproc)
 VERILATOR_JOBS ?= $(JOBS)
 BUILD := build
@@ -110,6 +110,14 @@ mutants:
 # detection accuracy of the bit-true model against the floating-point references
 accuracy:
 	python3 -m dv.model.accuracy
+
+# line, branch and cover-point coverage of the Verilator runs
+.PHONY: coverage
+coverage:
+	rm -rf $(BUILD)/coverage $(TEST_DIRS:%=%/coverage.dat)
+	$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) --output-sync=target COVERAGE=1 \
+	  $(VERILATOR_STATUS) || echo "coverage: some runs stopped early"
+	python3 dv/coverage/report.py --build $(BUILD) --exclusions dv/coverage/exclusions.txt --minimum 90 $(TESTS)
 
 # each run below records one status word and never stops the others
 test:

@@ -57,7 +57,7 @@ the ports and registers, `doc/numerics.rst` the arithmetic, and
 
 The test command is
 
-    make lint test elab mutants
+    make lint test elab coverage mutants
 
 It needs Verilator, slang, Verible, Python 3 with NumPy, and the simulator
 and synthesis tools listed in `tools/README.rst`. `.ci/run` installs the
@@ -84,13 +84,23 @@ RTL matches the model bit for bit on every top-level scenario, but the
 20,000-tone accuracy runs have not been made through the RTL.
 
 Of the 30 mutants, 28 are caught by their tests and two survive as waived,
-each with its reason in the table (`mutants`).
+each with its reason in the table (`mutants`). Line and branch coverage of
+the RTL over all Verilator runs is 99.9 and 98.7 percent after the exclusions
+in `dv/coverage/exclusions.txt`, and 97.1 and 97.5 percent before them
+(`coverage`).
 
 ## Known issues
 
 - Synthesis of the full build (`make synth`), layout of the reduced build
-  (`make pnr`), the coverage and formal targets, and the netlist checks are
-  not built yet.
+  (`make pnr`), the formal proofs and their SVA runs, and the netlist checks
+  are not built yet.
+- No test reaches the saturation branches of the QR's roundings
+  (`hsd_sqr_round`, `hsd_sqr_merge`), the distance clamps of the enumerator
+  or the positive saturation of the derotated sample, and none shows them
+  unreachable. Two cover points of the top-level testbench (a swap refusing a
+  channel beat, a data beat held by the channel port) and two RTL cover
+  properties (a one-beat channel set, the walk reaching entry 255) are not
+  hit.
 - The RU walk can give wrong RU fields to the tones of a symbol cut short by
   framing errors when two PPDU starts that both apply a commit arrive within
   two beats, or when a table whose entry 1 starts at tone 0 is followed by
