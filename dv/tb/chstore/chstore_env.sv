@@ -193,6 +193,7 @@ module chstore_env
   int data_gap_percent;
   bit commit_enable;
   bit degenerate_tables;
+  bit staircase_tables;
   bit storm;
 
   // channel driver
@@ -418,6 +419,10 @@ module chstore_env
     if (index == 1) begin
       entry.first_tone = degenerate_tables ? '0 : TONE_W'(1 + draw(host_rng, TONES - 1));
     end
+    if (staircase_tables && index > 0) begin
+      entry.first_tone = TONE_W'(index - 1);
+      entry.last = index == RU_ENTRIES - 1;
+    end
     return entry;
   endfunction
 
@@ -432,6 +437,7 @@ module chstore_env
   bit data_in_symbol;
   int data_tone;
   int walk_index;
+  longint last_ppdu_accept;
   logic [SYMCNT_W-1:0] symbol_number;
   logic [SYMCNT_W-1:0] symbol_next;
   logic [PHASE_W-1:0] symbol_phase;
@@ -442,6 +448,9 @@ module chstore_env
     longint    accepted;
     tone_job_t job;
     tone_tag_t tag;
+    int        walk;
+    logic      copy;
+    bit        copy_valid;
   } expect_t;
 
   expect_t expected[$];
@@ -455,6 +464,22 @@ module chstore_env
   int waits_seen;
   int no_channel_tones;
   int tones_checked;
+  int walk_limited;
+  int chained_commits;
+
+  // ru fields of a tone at a walk position
+  function automatic void set_ru_fields(inout expect_t entry);
+    ru_entry_t ru;
+    ru = entry.copy_valid ? ru_table[entry.copy][entry.walk] : '0;
+    for (int lane = 0; lane < N_STREAM; lane++) begin
+      entry.job.lane_valid[lane] = !entry.tag.skip && ru.active && lane <= int'(ru.streams_minus_one);
+    end
+    entry.job.streams_minus_one = ru.streams_minus_one;
+    entry.job.modulation = ru.modulation;
+    entry.tag.ru_index = entry.copy_valid ? RU_IDX_W'(entry.walk) : '0;
+    entry.tag.lane_valid = entry.job.lane_valid;
+    entry.tag.user = ru.user;
+  endfunction
 
   function automatic longint pair_arrival(input int set_id, input int tone);
     if (!arrival.exists(set_id)) begin
@@ -483,6 +508,7 @@ module chstore_env
     data_in_symbol = 1'b0;
     data_tone = 0;
     walk_index = 0;
+    last_ppdu_accept = -1000;
     symbol_number = '0;
     symbol_next = '0;
     expected.delete();
@@ -527,7 +553,6 @@ module chstore_env
     bit backlog;
     longint ready_at;
     expect_t entry;
-    ru_entry_t ru;
     qr_slot_t slot;
     longint last_arrival;
     bit surely_complete;
@@ -637,35 +662,41 @@ module chstore_env
             symbol_slope = data_tuser[DU_SLOPE+:SLOPE_W];
             walk_index = 0;
           end
+          // the table of a ppdu start is readable until the next one, one entry per cycle from entry 0, so a tone
+          // accepted k cycles after its ppdu start, one cycle before the next, cannot reach entry k
+          if (ppdu) begin
+            if (expected.size() > 0 && expected[$].accepted == cycle - 1 &&
+                longint'(expected[$].walk) == cycle - last_ppdu_accept) begin
+              expected[$].walk--;
+              set_ru_fields(expected[$]);
+              walk_limited++;
+            end
+            last_ppdu_accept = cycle;
+          end
           if (!ru_table[copy][walk_index].last && walk_index != RU_ENTRIES - 1 &&
               tone >= int'(ru_table[copy][walk_index+1].first_tone)) begin
             walk_index++;
           end
-          ru = copy_valid ? ru_table[copy][walk_index] : '0;
 
           entry.accepted = cycle;
           entry.job.record = channel ? qr_record(set_beats[set_id][tone]) : '0;
           entry.job.no_channel = !channel;
           entry.job.clip = tone_clip;
           entry.job.gain = tone_gain;
-          for (int lane = 0; lane < N_STREAM; lane++) begin
-            entry.job.lane_valid[lane] = !data_tuser[DU_SKIP] && ru.active && lane <= int'(ru.streams_minus_one);
-          end
-          entry.job.streams_minus_one = ru.streams_minus_one;
-          entry.job.modulation = ru.modulation;
           entry.job.slope = symbol_slope;
           entry.job.phase = symbol_phase;
           entry.job.tone = TONE_W'(tone);
           entry.job.y = data_tdata;
           entry.tag.no_channel = !channel;
           entry.tag.ppdu_start = ppdu;
-          entry.tag.ru_index = copy_valid ? RU_IDX_W'(walk_index) : '0;
-          entry.tag.lane_valid = entry.job.lane_valid;
-          entry.tag.user = ru.user;
           entry.tag.symbol = symbol_number;
           entry.tag.tone = TONE_W'(tone);
           entry.tag.last_tone = data_tlast || tone == TONES - 1;
           entry.tag.skip = data_tuser[DU_SKIP];
+          entry.walk = walk_index;
+          entry.copy = copy;
+          entry.copy_valid = copy_valid;
+          set_ru_fields(entry);
           expected.push_back(entry);
           if (!channel) no_channel_tones++;
           data_in_symbol = !entry.tag.last_tone;
@@ -772,6 +803,12 @@ module chstore_env
         clip <= clip_shadow;
         commit_pending <= 1'b0;
         last_apply = cycle;
+        // a commit write completing in the apply cycle, the shadow is then the table just replaced
+        if (chained_commits > 0) begin
+          chained_commits--;
+          commit_pending <= 1'b1;
+          commit_cycle   <= cycle;
+        end
       end
       ru_read_data <= ru_read_enable ? ru_table[ru_active][ru_read_address] : ru_entry_t'({$urandom, $urandom});
       if (!commit_pending && !apply && cycle > last_apply + 8 &&
@@ -978,6 +1015,48 @@ module chstore_env
     wait_drained();
   endtask
 
+  // ppdu starts 1 to 4 beats apart, each applying a commit, on tables where every tone moves to the next entry
+  task automatic case_commit_chain(input int spacing, input bit staircase);
+    symbol_command_t command;
+    staircase_tables  = staircase;
+    degenerate_tables = !staircase;
+    commit_now();
+    command = symbol(1, 1, 0);
+    command.length = 1;
+    command.tlast_at = -1;
+    symbol_queue.push_back(command);
+    wait_drained();
+    commit_now();
+    chained_commits = 5;
+    for (int burst = 0; burst < 7; burst++) begin
+      command = symbol(1, 1, 0);
+      command.length = spacing;
+      command.tlast_at = -1;
+      symbol_queue.push_back(command);
+    end
+    symbol_queue.push_back(symbol(0, 0, 0));
+    wait_drained();
+    chained_commits   = 0;
+    staircase_tables  = 1'b0;
+    degenerate_tables = 1'b0;
+  endtask
+
+  // ppdu starts and plain starts 1 to 3 beats apart without commits
+  task automatic case_start_spacing(input bit staircase);
+    symbol_command_t command;
+    staircase_tables = staircase;
+    commit_now();
+    for (int burst = 0; burst < 12; burst++) begin
+      command = symbol(1, burst % 3 != 1, 0);
+      command.length = 1 + burst % 4;
+      command.tlast_at = -1;
+      symbol_queue.push_back(command);
+    end
+    symbol_queue.push_back(symbol(0, 0, 0));
+    wait_drained();
+    staircase_tables = 1'b0;
+  endtask
+
   task automatic case_ppdu_bursts();
     symbol_command_t command;
     ready_set();
@@ -1011,6 +1090,9 @@ module chstore_env
     data_gap_percent = 0;
     commit_enable = 1'b0;
     degenerate_tables = 1'b0;
+    staircase_tables = 1'b0;
+    chained_commits = 0;
+    walk_limited = 0;
     storm = 1'b0;
     channel_busy = 1'b0;
     data_busy = 1'b0;
@@ -1058,6 +1140,12 @@ module chstore_env
     case_freeze_sweep(TONES <= 256 ? 9 : 3);
     case_ppdu_bursts();
     case_ppdu_bursts_degenerate();
+    for (int spacing = 1; spacing <= 4; spacing++) begin
+      case_commit_chain(spacing, 1'b1);
+      case_commit_chain(spacing, 1'b0);
+    end
+    case_start_spacing(1'b1);
+    case_start_spacing(1'b0);
     for (int gap = 0; gap < 4; gap++) begin
       case_claim_behind_set(gap);
     end
@@ -1092,6 +1180,9 @@ module chstore_env
 
     $display("%s: %0d tones checked, %0d without channel, %0d swaps, longest wait for a swap %0d, backlog cycles %0d",
              NAME, tones_checked, no_channel_tones, swaps_seen, max_swap_wait, backlog_cycles);
+    $display("%s: %0d tones kept their entry because the next was never readable", NAME, walk_limited);
+    if (walk_limited > 0) pass();
+    else fail("no tone met the limit of a table read for a few cycles only");
     done = 1'b1;
   end
 
