@@ -246,8 +246,8 @@ Ports
 Verification
 ------------
 
-The testbench drives ``hsd_ingress``, which contains the store, through its
-ports from a model written from the interface specification. A fixed-delay
+The testbench drives ``hsd_ingress`` and ``hsd_chstore``, wired as in
+``hsd_top``, through the ingress ports from a model written from the interface specification. A fixed-delay
 stand-in replaces the QR and builds each record from its beat, so every
 record names the set and tone it came from. The model predicts each tone's
 job and tag, the event pulses, both TREADY signals and the bank states, and

@@ -2,7 +2,9 @@ module hsd_ingress
   import hsd_pkg::*;
 #(
     parameter  int TONE_COUNT = hsd_pkg::N_TONE,
-    localparam int SQR_TAG_W  = TONE_W + 1
+    localparam int SQR_TAG_W  = TONE_W + 1,
+    localparam int PAIR_W     = $clog2(TONE_COUNT / 2),
+    localparam int COUNT_W    = $clog2(TONE_COUNT / 2 + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,14 +23,29 @@ module hsd_ingress
     input  logic [DATA_TUSER_W-1:0] i_data_tuser,
     input  logic                    i_data_tlast,
 
-    // qr
-    output logic                               o_sqr_valid,
-    output logic    [N_RX*N_STREAM*CPLX_W-1:0] o_sqr_h,
-    output logic    [                NV_W-1:0] o_sqr_nv,
-    output logic    [           SQR_TAG_W-1:0] o_sqr_tag,
-    input  logic                               i_sqr_valid,
-    input  record_t                            i_sqr_record,
-    input  logic    [           SQR_TAG_W-1:0] i_sqr_tag,
+    // qr input
+    output logic                            o_sqr_valid,
+    output logic [N_RX*N_STREAM*CPLX_W-1:0] o_sqr_h,
+    output logic [                NV_W-1:0] o_sqr_nv,
+    output logic [           SQR_TAG_W-1:0] o_sqr_tag,
+
+    // channel store
+    output logic                              o_claim,
+    output logic    [       1:0]              o_discard,
+    output logic                              o_swap_request,
+    input  logic                              i_swap,
+    input  logic                              i_swap_ready,
+    input  logic                              i_claim_bank,
+    input  logic                              i_active_bank,
+    input  logic    [       1:0]              i_bank_live,
+    input  logic    [       1:0][COUNT_W-1:0] i_pairs_written,
+    input  logic                              i_write_backlog,
+    output logic                              o_read_enable,
+    output logic                              o_read_bank,
+    output logic    [PAIR_W-1:0]              o_read_pair,
+    output logic                              o_result_take,
+    output logic                              o_result_odd,
+    input  record_t                           i_record,
 
     // registers
     output logic                     o_ru_read_enable,
@@ -48,35 +65,15 @@ module hsd_ingress
     output tone_tag_t o_tag,
 
     // events and status
-    output logic            o_symbol_start,
-    output logic            o_ppdu_start_accept,
-    output logic            o_data_framing_error,
-    output logic            o_channel_framing_error,
-    output logic            o_set_done,
-    output logic            o_swap,
-    output logic            o_missing_channel,
-    output logic [1:0][2:0] o_bank_state,
-    output logic            o_active_bank
+    output logic o_symbol_start,
+    output logic o_ppdu_start_accept,
+    output logic o_data_framing_error,
+    output logic o_channel_framing_error,
+    output logic o_set_done,
+    output logic o_missing_channel
 );
 
-  localparam int PAIR_W = $clog2(TONE_COUNT / 2);
-  localparam int COUNT_W = $clog2(TONE_COUNT / 2 + 1);
-
-  logic claim;
-  logic [1:0] discard;
-  logic claim_bank;
-  logic swap_request;
   logic swap_accept;
-  logic swap_ready;
-  logic [1:0] bank_live;
-  logic [1:0][COUNT_W-1:0] pairs_written;
-  logic write_backlog;
-  logic read_enable;
-  logic read_bank;
-  logic [PAIR_W-1:0] read_pair;
-  logic result_take;
-  logic result_odd;
-  record_t record;
 
   hsd_ingress_channel #(
       .TONE_COUNT(TONE_COUNT)
@@ -89,9 +86,9 @@ module hsd_ingress
       .i_ch_tuser     (i_ch_tuser),
       .i_ch_tlast     (i_ch_tlast),
       .i_swap_accept  (swap_accept),
-      .i_claim_bank   (claim_bank),
-      .o_claim        (claim),
-      .o_discard      (discard),
+      .i_claim_bank   (i_claim_bank),
+      .o_claim        (o_claim),
+      .o_discard      (o_discard),
       .o_framing_error(o_channel_framing_error),
       .o_set_done     (o_set_done),
       .o_sqr_valid    (o_sqr_valid),
@@ -112,19 +109,19 @@ module hsd_ingress
       .i_data_tlast       (i_data_tlast),
       .i_stall_r          (i_stall_r),
       .i_freeze           (i_freeze),
-      .i_active_bank      (o_active_bank),
-      .i_bank_live        (bank_live),
-      .i_pairs_written    (pairs_written),
-      .i_swap_ready       (swap_ready),
-      .i_write_backlog    (write_backlog),
-      .o_swap_request     (swap_request),
+      .i_active_bank      (i_active_bank),
+      .i_bank_live        (i_bank_live),
+      .i_pairs_written    (i_pairs_written),
+      .i_swap_ready       (i_swap_ready),
+      .i_write_backlog    (i_write_backlog),
+      .o_swap_request     (o_swap_request),
       .o_swap_accept      (swap_accept),
-      .o_read_enable      (read_enable),
-      .o_read_bank        (read_bank),
-      .o_read_pair        (read_pair),
-      .o_result_take      (result_take),
-      .o_result_odd       (result_odd),
-      .i_record           (record),
+      .o_read_enable      (o_read_enable),
+      .o_read_bank        (o_read_bank),
+      .o_read_pair        (o_read_pair),
+      .o_result_take      (o_result_take),
+      .o_result_odd       (o_result_odd),
+      .i_record           (i_record),
       .o_ru_read_enable   (o_ru_read_enable),
       .o_ru_read_address  (o_ru_read_address),
       .i_ru_read_data     (i_ru_read_data),
@@ -140,41 +137,12 @@ module hsd_ingress
       .o_tag              (o_tag)
   );
 
-  hsd_chstore #(
-      .TONE_COUNT(TONE_COUNT)
-  ) u_store (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_claim        (claim),
-      .i_discard      (discard),
-      .i_swap_request (swap_request),
-      .o_swap         (o_swap),
-      .o_swap_ready   (swap_ready),
-      .o_claim_bank   (claim_bank),
-      .o_active_bank  (o_active_bank),
-      .o_bank_live    (bank_live),
-      .o_pairs_written(pairs_written),
-      .o_bank_state   (o_bank_state),
-      .i_write_valid  (i_sqr_valid),
-      .i_write_bank   (i_sqr_tag[TONE_W]),
-      .i_write_tone   (i_sqr_tag[TONE_W-1:0]),
-      .i_write_record (i_sqr_record),
-      .o_write_backlog(write_backlog),
-      .i_read_enable  (read_enable),
-      .i_read_bank    (read_bank),
-      .i_read_pair    (read_pair),
-      .i_result_take  (result_take),
-      .i_result_odd   (result_odd),
-      .i_freeze       (i_freeze),
-      .o_record       (record)
-  );
-
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n);
 
-  assert property (swap_accept == o_swap)
+  assert property (swap_accept == i_swap)
   else $error("hsd_ingress: data side and store disagree on a swap");
 `endif
 

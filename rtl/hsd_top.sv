@@ -42,6 +42,8 @@ module hsd_top
 );
 
   localparam int SQR_TAG_W = TONE_W + 1;
+  localparam int PAIR_W = $clog2(N_TONE / 2);
+  localparam int COUNT_W = $clog2(N_TONE / 2 + 1);
   localparam int SIDE_W = $bits(llr_side_t);
 
   if (LATENCY > LATENCY_MAX) begin : g_latency_check
@@ -49,71 +51,87 @@ module hsd_top
   end
 
   // qr
-  logic                                       sqr_in_valid;
-  logic       [N_RX*N_STREAM*CPLX_W-1:0]      sqr_in_h;
-  logic       [                NV_W-1:0]      sqr_in_nv;
-  logic       [           SQR_TAG_W-1:0]      sqr_in_tag;
-  logic                                       sqr_out_valid;
-  record_t                                    sqr_out_record;
-  logic       [           SQR_TAG_W-1:0]      sqr_out_tag;
-  logic                                       sqr_out_overflow;
+  logic                                               sqr_in_valid;
+  logic       [N_RX*N_STREAM*CPLX_W-1:0]              sqr_in_h;
+  logic       [                NV_W-1:0]              sqr_in_nv;
+  logic       [           SQR_TAG_W-1:0]              sqr_in_tag;
+  logic                                               sqr_out_valid;
+  record_t                                            sqr_out_record;
+  logic       [           SQR_TAG_W-1:0]              sqr_out_tag;
+  logic                                               sqr_out_overflow;
+
+  // channel store
+  logic                                               claim;
+  logic       [                     1:0]              discard;
+  logic                                               swap_request;
+  logic                                               swap_ready;
+  logic                                               claim_bank;
+  logic       [                     1:0]              bank_live;
+  logic       [                     1:0][COUNT_W-1:0] pairs_written;
+  logic                                               write_backlog;
+  logic                                               read_enable;
+  logic                                               read_bank;
+  logic       [              PAIR_W-1:0]              read_pair;
+  logic                                               result_take;
+  logic                                               result_odd;
+  record_t                                            record;
 
   // registers to ingress
-  logic                                       ru_read_enable;
-  logic       [            RU_IDX_W-1:0]      ru_read_address;
-  ru_entry_t                                  ru_read_data;
-  logic                                       ru_copy_valid;
-  logic       [              GAIN_W-1:0]      gain;
-  logic       [              CLIP_W-1:0]      clip;
-  logic       [          DEADLINE_W-1:0]      deadline;
+  logic                                               ru_read_enable;
+  logic       [            RU_IDX_W-1:0]              ru_read_address;
+  ru_entry_t                                          ru_read_data;
+  logic                                               ru_copy_valid;
+  logic       [              GAIN_W-1:0]              gain;
+  logic       [              CLIP_W-1:0]              clip;
+  logic       [          DEADLINE_W-1:0]              deadline;
 
   // flow control
-  logic                                       stall;
-  logic                                       stall_r;
-  logic                                       freeze_ingress;
-  logic                                       freeze_rotate;
-  logic       [             N_LEVEL-1:0]      freeze_tree;
-  logic                                       freeze_llr;
-  logic                                       freeze_egress;
+  logic                                               stall;
+  logic                                               stall_r;
+  logic                                               freeze_ingress;
+  logic                                               freeze_rotate;
+  logic       [             N_LEVEL-1:0]              freeze_tree;
+  logic                                               freeze_llr;
+  logic                                               freeze_egress;
 
   // boundary
-  logic                                       job_valid;
-  tone_job_t                                  job;
-  tone_tag_t                                  job_tag;
+  logic                                               job_valid;
+  tone_job_t                                          job;
+  tone_tag_t                                          job_tag;
 
   // input-side events and status
-  logic                                       symbol_start;
-  logic                                       ppdu_start_accept;
-  logic                                       data_framing_error;
-  logic                                       channel_framing_error;
-  logic                                       set_done;
-  logic                                       swap;
-  logic                                       missing_channel;
-  logic       [                     1:0][2:0] bank_state;
-  logic                                       active_bank;
+  logic                                               symbol_start;
+  logic                                               ppdu_start_accept;
+  logic                                               data_framing_error;
+  logic                                               channel_framing_error;
+  logic                                               set_done;
+  logic                                               swap;
+  logic                                               missing_channel;
+  logic       [                     1:0][        2:0] bank_state;
+  logic                                               active_bank;
 
   // detection
-  logic                                       rotate_valid;
-  level_row_t [             N_LEVEL-1:0]      rotate_rows;
-  llr_side_t                                  rotate_side;
-  logic                                       tree_valid;
-  survivor_t  [              K_BEST-1:0]      tree_survivors;
-  logic       [              SIDE_W-1:0]      tree_side;
-  logic                                       tree_overflow;
-  logic                                       llr_valid;
-  llr_beat_t                                  llr_beat;
-  logic                                       tag_valid;
-  tone_tag_t                                  tag;
+  logic                                               rotate_valid;
+  level_row_t [             N_LEVEL-1:0]              rotate_rows;
+  llr_side_t                                          rotate_side;
+  logic                                               tree_valid;
+  survivor_t  [              K_BEST-1:0]              tree_survivors;
+  logic       [              SIDE_W-1:0]              tree_side;
+  logic                                               tree_overflow;
+  logic                                               llr_valid;
+  llr_beat_t                                          llr_beat;
+  logic                                               tag_valid;
+  tone_tag_t                                          tag;
 
   // output-side events
-  logic                                       tone_out;
-  logic                                       saturation;
-  logic                                       clip_out;
-  logic                                       ppdu_tone_out;
-  logic                                       symbol_first_out;
-  logic                                       symbol_last_out;
-  logic                                       deadline_miss;
-  logic                                       timer_overflow;
+  logic                                               tone_out;
+  logic                                               saturation;
+  logic                                               clip_out;
+  logic                                               ppdu_tone_out;
+  logic                                               symbol_first_out;
+  logic                                               symbol_last_out;
+  logic                                               deadline_miss;
+  logic                                               timer_overflow;
 
   hsd_ingress u_ingress (
       .i_clk                  (i_clk),
@@ -132,9 +150,22 @@ module hsd_top
       .o_sqr_h                (sqr_in_h),
       .o_sqr_nv               (sqr_in_nv),
       .o_sqr_tag              (sqr_in_tag),
-      .i_sqr_valid            (sqr_out_valid),
-      .i_sqr_record           (sqr_out_record),
-      .i_sqr_tag              (sqr_out_tag),
+      .o_claim                (claim),
+      .o_discard              (discard),
+      .o_swap_request         (swap_request),
+      .i_swap                 (swap),
+      .i_swap_ready           (swap_ready),
+      .i_claim_bank           (claim_bank),
+      .i_active_bank          (active_bank),
+      .i_bank_live            (bank_live),
+      .i_pairs_written        (pairs_written),
+      .i_write_backlog        (write_backlog),
+      .o_read_enable          (read_enable),
+      .o_read_bank            (read_bank),
+      .o_read_pair            (read_pair),
+      .o_result_take          (result_take),
+      .o_result_odd           (result_odd),
+      .i_record               (record),
       .o_ru_read_enable       (ru_read_enable),
       .o_ru_read_address      (ru_read_address),
       .i_ru_read_data         (ru_read_data),
@@ -151,10 +182,34 @@ module hsd_top
       .o_data_framing_error   (data_framing_error),
       .o_channel_framing_error(channel_framing_error),
       .o_set_done             (set_done),
-      .o_swap                 (swap),
-      .o_missing_channel      (missing_channel),
-      .o_bank_state           (bank_state),
-      .o_active_bank          (active_bank)
+      .o_missing_channel      (missing_channel)
+  );
+
+  hsd_chstore u_chstore (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_claim        (claim),
+      .i_discard      (discard),
+      .i_swap_request (swap_request),
+      .o_swap         (swap),
+      .o_swap_ready   (swap_ready),
+      .o_claim_bank   (claim_bank),
+      .o_active_bank  (active_bank),
+      .o_bank_live    (bank_live),
+      .o_pairs_written(pairs_written),
+      .o_bank_state   (bank_state),
+      .i_write_valid  (sqr_out_valid),
+      .i_write_bank   (sqr_out_tag[TONE_W]),
+      .i_write_tone   (sqr_out_tag[TONE_W-1:0]),
+      .i_write_record (sqr_out_record),
+      .o_write_backlog(write_backlog),
+      .i_read_enable  (read_enable),
+      .i_read_bank    (read_bank),
+      .i_read_pair    (read_pair),
+      .i_result_take  (result_take),
+      .i_result_odd   (result_odd),
+      .i_freeze       (freeze_ingress),
+      .o_record       (record)
   );
 
   hsd_sqr #(

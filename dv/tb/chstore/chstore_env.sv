@@ -57,6 +57,22 @@ module chstore_env
   logic missing_channel;
   logic [1:0][2:0] bank_state;
   logic active_bank;
+  localparam int PAIR_W = $clog2(TONES / 2);
+  localparam int COUNT_W = $clog2(TONES / 2 + 1);
+  logic claim;
+  logic [1:0] discard;
+  logic swap_request;
+  logic swap_ready;
+  logic claim_bank;
+  logic [1:0] bank_live;
+  logic [1:0][COUNT_W-1:0] pairs_written;
+  logic write_backlog;
+  logic read_enable;
+  logic read_bank;
+  logic [PAIR_W-1:0] read_pair;
+  logic result_take;
+  logic result_odd;
+  record_t record;
 
   hsd_ingress #(
       .TONE_COUNT(TONES)
@@ -77,9 +93,22 @@ module chstore_env
       .o_sqr_h                (sqr_in_h),
       .o_sqr_nv               (sqr_in_nv),
       .o_sqr_tag              (sqr_in_tag),
-      .i_sqr_valid            (sqr_out_valid),
-      .i_sqr_record           (sqr_out_record),
-      .i_sqr_tag              (sqr_out_tag),
+      .o_claim                (claim),
+      .o_discard              (discard),
+      .o_swap_request         (swap_request),
+      .i_swap                 (swap),
+      .i_swap_ready           (swap_ready),
+      .i_claim_bank           (claim_bank),
+      .i_active_bank          (active_bank),
+      .i_bank_live            (bank_live),
+      .i_pairs_written        (pairs_written),
+      .i_write_backlog        (write_backlog),
+      .o_read_enable          (read_enable),
+      .o_read_bank            (read_bank),
+      .o_read_pair            (read_pair),
+      .o_result_take          (result_take),
+      .o_result_odd           (result_odd),
+      .i_record               (record),
       .o_ru_read_enable       (ru_read_enable),
       .o_ru_read_address      (ru_read_address),
       .i_ru_read_data         (ru_read_data),
@@ -96,10 +125,36 @@ module chstore_env
       .o_data_framing_error   (data_framing_error),
       .o_channel_framing_error(channel_framing_error),
       .o_set_done             (set_done),
-      .o_swap                 (swap),
-      .o_missing_channel      (missing_channel),
-      .o_bank_state           (bank_state),
-      .o_active_bank          (active_bank)
+      .o_missing_channel      (missing_channel)
+  );
+
+  hsd_chstore #(
+      .TONE_COUNT(TONES)
+  ) u_store (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_claim        (claim),
+      .i_discard      (discard),
+      .i_swap_request (swap_request),
+      .o_swap         (swap),
+      .o_swap_ready   (swap_ready),
+      .o_claim_bank   (claim_bank),
+      .o_active_bank  (active_bank),
+      .o_bank_live    (bank_live),
+      .o_pairs_written(pairs_written),
+      .o_bank_state   (bank_state),
+      .i_write_valid  (sqr_out_valid),
+      .i_write_bank   (sqr_out_tag[TONE_W]),
+      .i_write_tone   (sqr_out_tag[TONE_W-1:0]),
+      .i_write_record (sqr_out_record),
+      .o_write_backlog(write_backlog),
+      .i_read_enable  (read_enable),
+      .i_read_bank    (read_bank),
+      .i_read_pair    (read_pair),
+      .i_result_take  (result_take),
+      .i_result_odd   (result_odd),
+      .i_freeze       (freeze),
+      .o_record       (record)
   );
 
   longint cycle;
@@ -567,7 +622,7 @@ module chstore_env
     end else begin
       data_accept = data_tvalid && data_tready;
       channel_accept = ch_tvalid && ch_tready;
-      backlog = u_dut.write_backlog;
+      backlog = write_backlog;
       if (backlog) backlog_cycles++;
 
       // status
