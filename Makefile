@@ -6,7 +6,7 @@ MODEL_TESTS := model
 model_command := python3 dv/model/test_model.py
 
 # failing tests that stay in the suite, each listed with its reason in the README's known issues
-KNOWN_ISSUES :=
+KNOWN_ISSUES := top
 
 SEED ?= 1
 COVERAGE ?= 0

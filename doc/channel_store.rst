@@ -46,11 +46,12 @@ both banks are invalid.
      - when
      - effect
    * - claim
-     - the first beat of a set is accepted
+     - the first beat of a set leaves the channel head
      - the non-active bank becomes writing and its written count is cleared,
        a set it held is dropped
    * - discard
-     - a set ends with a wrong length, or a first beat arrives inside it
+     - a set ends with a wrong length, or a first beat reaches the head
+       inside it and does not claim the set's bank in that cycle
      - the set's bank becomes invalid
    * - swap
      - a marked start beat is accepted while the non-active bank is writing
@@ -69,16 +70,20 @@ been used. Were it kept as ready, a later mark without a new set would swap
 back to an old channel instead of raising the missing-channel flag.
 
 Events of one cycle apply in the order swap, claim, discard. A claim and a
-swap never share a cycle, because the channel port's TREADY is low in the
-cycle in which a swapping beat is accepted, and the claim follows one cycle
-later on the new non-active bank. A discard of the bank claimed in the same
-cycle is the new set's own discard (a first beat that also carries TLAST).
+swap never share a cycle, because a swapping beat holds the claim of a first
+beat at the channel head, which then claims the new non-active bank one cycle
+later. A discard of the bank claimed in the same cycle is the new set's own
+discard (a first beat that also carries TLAST). A set cut short by a first
+beat that claims its bank in the same cycle is replaced by the claim, not
+discarded.
 
 A tone takes its bank and its channel flag at acceptance from the state
 before that cycle's events, except that a marked beat that swaps already
 uses the new bank. A tone accepted in the cycle in which its set is
 discarded is therefore still detected with its record, which was written
-before the tone was accepted.
+before the tone was accepted. A start has channel only when pair 0 of its
+bank is readable, and an odd tone only when its even tone had channel, as
+the *Interface* chapter lists under *Channel banks*.
 
 Set identification
 ------------------
@@ -131,25 +136,30 @@ Trailing reads
 --------------
 
 Detection may read a bank whose set is still being written. Pair ``p`` of a
-bank is readable once the bank's written count exceeds ``p``. A data beat
-whose tone needs a pair that is not yet readable is not accepted until it
-is. The check uses the registered written count, so a beat is accepted no
-earlier than two cycles after the odd record of its pair leaves the QR, and
-a waiting beat is accepted no later than four cycles after it. After a swap
-to a set that has just started, tone 0 waits about the QR depth (303 cycles
-measured with a 300-cycle QR, 43 with a 40-cycle QR). A skipped tone waits
-like any other, because its odd partner may need the pair.
+bank is readable once the bank's written count exceeds ``p``. The data port
+decides its TREADY one cycle ahead, from the written counts, bank states and
+symbol position after the current cycle's events, so no data input reaches
+TREADY in the same cycle. A claim in the current cycle counts as zero pairs
+written for the claimed bank, and a pair written in the current cycle is
+counted one cycle later. A beat that is presented and refused is the same
+beat in the next cycle, so its start and mark bits select the exact test for
+it from the second cycle of the wait. In the first cycle of a beat the test
+covers every beat that may come: between symbols it needs pair 0 of the
+active bank and, when the other bank holds a set, pair 0 of that bank too.
+
+While a beat is refused for its pair, the claim of a first beat at the
+channel head is held. The set that the beat waits for therefore keeps its
+bank until its pair is written, or until it is cut short and discarded, after
+which the beat is accepted without channel. This bounds the wait by the QR
+depth plus a few cycles whatever the channel port sends, as the *Interface*
+chapter states with the bound ``W``. After a swap to a set that has just
+started, tone 0 waits about the QR depth (303 cycles measured with a
+300-cycle QR, 43 with a 40-cycle QR). A skipped tone waits like any other,
+because its odd partner may need the pair.
 
 When the set being read is discarded, its bank becomes invalid and a waiting
-beat is accepted at once as a tone without channel. Such a tone carries
-``no_channel`` in its job and tag and an all-zero record.
-
-Note that the wait has no upper bound of its own. A mark that swaps to a
-writing set waits until that set's pair is written, and every new first beat
-on the channel port replaces the set in the non-active bank. A channel source
-that keeps starting sets shorter than the QR depth can therefore hold the
-data port indefinitely. Sets of 4,096 beats cannot, because each outlasts the
-QR depth.
+beat is accepted in the next cycle as a tone without channel. Such a tone
+carries ``no_channel`` in its job and tag and an all-zero record.
 
 Read path and freeze boundary
 -----------------------------
@@ -176,8 +186,9 @@ The read runs in the front of the data pipeline, whose stages never freeze.
      - 4
      - job, tag and record presented, first frozen stage
 
-The pair is read for the even tone only. The odd half of the macro output is
-held in a register of the front. The odd tone of a pair is always accepted
+The pair is read for the even tone only, and only when that tone has
+channel. The odd half of the macro output is held in a register of the
+front. The odd tone of a pair is always accepted
 after its even tone and before the next even tone, so it finds its record in
 that register however long the gap between them.
 
@@ -211,9 +222,9 @@ Ports
    * - ``i_swap_request``
      - in
      - marked start beat accepted
-   * - ``o_swap``, ``o_swap_ready``
+   * - ``o_swap``
      - out
-     - the request swaps, the non-active bank is writing or ready
+     - the request swaps, because the non-active bank is writing or ready
    * - ``o_claim_bank``, ``o_active_bank``
      - out
      - bank a claim takes, active bank
@@ -223,13 +234,19 @@ Ports
    * - ``o_bank_state[1:0]``
      - out
      - state codes of the table above
+   * - ``o_active_next``, ``o_live_next[1:0]``
+     - out
+     - active bank and banks not invalid after this cycle's events
+   * - ``o_pairs_next[1:0]``
+     - out
+     - pairs written before this cycle, zero for a bank claimed now
    * - ``i_write_valid``, ``i_write_bank``, ``i_write_tone``,
        ``i_write_record``
      - in
      - record from the QR with its tag
-   * - ``o_write_backlog``
+   * - ``o_write_backlog``, ``o_backlog_next``
      - out
-     - two or more pairs wait, hold the data port
+     - two or more pairs wait, now and after this cycle, hold the data port
    * - ``i_read_enable``, ``i_read_bank``, ``i_read_pair``
      - in
      - pair read in stage 2
@@ -247,12 +264,15 @@ Verification
 ------------
 
 The testbench drives ``hsd_ingress`` and ``hsd_chstore``, wired as in
-``hsd_top``, through the ingress ports from a model written from the interface specification. A fixed-delay
-stand-in replaces the QR and builds each record from its beat, so every
-record names the set and tone it came from. The model predicts each tone's
-job and tag, the event pulses, both TREADY signals and the bank states, and
-checks the tone at the boundary exactly four cycles after acceptance plus
-the frozen cycles. It runs at 64 tones behind a 40-cycle and a 300-cycle QR
+``hsd_top``, through the ingress ports from a model written from the
+interface specification. A fixed-delay stand-in replaces the QR and builds
+each record from its beat, so every record names the set and tone it came
+from. The model keeps its own channel slice and predicts each tone's job and
+tag, the event pulses, the claims and their holds, ``o_ch_tready`` exactly,
+the data readiness inside the window that the pair buffer allows, and the
+bank states. It checks the tone at the boundary exactly four cycles after
+acceptance plus the frozen cycles, and the wait of every data beat against
+the bound ``W`` of the *Interface* chapter. It runs at 64 tones behind a 40-cycle and a 300-cycle QR
 and at 4,096 tones behind a 300-cycle QR.
 
 .. list-table::
@@ -275,7 +295,22 @@ and at 4,096 tones behind a 300-cycle QR.
      - write backlog
    * - one-beat and short symbols with PPDU starts and a commit
      - RU refetch at PPDU starts
-   * - reset in mid-traffic and beats in the first cycle after it
+   * - PPDU starts 1 to 4 beats apart, each applying a commit, on tables
+       whose entry 1 starts at tone 0 or where every tone moves to the next
+       entry, and PPDU and plain starts 1 to 4 beats apart without commits
+     - RU walk at any spacing of symbol starts, the entry limit of a table
+       read for a few cycles
+   * - six sets of 1, 2, 5, 17 and half the QR depth beats at full rate, cut
+       by the next first beat or by an early TLAST, while a marked start
+       waits
+     - bounded data wait, held claims, full slice during a hold
+   * - set cut short by the next first beat while a symbol trails it
+     - discard under a running symbol
+   * - marked start inside a symbol 0 to 5 cycles after a set is claimed
+     - swap to a set whose pair 0 is not written, tones 0 and 1 without
+       channel
+   * - reset in mid-traffic and beats in the first cycle after it, and reset
+       while a marked start waits
      - reset
    * - random soak with framing errors, commits, stalls and resets
      - interleavings

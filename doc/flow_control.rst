@@ -15,8 +15,9 @@ A stall is a cycle in which ``o_llr_tvalid`` is high and ``i_llr_tready`` is
 low. hsd_egress reports it combinationally on ``o_stall``, and hsd_timing
 registers it. For a stall in cycle ``c``:
 
-* ``o_stall_r`` is high in cycle ``c + 1``, and hsd_ingress holds
-  ``o_data_tready`` low in that cycle,
+* hsd_ingress takes ``o_stall`` into its TREADY register, so
+  ``o_data_tready`` is low in cycle ``c + 1``, and ``o_stall_r`` is high in
+  that cycle,
 * every frozen stage holds its contents in cycle ``c + 4`` (``FREEZE_DELAY``),
 * hsd_egress pushes nothing into its FIFO in cycle ``c + 4``.
 
@@ -39,7 +40,7 @@ its copy further inside.
    * - output
      - consumer
    * - ``o_stall_r``
-     - ingress data ``TREADY``
+     - ingress check that data ``TREADY`` is low
    * - ``o_freeze_ingress``
      - ingress boundary register
    * - ``o_freeze_rotate``
@@ -168,10 +169,14 @@ cycle count toward the new PPDU.
    * - deadline miss, timer overflow
      - hsd_timing
      - as in the table of the deadline timers
-   * - PPDU-start accepted, symbol start, channel set, swap, framing error,
+   * - PPDU-start accepted, symbol start, swap, data framing error,
        missing channel
      - hsd_ingress
-     - the accepting cycle of the beat that causes them
+     - the accepting cycle of the data beat that causes them
+   * - channel set, channel framing error
+     - hsd_ingress
+     - the cycle given in the *Interface* chapter, *Timing at the ports*,
+       while the channel beat is at the head of the slice
 
 A commit is applied in the cycle in which ``i_ppdu_start_accept`` is high, so
 the new gain, clip value, deadline and RU copy appear on the outputs of

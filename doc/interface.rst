@@ -201,24 +201,155 @@ A data beat accepted in cycle ``t`` leaves as an LLR beat presented in cycle
 ``t + L + S``, where ``L`` is the latency register value and ``S`` is the
 number of output stall cycles during the tone's lifetime. An output stall is
 a cycle in which ``o_llr_tvalid`` is high and ``i_llr_tready`` is low. The
-spacing of accepted data beats is preserved at the output.
+spacing of accepted data beats is preserved at the output. A receiver that
+holds ``i_llr_tready`` low while ``o_llr_tvalid`` is low causes no stall.
 
-``o_data_tready`` is low in a cycle when any of these holds:
+``o_ch_tready`` and ``o_data_tready`` are registers ANDed with ``i_rst_n``.
+Their value in cycle ``c + 1`` is decided in cycle ``c``, so no input port
+other than ``i_rst_n`` reaches an AXI4-Stream output in the same cycle. The
+gate with ``i_rst_n`` keeps both ports from accepting a transfer while the
+logic behind them is in reset. It is the only combinational path from an
+input port to an AXI4-Stream output, and it is timed as a reset path with
+its own input budget.
 
-* reset is asserted,
-* the previous cycle was an output stall,
-* the tone's channel record pair has not yet been written (a trailing read,
-  see *Architecture*, *Channel store*),
-* two or more completed record pairs wait to be written to the bank that the
-  tone reads (possible only after data framing errors, which can make reads
-  of one bank more frequent than every other cycle).
+Channel port
+^^^^^^^^^^^^
 
-A receiver that holds ``i_llr_tready`` low while ``o_llr_tvalid`` is low
-causes no stall.
+Accepted channel beats enter a register slice of two entries. The beat in
+the first entry is the head, and every channel event of a beat takes place
+while it is the head.
 
-``o_ch_tready`` is high except in reset and in a cycle in which a data beat
-with start and mark set is accepted and swaps the channel banks. The channel
-port never waits for the output.
+* A beat accepted in cycle ``a`` is the head from cycle ``a + 1`` if the slice
+  was empty, or from the cycle after the beat before it leaves.
+* The head leaves in the first cycle in which it is the head, unless it is
+  the first beat of a set and its claim is held. A held first beat stays at
+  the head and leaves in the first cycle without a hold.
+* ``o_ch_tready`` is high in cycle ``c + 1`` exactly when fewer than two beats
+  are in the slice at the end of cycle ``c``. A port that sends at one beat
+  per cycle without holds is therefore never refused.
+
+The claim of a first beat at the head is held in cycle ``c`` when either of
+these holds:
+
+* a data beat accepted in ``c`` swaps the banks,
+* a data beat was presented and refused in ``c - 1`` while the data readiness
+  of ``c - 1`` (below) was false, whatever the stall and backlog terms were.
+
+The events of a channel beat fall in these cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cycle
+   * - framing error of the beat (first beat inside a set, wrong length)
+     - its first cycle at the head, once per beat
+   * - discard of a set cut short by a first beat
+     - the first beat's first cycle at the head
+   * - claim, and the beat sent to the QR
+     - the cycle the beat leaves the head
+   * - discard of a set ended by a wrong TLAST, including a one-beat set
+     - the cycle the TLAST beat leaves the head
+   * - channel set done
+     - the cycle the 4,096th beat leaves the head
+
+A first beat that cuts a set short discards that set's bank, except when the
+beat claims the same bank in that same cycle. The claim then replaces the set
+and the bank stays writing. The framing error is raised in either case.
+
+Every beat that leaves the head inside a set enters the QR one cycle later
+and its record leaves the QR ``D`` cycles after that (``D = 118`` in the
+shipped build, see *Architecture*, *QR*). The QR depth of the channel path is
+therefore the slice, one input register and ``D``.
+
+Data port
+^^^^^^^^^
+
+``o_data_tready`` is high in cycle ``c + 1`` exactly when ``i_rst_n`` is high
+in ``c + 1`` and all of these hold in cycle ``c``:
+
+* ``c`` is not an output stall,
+* fewer than two completed record pairs wait to be written into the channel
+  store at the end of ``c`` (possible only after data framing errors, which
+  can make reads of one bank more frequent than every other cycle),
+* the data readiness is true.
+
+The data readiness is decided from the state after the events of cycle
+``c``: the active bank, the bank states, the written pairs, and the symbol
+position after any beat accepted in ``c``. Let ``A`` be the active bank, ``B``
+the other bank and ``n`` the next tone of an open symbol. A bank without a set
+(invalid) never delays a beat, so "pair ``p`` of a bank is ready" below means
+that the bank is invalid or that pair ``p`` is readable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - in cycle ``c``
+     - the data readiness is true when
+   * - a beat without start is presented and refused
+     - no symbol is open, ``n`` is odd, or pair ``n / 2`` of ``A`` is ready
+   * - a beat with start and mark is presented and refused, and ``B`` holds
+       a set
+     - pair 0 of ``B`` is readable
+   * - another beat with start is presented and refused
+     - pair 0 of ``A`` is ready
+   * - no beat is refused and a symbol is open
+     - ``n`` is odd, or pair ``n / 2`` of ``A`` is ready
+   * - no beat is refused and no symbol is open
+     - pair 0 of ``A`` is ready and pair 0 of ``B`` is ready
+
+A refused beat must stay unchanged, so from its second cycle of waiting the
+decision is exact for that beat. Only the first cycle of a beat uses the
+rows without a refused beat, which cover any beat that may come. An unmarked
+start, or a beat outside a symbol, can therefore be refused for one cycle
+between symbols while the other bank waits for its pair 0.
+
+Pair ``p`` of a bank is readable in the decision of cycle ``c`` when the bank
+holds a set that was not claimed in ``c`` and whose pair ``p`` was written
+into the bank before ``c``. The odd record of the pair leaves the QR in cycle
+``q``, and the pair is written in cycle ``q + 1``, or up to two cycles later
+while detection reads the same bank. Pair ``p`` is therefore readable in the
+decision of a cycle from ``q + 2`` to ``q + 4``, later only while two or more
+pairs wait, and ``o_data_tready`` rises between ``q + 3`` and ``q + 5``.
+
+A data beat presented from cycle ``P`` is accepted no later than cycle
+``max(P, R) + W + X``, where
+
+* ``R`` is the cycle in which the channel port accepted the beat that the data
+  beat waits for: the odd beat ``2p + 1`` of the set whose pair ``p`` it needs,
+  or the first beat or early TLAST beat that ends that set short,
+* ``X`` is the number of cycles of the wait with an output stall in the cycle
+  before, or with two or more pairs waiting to be written,
+* ``W = D + 8``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - term of ``W``
+     - cycles
+   * - register slice, the beat behind one other beat
+     - 2
+   * - QR input register
+     - 1
+   * - QR
+     - ``D``
+   * - pair buffer
+     - 1
+   * - bank port taken by reads of tones accepted before the wait
+     - 2
+   * - written count register
+     - 1
+   * - data readiness register
+     - 1
+
+A waiting data beat holds every claim at the channel head, so the set it
+waits for keeps its bank until the pair is written or the set is cut short.
+A set cut short is discarded when the cutting beat is the head, and a beat
+waiting on it is accepted one cycle later as a tone without channel. With
+``D = 118``, ``W`` is 126 cycles. The channel store testbench measured at
+most ``D + 4`` at QR depths of 41 and 301 cycles. A channel source that
+pauses inside a set delays only the data beats that need records of that
+set, which is an upstream stall and not a fault.
 
 Symbol framing
 --------------
@@ -275,16 +406,42 @@ register.
      - serving detection while its set is still written
 
 The first beat of a channel set claims the bank that is not active and sets it
-to writing. A ready set in that bank is dropped. After reset bank 0 counts as
-the active bank, so the first set claims bank 1. A start beat with mark set
-swaps banks when the other bank is writing or ready, and the bank that was
-active becomes invalid. Without such a set the active bank stays and the
-missing-channel flag is set. After a swap, detection
-reads the new bank behind the QR's write pointer, and a tone whose record
-pair is not yet written holds ``o_data_tready`` low until it is. Records of a
-set never serve a symbol whose swap happened before that set claimed the
-bank. A tone detected while no bank is active is emitted with zero LLRs and
-the no-channel bit, and raises the missing-channel flag.
+to writing when it leaves the channel head (see *Timing at the ports*). A
+ready set in that bank is dropped. After reset bank 0 counts as the active
+bank, so the first set claims bank 1. A start beat with mark set swaps banks
+when the other bank is writing or ready, and the bank that was active becomes
+invalid. Without such a set the active bank stays and the missing-channel
+flag is set. Records of a set never serve a symbol whose swap happened before
+that set claimed the bank.
+
+A data beat takes its bank and its channel from the state at the start of its
+accepting cycle, before that cycle's claim, discard and swap, except that a
+marked start that swaps already uses the new bank. Because a claim happens
+when the first beat leaves the head, a first beat accepted at the channel port
+in cycle ``m - 1`` does not claim in time for a marked start accepted in cycle
+``m``. The mark uses the banks as they were, and the claim follows in
+``m + 1`` on the new non-active bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tone
+     - detected with channel when
+   * - a start (tone 0)
+     - its bank holds a set and pair 0 of that bank is readable in the
+       accepting cycle
+   * - an even tone after the start
+     - its bank holds a set
+   * - an odd tone
+     - its bank holds a set and the even tone before it had channel
+
+Between symbols and in a wait the data readiness guarantees that pair 0 is
+readable, so a start without channel in a bank that holds a set can only be a
+start inside a symbol that is accepted in its first cycle. Its odd partner
+then also has no channel, and the tones from tone 2 on wait for their pairs as
+usual. A tone without channel is emitted with zero LLRs and the no-channel
+bit, and raises one missing-channel event. A marked start without a set to
+swap in raises one missing-channel event, also when its tone has no channel.
 
 RU table
 --------
@@ -509,8 +666,10 @@ Reset
 While ``i_rst_n`` is low, ``o_ch_tready``, ``o_data_tready``,
 ``o_llr_tvalid``, ``o_pready`` and ``o_irq`` are low, every register takes its
 reset value, both banks and both RU copies become invalid, and every tone in
-flight is discarded. A transfer can be accepted in the first cycle after
-``i_rst_n`` rises. RAM contents are not reset. Both RU copies are invalid
+flight is discarded. The channel slice empties and no claim is held. Both
+TREADY registers reset to 1, so a transfer on either port is accepted in the
+first cycle after ``i_rst_n`` rises, and a data beat that waited before the
+reset is then taken without channel. RAM contents are not reset. Both RU copies are invalid
 after reset, and a copy becomes valid when a commit makes it active. While
 the active copy is invalid, every tone is inactive and carries no LLRs, and
 its RU index and user fields are 0.
@@ -523,9 +682,21 @@ Requests that meet
 
    * - requests in the same cycle
      - outcome
-   * - a channel set's first beat and a marked start beat that swaps
-     - the swap happens and the channel beat is not accepted (TREADY low),
-       the set claims the new non-active bank one cycle later
+   * - a first beat at the channel head and a marked start beat that swaps
+     - the swap happens and the claim is held for that cycle, the set claims
+       the new non-active bank one cycle later (or when a hold ends), and
+       ``o_ch_tready`` falls only if the slice fills
+   * - a first beat at the channel head and a data beat refused for its pair
+       in the cycle before
+     - a set cut short by the first beat is discarded now, the claim waits
+       until no beat is refused for its pair
+   * - a first beat at the head that cuts short a set in the bank it claims
+     - the claim replaces the set, the bank stays writing, and the framing
+       error is raised
+   * - a marked start inside a symbol and a set in the other bank whose
+       pair 0 is not written
+     - the swap happens, and tones 0 and 1 are detected without channel,
+       each with a missing-channel event
    * - a marked start beat and a ready or writing set in the other bank
      - the swap takes that set, a ready set in the active bank is not
        possible
@@ -539,8 +710,11 @@ Requests that meet
      - the flag stays set
    * - a channel set discarded while detection reads its bank
      - the bank becomes invalid, the remaining tones of the symbol are
-       emitted with zero LLRs and the no-channel bit, and a tone accepted in
-       the cycle of the discard keeps its record
+       emitted with zero LLRs and the no-channel bit, a tone accepted in
+       the cycle of the discard keeps its record, and a tone waiting for a
+       pair of that set is accepted in the next cycle without channel
    * - an output stall and an accepted data beat
      - the beat is accepted and keeps its latency rule, TREADY is low in
        the next cycle
+   * - reset and beats waiting on either port
+     - TREADY is low during reset and high in the first cycle after it

@@ -15,12 +15,16 @@ module hsd_chstore
     input  logic [1:0]              i_discard,
     input  logic                    i_swap_request,
     output logic                    o_swap,
-    output logic                    o_swap_ready,
     output logic                    o_claim_bank,
     output logic                    o_active_bank,
     output logic [1:0]              o_bank_live,
     output logic [1:0][COUNT_W-1:0] o_pairs_written,
     output logic [1:0][        2:0] o_bank_state,
+
+    // bank state after this cycle's events, a pair written now is not counted yet
+    output logic                    o_active_next,
+    output logic [1:0]              o_live_next,
+    output logic [1:0][COUNT_W-1:0] o_pairs_next,
 
     // records from the qr
     input  logic                 i_write_valid,
@@ -28,6 +32,7 @@ module hsd_chstore
     input  logic    [TONE_W-1:0] i_write_tone,
     input  record_t              i_write_record,
     output logic                 o_write_backlog,
+    output logic                 o_backlog_next,
 
     // detection reads
     input  logic                 i_read_enable,
@@ -70,6 +75,7 @@ module hsd_chstore
   logic [1:0] kill;
   logic [1:0] complete;
   logic claim_bank;
+  logic swap_ready;
   logic swap;
 
   // record pairing
@@ -105,12 +111,12 @@ module hsd_chstore
   logic read_valid_r;
   logic read_bank_r;
   logic [WORD_W-1:0] read_word;
-  record_t hold_r;
+  record_t odd_record_r;
   record_t result_r;
 
   assign claim_bank = !active_r;
-  assign o_swap_ready = live_r[!active_r];
-  assign swap = i_swap_request && o_swap_ready;
+  assign swap_ready = live_r[!active_r];
+  assign swap = i_swap_request && swap_ready;
 
   // bank states
   always_comb begin
@@ -203,6 +209,7 @@ module hsd_chstore
   end
 
   assign o_write_backlog = fifo_count_r >= FIFO_COUNT_W'(BACKLOG_LIMIT);
+  assign o_backlog_next  = fifo_count_nxt >= FIFO_COUNT_W'(BACKLOG_LIMIT);
 
   // written pairs per bank
   always_comb begin
@@ -275,13 +282,13 @@ module hsd_chstore
 
   always_ff @(posedge i_clk) begin
     if (read_valid_r) begin
-      hold_r <= read_word[WORD_W-1:REC_W];
+      odd_record_r <= read_word[WORD_W-1:REC_W];
     end
     if (!i_freeze) begin
       if (!i_result_take) begin
         result_r <= '0;
       end else if (i_result_odd) begin
-        result_r <= hold_r;
+        result_r <= odd_record_r;
       end else begin
         result_r <= read_word[REC_W-1:0];
       end
@@ -293,6 +300,15 @@ module hsd_chstore
   assign o_active_bank = active_r;
   assign o_bank_live = live_r;
   assign o_pairs_written = count_r;
+  assign o_active_next = active_nxt;
+  assign o_live_next = live_nxt;
+
+  always_comb begin
+    o_pairs_next = count_r;
+    if (i_claim) begin
+      o_pairs_next[claim_bank] = '0;
+    end
+  end
   assign o_record = result_r;
 
   // the record pair must fit the macro tiling of the shipped build

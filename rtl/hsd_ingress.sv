@@ -34,12 +34,15 @@ module hsd_ingress
     output logic    [       1:0]              o_discard,
     output logic                              o_swap_request,
     input  logic                              i_swap,
-    input  logic                              i_swap_ready,
     input  logic                              i_claim_bank,
     input  logic                              i_active_bank,
     input  logic    [       1:0]              i_bank_live,
     input  logic    [       1:0][COUNT_W-1:0] i_pairs_written,
     input  logic                              i_write_backlog,
+    input  logic                              i_active_next,
+    input  logic    [       1:0]              i_live_next,
+    input  logic    [       1:0][COUNT_W-1:0] i_pairs_next,
+    input  logic                              i_backlog_next,
     output logic                              o_read_enable,
     output logic                              o_read_bank,
     output logic    [PAIR_W-1:0]              o_read_pair,
@@ -56,6 +59,7 @@ module hsd_ingress
     input  logic      [  CLIP_W-1:0] i_clip,
 
     // flow control
+    input logic i_stall,
     input logic i_stall_r,
     input logic i_freeze,
 
@@ -74,6 +78,7 @@ module hsd_ingress
 );
 
   logic swap_accept;
+  logic hold;
 
   hsd_ingress_channel #(
       .TONE_COUNT(TONE_COUNT)
@@ -86,6 +91,7 @@ module hsd_ingress
       .i_ch_tuser     (i_ch_tuser),
       .i_ch_tlast     (i_ch_tlast),
       .i_swap_accept  (swap_accept),
+      .i_hold         (hold),
       .i_claim_bank   (i_claim_bank),
       .o_claim        (o_claim),
       .o_discard      (o_discard),
@@ -107,13 +113,18 @@ module hsd_ingress
       .i_data_tdata       (i_data_tdata),
       .i_data_tuser       (i_data_tuser),
       .i_data_tlast       (i_data_tlast),
+      .i_stall            (i_stall),
       .i_stall_r          (i_stall_r),
       .i_freeze           (i_freeze),
       .i_active_bank      (i_active_bank),
       .i_bank_live        (i_bank_live),
       .i_pairs_written    (i_pairs_written),
-      .i_swap_ready       (i_swap_ready),
       .i_write_backlog    (i_write_backlog),
+      .i_active_next      (i_active_next),
+      .i_live_next        (i_live_next),
+      .i_pairs_next       (i_pairs_next),
+      .i_backlog_next     (i_backlog_next),
+      .o_hold             (hold),
       .o_swap_request     (o_swap_request),
       .o_swap_accept      (swap_accept),
       .o_read_enable      (o_read_enable),

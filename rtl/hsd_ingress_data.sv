@@ -16,15 +16,22 @@ module hsd_ingress_data
     input  logic                    i_data_tlast,
 
     // flow control
+    input logic i_stall,
     input logic i_stall_r,
     input logic i_freeze,
 
-    // channel store state
+    // channel store state, now and after this cycle's events
     input logic                    i_active_bank,
     input logic [1:0]              i_bank_live,
     input logic [1:0][COUNT_W-1:0] i_pairs_written,
-    input logic                    i_swap_ready,
     input logic                    i_write_backlog,
+    input logic                    i_active_next,
+    input logic [1:0]              i_live_next,
+    input logic [1:0][COUNT_W-1:0] i_pairs_next,
+    input logic                    i_backlog_next,
+
+    // a refused beat waits for a pair, channel claims wait with it
+    output logic o_hold,
 
     // channel store control
     output logic                 o_swap_request,
@@ -81,21 +88,35 @@ module hsd_ingress_data
   logic ppdu;
   logic is_tone;
   logic [TONE_W-1:0] tone;
+  logic [PAIR_W-1:0] pair;
   logic swap_here;
   logic bank;
   logic channel;
-  logic ready_next;
-  logic ready_first;
-  logic ready_swap;
-  logic pair_ready;
   logic accept;
   logic tone_accept;
   logic last_tone;
   logic length_error;
+  logic even_channel_r;
+
+  // readiness one cycle ahead
+  logic tready_r;
+  logic tready_nxt;
+  logic pair_ready_r;
+  logic pair_ready_nxt;
+  logic hold_r;
+  logic refused;
+  logic wait_start;
+  logic wait_marked;
+  logic [PAIR_W-1:0] pair_next;
+  logic continue_ok;
+  logic active_first_ok;
+  logic other_first_ok;
 
   // symbol state
   logic in_symbol_r;
+  logic in_symbol_nxt;
   logic [TONE_W-1:0] tone_r;
+  logic [TONE_W-1:0] tone_nxt;
   logic [SYMCNT_W-1:0] symbol_r;
   logic [SYMCNT_W-1:0] symbol_next_r;
   logic [SYMCNT_W-1:0] symbol;
@@ -124,20 +145,24 @@ module hsd_ingress_data
   assign ppdu = marked && i_data_tuser[DU_PPDU];
   assign is_tone = start || in_symbol_r;
   assign tone = start ? '0 : tone_r;
+  assign pair = tone[PAIR_W:1];
 
   // bank of the beat, a marked start swaps first
-  assign swap_here = marked && i_swap_ready;
+  assign swap_here = marked && i_bank_live[!i_active_bank];
   assign bank = swap_here ? !i_active_bank : i_active_bank;
-  assign channel = swap_here || i_bank_live[i_active_bank];
 
-  // pair written for the three cases a beat can be, so the beat's flags only select
-  assign ready_next = !i_bank_live[i_active_bank] || i_pairs_written[i_active_bank] > COUNT_W'(tone_r >> 1);
-  assign ready_first = !i_bank_live[i_active_bank] || i_pairs_written[i_active_bank] != '0;
-  assign ready_swap = i_pairs_written[!i_active_bank] != '0;
-  assign pair_ready = !start ? ready_next : swap_here ? ready_swap : ready_first;
+  // a start needs pair 0 of its bank, only a start inside a symbol can find it unwritten
+  always_comb begin
+    if (start) begin
+      channel = i_bank_live[bank] && i_pairs_written[bank] != '0;
+    end else if (tone[0]) begin
+      channel = i_bank_live[bank] && even_channel_r;
+    end else begin
+      channel = i_bank_live[bank];
+    end
+  end
 
-  // the backlog term only rises after framing errors, when reads of one bank come faster than every other cycle
-  assign o_data_tready = i_rst_n && !i_stall_r && !i_write_backlog && (!is_tone || pair_ready);
+  assign o_data_tready = tready_r && i_rst_n;
   assign accept = i_data_tvalid && o_data_tready;
   assign tone_accept = accept && is_tone;
 
@@ -149,20 +174,72 @@ module hsd_ingress_data
   assign o_symbol_start = accept && start;
   assign o_ppdu_start_accept = accept && ppdu;
   assign o_framing_error = accept && ((start && in_symbol_r) || (is_tone && length_error));
-  assign o_missing_channel = accept && ((marked && !i_swap_ready) || (is_tone && !channel));
+  assign o_missing_channel = accept && ((marked && !swap_here) || (is_tone && !channel));
   assign o_swap_request = accept && marked;
   assign o_swap_accept = accept && swap_here;
 
+  always_comb begin
+    in_symbol_nxt = in_symbol_r;
+    tone_nxt = tone_r;
+    if (tone_accept) begin
+      in_symbol_nxt = !last_tone;
+      tone_nxt = tone + 1'b1;
+    end
+  end
+
+  // readiness for the next cycle from the state after this cycle, exact for a refused beat since it must stay
+  // unchanged, and good for any kind of beat otherwise
+  assign refused = i_data_tvalid && !accept;
+  assign wait_start = i_data_tuser[DU_START];
+  assign wait_marked = wait_start && i_data_tuser[DU_MARK];
+  assign pair_next = tone_nxt[PAIR_W:1];
+  assign continue_ok = tone_nxt[0] || !i_live_next[i_active_next] || i_pairs_next[i_active_next] > COUNT_W'(pair_next);
+  assign active_first_ok = !i_live_next[i_active_next] || i_pairs_next[i_active_next] != '0;
+  assign other_first_ok = !i_live_next[!i_active_next] || i_pairs_next[!i_active_next] != '0;
+
+  always_comb begin
+    if (refused && !wait_start) begin
+      pair_ready_nxt = !in_symbol_nxt || continue_ok;
+    end else if (refused && wait_marked && i_live_next[!i_active_next]) begin
+      pair_ready_nxt = i_pairs_next[!i_active_next] != '0;
+    end else if (refused) begin
+      pair_ready_nxt = active_first_ok;
+    end else if (in_symbol_nxt) begin
+      pair_ready_nxt = continue_ok;
+    end else begin
+      pair_ready_nxt = active_first_ok && other_first_ok;
+    end
+  end
+
+  // the backlog term only rises after framing errors, when reads of one bank come faster than every other cycle
+  assign tready_nxt = pair_ready_nxt && !i_stall && !i_backlog_next;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_symbol_r   <= 1'b0;
-      tone_r        <= '0;
-      symbol_r      <= '0;
-      symbol_next_r <= '0;
+      tready_r     <= 1'b1;
+      pair_ready_r <= 1'b1;
+      hold_r       <= 1'b0;
     end else begin
-      if (tone_accept) begin
-        in_symbol_r <= !last_tone;
-        tone_r      <= tone + 1'b1;
+      tready_r     <= tready_nxt;
+      pair_ready_r <= pair_ready_nxt;
+      hold_r       <= refused && !pair_ready_r;
+    end
+  end
+
+  assign o_hold = hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_symbol_r    <= 1'b0;
+      tone_r         <= '0;
+      even_channel_r <= 1'b0;
+      symbol_r       <= '0;
+      symbol_next_r  <= '0;
+    end else begin
+      in_symbol_r <= in_symbol_nxt;
+      tone_r      <= tone_nxt;
+      if (tone_accept && !tone[0]) begin
+        even_channel_r <= channel;
       end
       if (accept && start) begin
         symbol_r      <= symbol;
@@ -311,8 +388,27 @@ module hsd_ingress_data
   assert property (disable iff (1'b0) !i_rst_n |-> !o_data_tready)
   else $error("hsd_ingress_data: ready in reset");
 
+  assert property (disable iff (1'b0) o_data_tready == (i_rst_n && tready_r))
+  else $error("hsd_ingress_data: ready is not its flop gated by reset");
+
+  assert property (disable iff (1'b0) i_rst_n && $past(i_rst_n) |-> tready_r == $past(tready_nxt))
+  else $error("hsd_ingress_data: ready flop does not hold the decision of the cycle before");
+
   assert property (i_stall_r |-> !o_data_tready)
   else $error("hsd_ingress_data: ready in the cycle after a stall");
+
+  assert property (i_write_backlog |-> !o_data_tready)
+  else $error("hsd_ingress_data: ready while record pairs wait");
+
+  // the pair of every tone with channel is written before the tone is taken
+  assert property (tone_accept && channel && !tone[0] |-> i_pairs_written[bank] > COUNT_W'(pair))
+  else $error("hsd_ingress_data: tone %0d taken before pair %0d of bank %0d was written", tone, pair, bank);
+
+  assert property (tone_accept && !start && channel |-> bank == i_active_bank)
+  else $error("hsd_ingress_data: tone %0d reads a bank other than its symbol's", tone);
+
+  assert property (hold_r |-> $past(refused) && !$past(pair_ready_r))
+  else $error("hsd_ingress_data: claim hold without a waiting beat");
 
   assert property (in_symbol_r |-> tone_r != '0)
   else $error("hsd_ingress_data: tone count zero inside a frame");
@@ -321,7 +417,10 @@ module hsd_ingress_data
   else $error("hsd_ingress_data: read result without its tone");
 
   cover property (tone_accept && swap_here);
-  cover property (i_data_tvalid && is_tone && !pair_ready && !i_stall_r);
+  cover property (refused && !pair_ready_r && !i_stall_r);
+  cover property (refused && $past(refused) && !pair_ready_r && hold_r);
+  cover property (tone_accept && start && in_symbol_r && i_bank_live[bank] && !channel);
+  cover property (tone_accept && tone[0] && i_bank_live[bank] && !channel);
   cover property (o_framing_error);
   cover property (i_write_backlog);
 `endif

@@ -64,7 +64,10 @@ module hsd_top
   logic                                               claim;
   logic       [                     1:0]              discard;
   logic                                               swap_request;
-  logic                                               swap_ready;
+  logic                                               active_next;
+  logic       [                     1:0]              live_next;
+  logic       [                     1:0][COUNT_W-1:0] pairs_next;
+  logic                                               backlog_next;
   logic                                               claim_bank;
   logic       [                     1:0]              bank_live;
   logic       [                     1:0][COUNT_W-1:0] pairs_written;
@@ -154,12 +157,15 @@ module hsd_top
       .o_discard              (discard),
       .o_swap_request         (swap_request),
       .i_swap                 (swap),
-      .i_swap_ready           (swap_ready),
       .i_claim_bank           (claim_bank),
       .i_active_bank          (active_bank),
       .i_bank_live            (bank_live),
       .i_pairs_written        (pairs_written),
       .i_write_backlog        (write_backlog),
+      .i_active_next          (active_next),
+      .i_live_next            (live_next),
+      .i_pairs_next           (pairs_next),
+      .i_backlog_next         (backlog_next),
       .o_read_enable          (read_enable),
       .o_read_bank            (read_bank),
       .o_read_pair            (read_pair),
@@ -172,6 +178,7 @@ module hsd_top
       .i_ru_copy_valid        (ru_copy_valid),
       .i_gain                 (gain),
       .i_clip                 (clip),
+      .i_stall                (stall),
       .i_stall_r              (stall_r),
       .i_freeze               (freeze_ingress),
       .o_job_valid            (job_valid),
@@ -192,17 +199,20 @@ module hsd_top
       .i_discard      (discard),
       .i_swap_request (swap_request),
       .o_swap         (swap),
-      .o_swap_ready   (swap_ready),
       .o_claim_bank   (claim_bank),
       .o_active_bank  (active_bank),
       .o_bank_live    (bank_live),
       .o_pairs_written(pairs_written),
       .o_bank_state   (bank_state),
+      .o_active_next  (active_next),
+      .o_live_next    (live_next),
+      .o_pairs_next   (pairs_next),
       .i_write_valid  (sqr_out_valid),
       .i_write_bank   (sqr_out_tag[TONE_W]),
       .i_write_tone   (sqr_out_tag[TONE_W-1:0]),
       .i_write_record (sqr_out_record),
       .o_write_backlog(write_backlog),
+      .o_backlog_next (backlog_next),
       .i_read_enable  (read_enable),
       .i_read_bank    (read_bank),
       .i_read_pair    (read_pair),

@@ -17,6 +17,9 @@ module chstore_env
   localparam int SQR_TAG_W = TONE_W + 1;
   localparam longint READY_BY = 4;
   localparam int WAIT_LIMIT = QR_DELAY + 12;
+  // qr depth from its input valid to its output valid, and the data wait bound of the interface
+  localparam int QR_DEPTH = QR_DELAY + 1;
+  localparam int WAIT_BOUND = QR_DEPTH + 8;
 
   // dut ports
   logic rst_n;
@@ -62,7 +65,10 @@ module chstore_env
   logic claim;
   logic [1:0] discard;
   logic swap_request;
-  logic swap_ready;
+  logic active_next;
+  logic [1:0] live_next;
+  logic [1:0][COUNT_W-1:0] pairs_next;
+  logic backlog_next;
   logic claim_bank;
   logic [1:0] bank_live;
   logic [1:0][COUNT_W-1:0] pairs_written;
@@ -97,12 +103,15 @@ module chstore_env
       .o_discard              (discard),
       .o_swap_request         (swap_request),
       .i_swap                 (swap),
-      .i_swap_ready           (swap_ready),
       .i_claim_bank           (claim_bank),
       .i_active_bank          (active_bank),
       .i_bank_live            (bank_live),
       .i_pairs_written        (pairs_written),
       .i_write_backlog        (write_backlog),
+      .i_active_next          (active_next),
+      .i_live_next            (live_next),
+      .i_pairs_next           (pairs_next),
+      .i_backlog_next         (backlog_next),
       .o_read_enable          (read_enable),
       .o_read_bank            (read_bank),
       .o_read_pair            (read_pair),
@@ -115,6 +124,7 @@ module chstore_env
       .i_ru_copy_valid        (ru_copy_valid),
       .i_gain                 (gain),
       .i_clip                 (clip),
+      .i_stall                (stall_now),
       .i_stall_r              (stall_r),
       .i_freeze               (freeze),
       .o_job_valid            (job_valid),
@@ -137,17 +147,20 @@ module chstore_env
       .i_discard      (discard),
       .i_swap_request (swap_request),
       .o_swap         (swap),
-      .o_swap_ready   (swap_ready),
       .o_claim_bank   (claim_bank),
       .o_active_bank  (active_bank),
       .o_bank_live    (bank_live),
       .o_pairs_written(pairs_written),
       .o_bank_state   (bank_state),
+      .o_active_next  (active_next),
+      .o_live_next    (live_next),
+      .o_pairs_next   (pairs_next),
       .i_write_valid  (sqr_out_valid),
       .i_write_bank   (sqr_out_tag[TONE_W]),
       .i_write_tone   (sqr_out_tag[TONE_W-1:0]),
       .i_write_record (sqr_out_record),
       .o_write_backlog(write_backlog),
+      .o_backlog_next (backlog_next),
       .i_read_enable  (read_enable),
       .i_read_bank    (read_bank),
       .i_read_pair    (read_pair),
@@ -512,6 +525,49 @@ module chstore_env
   longint unsigned seed_offset;
 
   longint mark_presented;
+
+  // channel slice and data readiness as the model sees them
+  typedef struct {
+    logic [CH_TDATA_W-1:0] data;
+    bit                    first;
+    bit                    last;
+    longint                port_cycle;
+    bit                    seen;
+  } slice_entry_t;
+
+  slice_entry_t model_slice[$];
+  int model_slice_count;
+  bit pair_ready_must;
+  bit pair_ready_may;
+  bit refused_before;
+  bit pair_ready_before;
+  bit even_channel;
+  longint port_accept[int][];
+  longint cut_accept[int];
+  longint presented_at;
+  int presented_owner;
+  int excused;
+  int max_data_wait;
+  int start_window_tones;
+  int claims_held;
+  int walk_end_tones;
+  int starts_unwritten;
+  int short_lengths[] = '{1, 2, 5, 17, QR_DELAY / 2};
+  int full_slice_holds;
+
+  // pair p of a bank readable for a decision taken now: possible two cycles after its odd record leaves the qr,
+  // certain after READY_BY cycles unless pairs wait in the buffer
+  task automatic pair_window(input logic bank, input int pair, output bit sure, output bit maybe);
+    longint arrived;
+    if (!model_live[bank]) begin
+      sure  = 1'b1;
+      maybe = 1'b1;
+      return;
+    end
+    arrived = pair_arrival(model_owner[bank], 2 * pair);
+    maybe = arrived >= 0 && cycle >= arrived + 2;
+    sure = arrived >= 0 && cycle >= arrived + READY_BY && !write_backlog;
+  endtask
   int max_swap_wait;
   int last_swap_wait;
   int backlog_cycles;
@@ -579,6 +635,14 @@ module chstore_env
     commit_pending <= 1'b0;
     sqr_out_valid <= 1'b0;
     mark_presented = -1;
+    model_slice.delete();
+    model_slice_count = 0;
+    pair_ready_must = 1'b1;
+    pair_ready_may = 1'b1;
+    refused_before = 1'b0;
+    pair_ready_before = 1'b1;
+    even_channel = 1'b0;
+    presented_at = -1;
   endtask
 
   always @(posedge clk) begin
@@ -606,12 +670,28 @@ module chstore_env
     bit in_frame;
     bit length_error;
     bit backlog;
-    longint ready_at;
     expect_t entry;
     qr_slot_t slot;
     longint last_arrival;
     bit surely_complete;
     bit surely_open;
+    bit pair_ready;
+    bit hold_now;
+    bit sure;
+    bit maybe;
+    bit held;
+    bit cut;
+    bit refused;
+    bit expect_claim;
+    bit continue_sure;
+    bit continue_maybe;
+    bit active_sure;
+    bit active_maybe;
+    bit other_sure;
+    bit other_maybe;
+    longint release_at;
+    int data_wait;
+    slice_entry_t head;
 
     if (!rst_n) begin
       model_reset();
@@ -651,6 +731,22 @@ module chstore_env
         end else pass();
       end
 
+      // readiness decided in the cycle before, from the state the model had then
+      pair_ready = u_dut.u_data.pair_ready_r;
+      if (pair_ready_must && !pair_ready) fail("data readiness low although the pair the next beat needs is written");
+      else if (!pair_ready_may && pair_ready)
+        fail("data readiness high before the pair the next beat needs is written");
+      else pass();
+      if (data_tready !== (pair_ready && !stall_r && !backlog))
+        fail("data ready is not readiness without stall or backlog");
+      else pass();
+      if (ch_tready !== (model_slice_count != 2))
+        fail($sformatf("channel ready %0d with %0d beats in the slice", ch_tready, model_slice_count));
+      else pass();
+      hold_now = refused_before && !pair_ready_before;
+      if (u_dut.hold !== hold_now) fail("claim hold differs from a beat refused for its pair");
+      else pass();
+
       // data beat as the specification sees it
       start = data_tuser[DU_START];
       marked = start && data_tuser[DU_MARK];
@@ -659,29 +755,44 @@ module chstore_env
       tone = start ? 0 : data_tone;
       do_swap = marked && model_live[!model_active];
       bank = do_swap ? !model_active : model_active;
-      channel = model_live[bank];
       set_id = model_owner[bank];
-
-      // ready rules
-      if (ch_tready !== !(data_accept && do_swap)) fail("channel ready rule");
-      else pass();
-      if (data_tvalid) begin
-        ready_at = channel && is_tone ? pair_arrival(set_id, tone) : -1;
-        if (stall_r) begin
-          if (data_tready) fail("data ready in the cycle after a stall");
-          else pass();
-        end else if (!is_tone || !channel) begin
-          if (!data_tready && !backlog) fail("data held without a reason");
-          else pass();
-        end else if (ready_at < 0 || cycle < ready_at + 2) begin
-          if (data_tready) fail($sformatf("tone %0d accepted before its pair of set %0d was written", tone, set_id));
-          else pass();
-        end else if (cycle >= ready_at + READY_BY && !backlog) begin
-          if (!data_tready) fail($sformatf("tone %0d held although its pair of set %0d is written", tone, set_id));
-          else pass();
-        end
-        if (marked && mark_presented < 0) mark_presented = cycle;
+      if (!model_live[bank]) begin
+        channel = 1'b0;
+      end else if (start) begin
+        // pair 0 written by now, the design decides inside the window the pair buffer allows
+        pair_window(bank, 0, sure, maybe);
+        channel = sure || maybe && u_dut.u_data.channel;
+        if (data_accept && maybe && !sure) start_window_tones++;
+      end else if (tone % 2 == 1) begin
+        channel = even_channel;
+      end else begin
+        channel = 1'b1;
       end
+
+      // wait of every data beat against the bound
+      if (data_tvalid && presented_at < 0) begin
+        presented_at = cycle;
+        presented_owner = model_live[bank] ? model_owner[bank] : -1;
+        excused = 0;
+      end
+      if (data_tvalid && (stall_r || backlog)) excused++;
+      if (data_accept) begin
+        release_at = presented_at;
+        if (channel && is_tone && tone % 2 == 0 && port_accept.exists(set_id)) begin
+          release_at = port_accept[set_id][tone|1];
+        end else if (!channel && presented_owner >= 0 && cut_accept.exists(presented_owner)) begin
+          release_at = cut_accept[presented_owner];
+        end
+        if (release_at < presented_at) release_at = presented_at;
+        data_wait = int'(cycle - release_at) - excused;
+        if (data_wait > max_data_wait) max_data_wait = data_wait;
+        if (data_wait > WAIT_BOUND)
+          fail($sformatf("data beat waited %0d cycles, more than %0d", data_wait, WAIT_BOUND));
+        else pass();
+        presented_at = -1;
+      end
+      if (data_tvalid && marked && mark_presented < 0) mark_presented = cycle;
+      if (data_accept && start && data_in_symbol && model_live[bank] && !channel) starts_unwritten++;
 
       // commit seen by the tone accepted now
       apply = ppdu_start_accept && commit_pending && commit_cycle < cycle;
@@ -753,53 +864,108 @@ module chstore_env
           entry.copy_valid = copy_valid;
           set_ru_fields(entry);
           expected.push_back(entry);
+          if (copy_valid && walk_index == RU_ENTRIES - 1) walk_end_tones++;
           if (!channel) no_channel_tones++;
+          if (tone % 2 == 0) even_channel = channel;
           data_in_symbol = !entry.tag.last_tone;
           data_tone = tone + 1;
         end
       end
 
-      // channel beat
-      first = ch_tuser[0];
-      in_frame = first || channel_in_set;
-      length_error = ch_tlast != ((first ? 0 : channel_tone) == TONES - 1);
+      // channel head, a first beat waits there while a swap or a data wait holds its claim
       expect_channel_error = 1'b0;
       expect_set_done = 1'b0;
-      if (channel_accept) begin
-        expect_channel_error = first && channel_in_set || in_frame && length_error;
-        if (first) begin
-          if (channel_in_set && model_owner[channel_bank] == channel_set) begin
+      expect_claim = 1'b0;
+      if (model_slice.size() > 0 && model_slice[0].port_cycle < cycle) begin
+        head = model_slice[0];
+        first = head.first;
+        in_frame = first || channel_in_set;
+        length_error = head.last != ((first ? 0 : channel_tone) == TONES - 1);
+        held = first && (data_accept && do_swap || hold_now);
+        cut = !head.seen && first && channel_in_set;
+        expect_channel_error = !head.seen && (cut || in_frame && length_error);
+        if (cut) begin
+          cut_accept[channel_set] = head.port_cycle;
+          if (!(!held && channel_bank == !model_active) && model_owner[channel_bank] == channel_set) begin
             model_live[channel_bank]  = 1'b0;
             model_owner[channel_bank] = -1;
           end
-          model_sets++;
-          channel_set = model_sets;
-          channel_bank = !model_active;
-          channel_tone = 0;
-          model_live[channel_bank] = 1'b1;
-          model_owner[channel_bank] = channel_set;
-          arrival[channel_set] = new[TONES];
-          set_beats[channel_set] = new[TONES];
-          for (int t = 0; t < TONES; t++) arrival[channel_set][t] = -1;
+          channel_in_set = 1'b0;
         end
-        if (in_frame) begin
-          forwarded.push_back('{set_id: channel_set, tone: channel_tone, beat: ch_tdata, accepted: cycle});
-          set_beats[channel_set][channel_tone] = ch_tdata;
-          if (length_error) begin
-            if (model_owner[channel_bank] == channel_set) begin
-              model_live[channel_bank]  = 1'b0;
-              model_owner[channel_bank] = -1;
-            end
-            channel_in_set = 1'b0;
-          end else if (channel_tone == TONES - 1) begin
-            expect_set_done = 1'b1;
-            channel_in_set  = 1'b0;
-          end else begin
-            channel_in_set = 1'b1;
+        if (held) begin
+          model_slice[0].seen = 1'b1;
+          claims_held++;
+        end else begin
+          void'(model_slice.pop_front());
+          if (first) begin
+            expect_claim = 1'b1;
+            model_sets++;
+            channel_set = model_sets;
+            channel_bank = !model_active;
+            channel_tone = 0;
+            model_live[channel_bank] = 1'b1;
+            model_owner[channel_bank] = channel_set;
+            arrival[channel_set] = new[TONES];
+            set_beats[channel_set] = new[TONES];
+            port_accept[channel_set] = new[TONES];
+            for (int t = 0; t < TONES; t++) arrival[channel_set][t] = -1;
           end
-          channel_tone++;
+          if (in_frame) begin
+            forwarded.push_back('{set_id: channel_set, tone: channel_tone, beat: head.data, accepted: cycle});
+            set_beats[channel_set][channel_tone]   = head.data;
+            port_accept[channel_set][channel_tone] = head.port_cycle;
+            if (length_error) begin
+              cut_accept[channel_set] = head.port_cycle;
+              if (model_owner[channel_bank] == channel_set) begin
+                model_live[channel_bank]  = 1'b0;
+                model_owner[channel_bank] = -1;
+              end
+              channel_in_set = 1'b0;
+            end else if (channel_tone == TONES - 1) begin
+              expect_set_done = 1'b1;
+              channel_in_set  = 1'b0;
+            end else begin
+              channel_in_set = 1'b1;
+            end
+            channel_tone++;
+          end
         end
       end
+      if (channel_accept) begin
+        model_slice.push_back('{data: ch_tdata, first: ch_tuser[0], last: ch_tlast, port_cycle: cycle, seen: 1'b0
+                              });
+      end
+      model_slice_count = model_slice.size();
+      if (model_slice_count == 2 && u_dut.hold) full_slice_holds++;
+
+      // readiness for the next cycle: exact for a refused beat, good for any beat otherwise
+      refused = data_tvalid && !data_accept;
+      if (data_tone % 2 == 1) begin
+        continue_sure  = 1'b1;
+        continue_maybe = 1'b1;
+      end else begin
+        pair_window(model_active, data_tone / 2, continue_sure, continue_maybe);
+      end
+      pair_window(model_active, 0, active_sure, active_maybe);
+      pair_window(!model_active, 0, other_sure, other_maybe);
+      if (refused && !data_tuser[DU_START]) begin
+        pair_ready_must = !data_in_symbol || continue_sure;
+        pair_ready_may  = !data_in_symbol || continue_maybe;
+      end else if (refused && data_tuser[DU_MARK] && model_live[!model_active]) begin
+        pair_ready_must = other_sure;
+        pair_ready_may  = other_maybe;
+      end else if (refused) begin
+        pair_ready_must = active_sure;
+        pair_ready_may  = active_maybe;
+      end else if (data_in_symbol) begin
+        pair_ready_must = continue_sure;
+        pair_ready_may  = continue_maybe;
+      end else begin
+        pair_ready_must = active_sure && other_sure;
+        pair_ready_may  = active_maybe && other_maybe;
+      end
+      refused_before = refused;
+      pair_ready_before = pair_ready;
 
       // events
       if (symbol_start !== (data_accept && start)) fail("symbol start event");
@@ -815,6 +981,8 @@ module chstore_env
       if (channel_framing_error !== expect_channel_error) fail("channel framing error event");
       else pass();
       if (set_done !== expect_set_done) fail("set done event");
+      else pass();
+      if (claim !== expect_claim) fail("claim");
       else pass();
       if (backlog && cycle - recent_data_error > 64) fail("write backlog without a data framing error");
 
@@ -1025,6 +1193,69 @@ module chstore_env
     wait_drained();
   endtask
 
+  // sets shorter than the qr depth at full rate while a marked start waits, each cut by the next first beat or by
+  // an early TLAST, then a complete set
+  task automatic case_short_sets(input int length, input bit early_last);
+    set_command_t command;
+    longint at;
+    at = cycle + 10;
+    for (int set = 0; set < 6; set++) begin
+      command = full_set(set == 0 ? at : 0, 0);
+      command.length = length;
+      command.tlast_at = early_last ? length - 1 : -1;
+      set_queue.push_back(command);
+    end
+    set_queue.push_back(full_set(0, 0));
+    symbol_queue.push_back(symbol(1, 0, at + 2));
+    symbol_queue.push_back(symbol(1, 0, 0));
+    wait_drained();
+  endtask
+
+  // a set cut short by the next first beat while a symbol trails it
+  task automatic case_cut_by_first(input int cut);
+    set_command_t command;
+    longint at;
+    at = cycle + 10;
+    command = full_set(at, 0);
+    command.length = cut;
+    command.tlast_at = -1;
+    set_queue.push_back(command);
+    set_queue.push_back(full_set(0, 0));
+    symbol_queue.push_back(symbol(1, 0, at + 2));
+    symbol_queue.push_back(symbol(1, 0, 0));
+    wait_drained();
+  endtask
+
+  // a marked start inside a symbol swaps to a set claimed a few cycles before, whose pair 0 is not written
+  task automatic case_mark_inside_symbol(input int lead);
+    symbol_command_t command;
+    longint at;
+    ready_set();
+    at = cycle + 10;
+    command = symbol(1, 0, at);
+    command.length = TONES / 2;
+    command.tlast_at = -1;
+    command.skip_percent = 0;
+    symbol_queue.push_back(command);
+    set_queue.push_back(full_set(at + longint'(TONES / 2 - lead), 0));
+    symbol_queue.push_back(symbol(1, 0, 0));
+    wait_drained();
+  endtask
+
+  // reset while a marked start waits for its pair, with beats on both ports in the first cycle after it
+  task automatic case_reset_in_wait();
+    longint at;
+    at = cycle + 10;
+    set_queue.push_back(full_set(at, 0));
+    symbol_queue.push_back(symbol(1, 0, at + 2));
+    wait_cycles(20);
+    reset_pulse(2);
+    @(posedge clk);
+    if (data_tvalid && data_tready && ch_tvalid && ch_tready) pass();
+    else fail("beats of both ports not taken in the first cycle after reset");
+    wait_drained();
+  endtask
+
   // a set claims its bank while pairs of the set before it are still buffered
   task automatic case_claim_behind_set(input int gap);
     longint at;
@@ -1160,6 +1391,12 @@ module chstore_env
     commit_requests = 0;
     commit_served = 0;
     max_swap_wait = 0;
+    max_data_wait = 0;
+    start_window_tones = 0;
+    claims_held = 0;
+    walk_end_tones = 0;
+    starts_unwritten = 0;
+    full_slice_holds = 0;
     for (int copy = 0; copy < 2; copy++) begin
       for (int index = 0; index < RU_ENTRIES; index++) begin
         ru_table[copy][index] = random_entry(index);
@@ -1201,10 +1438,25 @@ module chstore_env
     end
     case_start_spacing(1'b1);
     case_start_spacing(1'b0);
+    if (TONES > RU_ENTRIES) begin
+      staircase_tables = 1'b1;
+      case_basic();
+      staircase_tables = 1'b0;
+    end
     for (int gap = 0; gap < 4; gap++) begin
       case_claim_behind_set(gap);
     end
     case_read_storm();
+    foreach (short_lengths[index]) begin
+      case_short_sets(short_lengths[index], 1'b0);
+      case_short_sets(short_lengths[index], 1'b1);
+    end
+    case_cut_by_first(TONES / 4);
+    case_cut_by_first(3);
+    for (int lead = 0; lead < 6; lead++) begin
+      case_mark_inside_symbol(lead);
+    end
+    case_reset_in_wait();
     degenerate_tables = 1'b1;
     case_basic();
     degenerate_tables = 1'b0;
@@ -1236,6 +1488,15 @@ module chstore_env
     $display("%s: %0d tones checked, %0d without channel, %0d swaps, longest wait for a swap %0d, backlog cycles %0d",
              NAME, tones_checked, no_channel_tones, swaps_seen, max_swap_wait, backlog_cycles);
     $display("%s: %0d tones kept their entry because the next was never readable", NAME, walk_limited);
+    $display(
+        "%s: longest data wait %0d cycles against a bound of %0d (qr depth %0d), %0d claims held, %0d holds with a full slice",
+        NAME, max_data_wait, WAIT_BOUND, QR_DEPTH, claims_held, full_slice_holds);
+    $display("%s: %0d starts inside a symbol found pair 0 of their set unwritten", NAME, starts_unwritten);
+    $display("%s: %0d tones at entry %0d of the walk", NAME, walk_end_tones, RU_ENTRIES - 1);
+    if (TONES <= RU_ENTRIES || walk_end_tones > 0) pass();
+    else fail("the walk never reached its last entry");
+    if (claims_held > 0 && full_slice_holds > 0 && starts_unwritten > 0) pass();
+    else fail("no claim was held, no hold met a full slice, or no start met an unwritten pair 0");
     if (walk_limited > 0) pass();
     else fail("no tone met the limit of a table read for a few cycles only");
     done = 1'b1;
