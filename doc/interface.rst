@@ -374,8 +374,10 @@ with ``i_data_tlast`` set, which must be tone 4,095.
 
 A channel set with TLAST before its 4,096th beat, a new first beat before its
 4,096th beat, or no TLAST on its 4,096th beat is discarded. Its bank becomes
-invalid and the framing-error flag is set. Beats after a discarded set are
-dropped until the next first beat.
+invalid and the framing-error flag is set. When the new first beat claims the
+same bank in the cycle it cuts the set short, the new set takes the bank
+instead and the bank stays writing. Beats after a discarded set are dropped
+until the next first beat.
 
 Channel banks
 -------------
