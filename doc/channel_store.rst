@@ -153,8 +153,8 @@ bank until its pair is written, or until it is cut short and discarded, after
 which the beat is accepted without channel. This bounds the wait by the QR
 depth plus a few cycles whatever the channel port sends, as the *Interface*
 chapter states with the bound ``W``. After a swap to a set that has just
-started, tone 0 waits about the QR depth (303 cycles measured with a
-300-cycle QR, 43 with a 40-cycle QR). A skipped tone waits like any other,
+started, tone 0 waits about the QR depth (305 cycles measured behind a
+301-cycle QR, 45 behind a 41-cycle QR). A skipped tone waits like any other,
 because its odd partner may need the pair.
 
 When the set being read is discarded, its bank becomes invalid and a waiting

@@ -550,6 +550,9 @@ module chstore_env
   int max_data_wait;
   int start_window_tones;
   int claims_held;
+  int swap_holds;
+  int one_beat_held;
+  int one_beat_sets;
   int walk_end_tones;
   int starts_unwritten;
   int short_lengths[] = '{1, 2, 5, 17, QR_DELAY / 2};
@@ -895,10 +898,13 @@ module chstore_env
         if (held) begin
           model_slice[0].seen = 1'b1;
           claims_held++;
+          if (data_accept && do_swap) swap_holds++;
+          if (head.last) one_beat_held++;
         end else begin
           void'(model_slice.pop_front());
           if (first) begin
             expect_claim = 1'b1;
+            if (head.last) one_beat_sets++;
             model_sets++;
             channel_set = model_sets;
             channel_bank = !model_active;
@@ -1394,6 +1400,9 @@ module chstore_env
     max_data_wait = 0;
     start_window_tones = 0;
     claims_held = 0;
+    swap_holds = 0;
+    one_beat_held = 0;
+    one_beat_sets = 0;
     walk_end_tones = 0;
     starts_unwritten = 0;
     full_slice_holds = 0;
@@ -1495,7 +1504,9 @@ module chstore_env
     $display("%s: %0d tones at entry %0d of the walk", NAME, walk_end_tones, RU_ENTRIES - 1);
     if (TONES <= RU_ENTRIES || walk_end_tones > 0) pass();
     else fail("the walk never reached its last entry");
-    if (claims_held > 0 && full_slice_holds > 0 && starts_unwritten > 0) pass();
+    $display("%s: %0d claims held by a swap, %0d one-beat sets, %0d of them held", NAME, swap_holds, one_beat_sets,
+             one_beat_held);
+    if (claims_held > 0 && full_slice_holds > 0 && starts_unwritten > 0 && swap_holds > 0 && one_beat_sets > 0) pass();
     else fail("no claim was held, no hold met a full slice, or no start met an unwritten pair 0");
     if (walk_limited > 0) pass();
     else fail("no tone met the limit of a table read for a few cycles only");
