@@ -233,7 +233,8 @@ these holds:
 
 * a data beat accepted in ``c`` swaps the banks,
 * a data beat was presented and refused in ``c - 1`` while the data readiness
-  of ``c - 1`` (below) was false, whatever the stall and backlog terms were.
+  that applied in ``c - 1`` (below, decided in ``c - 2``) was false, whatever
+  the stall and backlog terms were.
 
 The events of a channel beat fall in these cycles:
 
@@ -606,7 +607,7 @@ The counters are 32 bits wide and saturate. Counter ``k`` is at
      - an LLR beat accepted
    * - 2
      - channel sets
-     - a set's 4,096th beat accepted without error
+     - a set's 4,096th beat leaving the channel head without error
    * - 3
      - swaps
      - a bank swap
