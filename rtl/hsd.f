@@ -2,6 +2,7 @@ rtl/hsd_pkg.sv
 rtl/hsd_sqr_pkg.sv
 rtl/hsd_kbest_pkg.sv
 rtl/hsd_rsqrt_table.sv
+rtl/hsd_rsqrt_newton.sv
 rtl/hsd_sqr_delay.sv
 rtl/hsd_sqr_rsqrt.sv
 rtl/hsd_sqr_scale.sv

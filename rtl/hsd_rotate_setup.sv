@@ -36,21 +36,9 @@ module hsd_rotate_setup
   localparam int SUM_W = 2 * HIGH_W + 1;
   localparam int U_W = 18;
   localparam int U_SHIFT = 2 * REFF_W - U_W - 2 * LOW_W;
-  localparam int INDEX_W = 8;
-  localparam int SEED_W = 18;
   localparam int Y_W = 18;
-  localparam int D_W = 13;
-  localparam int ERROR_PRODUCT_W = U_W + SEED_W;
-  localparam int CORRECTION_W = SEED_W + 1 + D_W;
-  localparam int CORRECTION_SHIFT = 19;
   localparam int MANT_SHIFT = Y_W - RECIP_MANT_W;
   localparam int INV_EXP_OFFSET = REFF_W - 1;
-
-  // d = 2^18 - rnd(p, 16) as one subtraction and a shift
-  localparam int NEWTON_ONE_W = 18;
-  localparam int ERROR_SHIFT = 16;
-  localparam logic [ERROR_PRODUCT_W-1:0] ERROR_BIAS = (ERROR_PRODUCT_W'(1) << (NEWTON_ONE_W + ERROR_SHIFT)) +
-      (ERROR_PRODUCT_W'(1) << (ERROR_SHIFT - 1)) - ERROR_PRODUCT_W'(1);
 
   // llr scale: distances in lsb^2/65536, sigma^2 = 16 nv, gain q8.8, recip mantissa 12 bits
   localparam int GAIN_FRAC = 8;
@@ -62,12 +50,12 @@ module hsd_rotate_setup
   // stages holding each result
   localparam int KMOD_STAGE = 1;
   localparam int REFF_STAGE = 3;
-  localparam int INV_STAGE = 12;
+  localparam int MANT_STAGE = 7;
+  localparam int INV_STAGE = MANT_STAGE + hsd_sqr_pkg::NEWTON_DEPTH;
   localparam int CFG_DELAY = OUT_STAGE - KMOD_STAGE + 1;
   localparam int REFF_DELAY = OUT_STAGE - REFF_STAGE + 1;
-  localparam int INV_DELAY = OUT_STAGE - INV_STAGE + 1;
-  localparam int RECIP_SHIFT_DELAY = INV_STAGE - REFF_STAGE - 1;
-  localparam int SEED_DELAY = 4;
+  localparam int INV_PAD = OUT_STAGE - INV_STAGE;
+  localparam int RECIP_SHIFT_DELAY = INV_STAGE - REFF_STAGE;
 
   function automatic logic [LENGTH_W-1:0] bit_length(input logic [31:0] value);
     logic [LENGTH_W-1:0] length;
@@ -78,50 +66,42 @@ module hsd_rotate_setup
     return length;
   endfunction
 
-  logic        [       N_STREAM-1:0][         PERM_W-1:0] column_stream;
-  logic        [       N_STREAM-1:0][         KMOD_W-1:0] kmod_nxt;
-  logic        [       N_STREAM-1:0][         KMOD_W-1:0] kmod_r;
-  level_cfg_t  [        N_LEVEL-1:0]                      cfg_nxt;
-  level_cfg_t  [        N_LEVEL-1:0]                      cfg_r            [        CFG_DELAY];
-  logic        [       N_STREAM-1:0][            R_W-1:0] r_diag_r;
-  r_cplx_t     [      N_OFFDIAG-1:0]                      r_offdiag_r;
+  logic        [       N_STREAM-1:0][        PERM_W-1:0] column_stream;
+  logic        [       N_STREAM-1:0][        KMOD_W-1:0] kmod_nxt;
+  logic        [       N_STREAM-1:0][        KMOD_W-1:0] kmod_r;
+  level_cfg_t  [        N_LEVEL-1:0]                     cfg_nxt;
+  level_cfg_t  [        N_LEVEL-1:0]                     cfg_r            [        CFG_DELAY];
+  logic        [       N_STREAM-1:0][           R_W-1:0] r_diag_r;
+  r_cplx_t     [      N_OFFDIAG-1:0]                     r_offdiag_r;
 
-  logic        [SCALE_PRODUCT_W-1:0]                      scale_product_r;
-  logic        [SCALE_PRODUCT_W-1:0]                      scale_value_r;
-  logic        [       LENGTH_W-1:0]                      scale_length_r;
-  logic        [    RECIP_EXP_W-1:0]                      noise_exp_r      [                2];
-  llr_scale_t                                             scale_nxt;
-  llr_scale_t                                             scale_r          [       REFF_DELAY];
+  logic        [SCALE_PRODUCT_W-1:0]                     scale_product_r;
+  logic        [SCALE_PRODUCT_W-1:0]                     scale_value_r;
+  logic        [       LENGTH_W-1:0]                     scale_length_r;
+  logic        [    RECIP_EXP_W-1:0]                     noise_exp_r      [                2];
+  llr_scale_t                                            scale_nxt;
+  llr_scale_t                                            scale_r          [       REFF_DELAY];
 
-  logic        [       N_STREAM-1:0][ DIAG_PRODUCT_W-1:0] diag_product_nxt;
-  logic        [       N_STREAM-1:0][ DIAG_PRODUCT_W-1:0] diag_product_r;
-  logic signed [  OFF_PRODUCT_W-1:0]                      off_product_nxt  [        N_OFFDIAG] [2];
-  logic signed [  OFF_PRODUCT_W-1:0]                      off_product_r    [        N_OFFDIAG] [2];
-  logic        [       N_STREAM-1:0][         REFF_W-1:0] reff_diag_nxt;
-  reff_cplx_t  [      N_OFFDIAG-1:0]                      reff_off_nxt;
-  logic        [       N_STREAM-1:0][         REFF_W-1:0] reff_diag_r      [       REFF_DELAY];
-  reff_cplx_t  [      N_OFFDIAG-1:0]                      reff_off_r       [       REFF_DELAY];
+  logic        [       N_STREAM-1:0][DIAG_PRODUCT_W-1:0] diag_product_nxt;
+  logic        [       N_STREAM-1:0][DIAG_PRODUCT_W-1:0] diag_product_r;
+  logic signed [  OFF_PRODUCT_W-1:0]                     off_product_nxt  [        N_OFFDIAG] [2];
+  logic signed [  OFF_PRODUCT_W-1:0]                     off_product_r    [        N_OFFDIAG] [2];
+  logic        [       N_STREAM-1:0][        REFF_W-1:0] reff_diag_nxt;
+  reff_cplx_t  [      N_OFFDIAG-1:0]                     reff_off_nxt;
+  logic        [       N_STREAM-1:0][        REFF_W-1:0] reff_diag_r      [       REFF_DELAY];
+  reff_cplx_t  [      N_OFFDIAG-1:0]                     reff_off_r       [       REFF_DELAY];
 
-  logic        [       N_STREAM-1:0][         REFF_W-1:0] normal_nxt;
-  logic        [       N_STREAM-1:0][        SHIFT_W-1:0] recip_shift_nxt;
-  logic        [       N_STREAM-1:0][         REFF_W-1:0] normal_r;
-  logic        [       N_STREAM-1:0][        SHIFT_W-1:0] recip_shift_r    [RECIP_SHIFT_DELAY];
-  logic        [       N_STREAM-1:0][       2*HIGH_W-1:0] square_high_r;
-  logic        [       N_STREAM-1:0][        CROSS_W-1:0] square_cross_r;
-  logic        [       N_STREAM-1:0][        2*LOW_W-1:0] square_low_r;
-  logic        [       N_STREAM-1:0][       2*HIGH_W-1:0] square_high_2_r;
-  logic        [       N_STREAM-1:0][       MIDDLE_W-1:0] square_middle_r;
-  logic        [       N_STREAM-1:0][            U_W-1:0] mant_r;
-  logic        [       N_STREAM-1:0][         SEED_W-1:0] seed;
-  logic        [       N_STREAM-1:0][         SEED_W-1:0] seed_square;
-  logic        [       N_STREAM-1:0][            U_W-1:0] mant_2_r;
-  logic        [       N_STREAM-1:0][         SEED_W-1:0] seed_r           [       SEED_DELAY];
-  logic        [       N_STREAM-1:0][         SEED_W-1:0] seed_square_r;
-  logic        [       N_STREAM-1:0][ERROR_PRODUCT_W-1:0] error_product_r;
-  logic signed [            D_W-1:0]                      error_r          [         N_STREAM];
-  logic signed [   CORRECTION_W-1:0]                      correction_r     [         N_STREAM];
-  inv_reff_t   [       N_STREAM-1:0]                      inv_reff_nxt;
-  inv_reff_t   [       N_STREAM-1:0]                      inv_reff_r       [        INV_DELAY];
+  logic        [       N_STREAM-1:0][        REFF_W-1:0] normal_nxt;
+  logic        [       N_STREAM-1:0][       SHIFT_W-1:0] recip_shift_nxt;
+  logic        [       N_STREAM-1:0][        REFF_W-1:0] normal_r;
+  logic        [       N_STREAM-1:0][       SHIFT_W-1:0] recip_shift_r    [RECIP_SHIFT_DELAY];
+  logic        [       N_STREAM-1:0][      2*HIGH_W-1:0] square_high_r;
+  logic        [       N_STREAM-1:0][       CROSS_W-1:0] square_cross_r;
+  logic        [       N_STREAM-1:0][       2*LOW_W-1:0] square_low_r;
+  logic        [       N_STREAM-1:0][      2*HIGH_W-1:0] square_high_2_r;
+  logic        [       N_STREAM-1:0][      MIDDLE_W-1:0] square_middle_r;
+  logic        [       N_STREAM-1:0][           U_W-1:0] mant_r;
+  logic        [       N_STREAM-1:0][           Y_W-1:0] root;
+  inv_reff_t   [       N_STREAM-1:0]                     inv_reff;
 
   // stage 1: column constellations, level configuration, noise times gain
   always_comb begin
@@ -262,85 +242,58 @@ module hsd_rotate_setup
     end
   end
 
-  // stage 8: seed lookup
-  for (genvar i = 0; i < N_STREAM; i++) begin : g_seed
-    hsd_rsqrt_table u_table (
-        .i_index (mant_r[i][U_W-1-:INDEX_W]),
-        .o_seed  (seed[i]),
-        .o_square(seed_square[i])
+  // stages 8 to 12: seed and newton step
+  for (genvar i = 0; i < N_STREAM; i++) begin : g_newton
+    // the mantissa leaves the step unused, as s is not formed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [U_W-1:0] mant_late;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    hsd_rsqrt_newton u_newton (
+        .i_clk   (i_clk),
+        .i_enable(i_enable),
+        .i_mant  (mant_r[i]),
+        .o_rsqrt (root[i]),
+        .o_mant  (mant_late)
     );
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      seed_r[0] <= seed;
-      seed_square_r <= seed_square;
-      mant_2_r <= mant_r;
-      for (int s = 1; s < SEED_DELAY; s++) begin
-        seed_r[s] <= seed_r[s-1];
-      end
-    end
-  end
-
-  // stage 9: newton step, p = u * y0^2
-  always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      for (int i = 0; i < N_STREAM; i++) begin
-        error_product_r[i] <= mant_2_r[i] * seed_square_r[i];
-      end
-    end
-  end
-
-  // stage 10: d = 2^18 - rnd(p, 16), which fits D_W bits for reff > 0 and meets a zero seed otherwise
-  always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      for (int i = 0; i < N_STREAM; i++) begin
-        error_r[i] <= D_W'((ERROR_BIAS - error_product_r[i]) >> ERROR_SHIFT);
-      end
-    end
-  end
-
-  // stage 11: y0 * d
-  always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      for (int i = 0; i < N_STREAM; i++) begin
-        correction_r[i] <= $signed({1'b0, seed_r[SEED_DELAY-2][i]}) * error_r[i];
-      end
-    end
-  end
-
-  // stage 12: y = y0 + rnd(y0 * d, 19), mantissa y >> 6 and exponent 23 - t
+  // reciprocal, mantissa y >> 6 and exponent 23 - t
   always_comb begin
-    logic [Y_W-1:0] root;
     for (int i = 0; i < N_STREAM; i++) begin
-      root = Y_W'(CORRECTION_W'($signed({1'b0, seed_r[SEED_DELAY-1][i]})) + (correction_r[i] >>> CORRECTION_SHIFT) +
-                  CORRECTION_W'($signed({1'b0, correction_r[i][CORRECTION_SHIFT-1]})));
-      inv_reff_nxt[i].mantissa = RECIP_MANT_W'(root >> MANT_SHIFT);
+      inv_reff[i].mantissa = RECIP_MANT_W'(root[i] >> MANT_SHIFT);
       // reff = 0 gives t = REFF_W, and the exponent wraps to all ones beside a zero mantissa
-      inv_reff_nxt[i].exponent = INVR_EXP_W'(INV_EXP_OFFSET) - INVR_EXP_W'(recip_shift_r[RECIP_SHIFT_DELAY-1][i]);
+      inv_reff[i].exponent = INVR_EXP_W'(INV_EXP_OFFSET) - INVR_EXP_W'(recip_shift_r[RECIP_SHIFT_DELAY-1][i]);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      inv_reff_r[0] <= inv_reff_nxt;
-      for (int s = 1; s < INV_DELAY; s++) begin
-        inv_reff_r[s] <= inv_reff_r[s-1];
+  if (INV_PAD > 0) begin : g_inv_pad
+    inv_reff_t [N_STREAM-1:0] inv_reff_r[INV_PAD];
+
+    always_ff @(posedge i_clk) begin
+      if (i_enable) begin
+        inv_reff_r[0] <= inv_reff;
+        for (int s = 1; s < INV_PAD; s++) begin
+          inv_reff_r[s] <= inv_reff_r[s-1];
+        end
       end
     end
+
+    assign o_inv_reff = inv_reff_r[INV_PAD-1];
+  end else begin : g_inv_direct
+    assign o_inv_reff = inv_reff;
   end
 
   assign o_reff_diag = reff_diag_r[REFF_DELAY-1];
   assign o_reff_off = reff_off_r[REFF_DELAY-1];
   assign o_scale = scale_r[REFF_DELAY-1];
   assign o_cfg = cfg_r[CFG_DELAY-1];
-  assign o_inv_reff = inv_reff_r[INV_DELAY-1];
 
 `ifndef SYNTHESIS
   initial begin
     assert (OUT_STAGE >= INV_STAGE)
     else $fatal(1, "setup outputs requested before the reciprocal is ready");
-    assert (REFF_W % 2 == 0 && U_SHIFT >= 0 && MANT_SHIFT >= 0)
+    assert (REFF_W % 2 == 0 && U_SHIFT >= 0 && MANT_SHIFT >= 0 && U_W == hsd_sqr_pkg::RS_U_W && Y_W == hsd_sqr_pkg::RS_Y_W)
     else $fatal(1, "reff width does not suit the reciprocal square root");
   end
 `endif

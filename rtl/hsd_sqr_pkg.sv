@@ -25,7 +25,8 @@ package hsd_sqr_pkg;
   localparam int NV_SQUARE_SHIFT = 12;
 
   // stage counts
-  localparam int RSQRT_DEPTH = 9;
+  localparam int NEWTON_DEPTH = 5;
+  localparam int RSQRT_DEPTH = NEWTON_DEPTH + 4;
   localparam int SCALE_DEPTH = 2;
   localparam int ROT_COMPLEX_DEPTH = 4;
   localparam int ROT_REAL_DEPTH = 3;
