@@ -80,9 +80,6 @@ The QR writes one record per tone (``record_t``).
      - complex, signed 16 bit parts
      - ``R_ij`` for ``i < j`` in units of LSB/4, row-major order
        (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
-   * - ``inv_r_diag[i]``
-     - recip
-     - ``1 / R_ii`` with ``R_ii`` in LSB
    * - ``qh[i][k]``
      - complex, signed Q1.14 parts
      - row ``i``, column ``k`` of the top 4x4 block of ``Q^H``

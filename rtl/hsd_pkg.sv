@@ -211,7 +211,6 @@ package hsd_pkg;
     recip_t                           inv_noise;
     logic [N_STREAM-1:0][PERM_W-1:0]  perm;
     q_cplx_t [N_STREAM-1:0][N_RX-1:0] qh;
-    recip_t [N_STREAM-1:0]            inv_r_diag;
     r_cplx_t [N_OFFDIAG-1:0]          r_offdiag;
     logic [N_STREAM-1:0][R_W-1:0]     r_diag;
   } record_t;

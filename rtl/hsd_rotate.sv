@@ -117,7 +117,6 @@ module hsd_rotate
   inv_reff_t   [       N_STREAM-1:0]             inv_reff;
   level_cfg_t  [        N_LEVEL-1:0]             cfg;
   llr_scale_t                                    scale;
-  logic                                          unused_inv_r_diag;
 
   result_t                                       result_nxt;
   result_t                                       result_r          [ OUT_PAD];
@@ -403,9 +402,6 @@ module hsd_rotate
       .o_cfg              (cfg),
       .o_scale            (scale)
   );
-
-  // the reciprocal is taken from the scaled diagonal, so the record's own is not read
-  assign unused_inv_r_diag = ^i_job.record.inv_r_diag;
 
   always_ff @(posedge i_clk) begin
     if (enable) begin

@@ -219,7 +219,6 @@ module hsd_sqr
     elem_t  [ N_RX-1:0][WIDTH-2:0] rows_done;
     /* verilator lint_on UNUSEDSIGNAL */
     logic   [  R_W-1:0]            r_diag;
-    recip_t                        inv_r;
     logic                          column_overflow;
     carry_t                        carry_done;
     carry_t                        carry_merged;
@@ -234,7 +233,6 @@ module hsd_sqr
         .o_row     (row_done),
         .o_rows    (rows_done),
         .o_r_diag  (r_diag),
-        .o_inv_r   (inv_r),
         .o_overflow(column_overflow)
     );
 
@@ -254,7 +252,6 @@ module hsd_sqr
         .i_clk     (i_clk),
         .i_row     (row_done),
         .i_r_diag  (r_diag),
-        .i_inv_r   (inv_r),
         .i_overflow(column_overflow),
         .i_carry   (carry_done),
         .o_carry   (carry_merged)

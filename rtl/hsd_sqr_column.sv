@@ -1,8 +1,5 @@
 module hsd_sqr_column
   import hsd_pkg::R_W;
-  import hsd_pkg::RECIP_MANT_W;
-  import hsd_pkg::RECIP_EXP_W;
-  import hsd_pkg::recip_t;
   import hsd_sqr_pkg::*;
 #(
     parameter int N_RX   = hsd_pkg::N_RX,
@@ -14,7 +11,6 @@ module hsd_sqr_column
     output elem_t  [REMAIN+N_RX-2:0]                  o_row,
     output elem_t  [       N_RX-1:0][REMAIN+N_RX-2:0] o_rows,
     output logic   [        R_W-1:0]                  o_r_diag,
-    output recip_t                                    o_inv_r,
     output logic                                      o_overflow
 );
 
@@ -431,23 +427,20 @@ module hsd_sqr_column
     );
   end
 
-  // diagonal and its reciprocal
-  logic   [R_W-1:0] r_diag_r;
-  recip_t           inv_r_r;
+  // diagonal
+  logic [R_W-1:0] r_diag_r;
 
   always_ff @(posedge i_clk) begin
     r_diag_r <= R_W'(((root_all >> shift_all) + RS_S_W'(1)) >> 1);
-    inv_r_r.mantissa <= rsqrt_all[RS_Y_W-1-:RECIP_MANT_W];
-    inv_r_r.exponent <= RECIP_EXP_W'(5'd14 - shift_all);
   end
 
   hsd_sqr_delay #(
-      .WIDTH(R_W + $bits(recip_t)),
+      .WIDTH(R_W),
       .DEPTH(DEPTH - ALL_OUT - 1)
   ) u_diag_delay (
       .i_clk (i_clk),
-      .i_data({r_diag_r, inv_r_r}),
-      .o_data({o_r_diag, o_inv_r})
+      .i_data(r_diag_r),
+      .o_data(o_r_diag)
   );
 
   // overflow of every step, aligned to the output

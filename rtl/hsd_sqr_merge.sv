@@ -2,7 +2,6 @@ module hsd_sqr_merge
   import hsd_pkg::N_STREAM;
   import hsd_pkg::R_W;
   import hsd_pkg::Q_W;
-  import hsd_pkg::recip_t;
   import hsd_pkg::offdiag_index;
   import hsd_sqr_pkg::*;
 #(
@@ -12,7 +11,6 @@ module hsd_sqr_merge
     input  logic                              i_clk,
     input  elem_t  [N_STREAM-COLUMN+N_RX-2:0] i_row,
     input  logic   [                 R_W-1:0] i_r_diag,
-    input  recip_t                            i_inv_r,
     input  logic                              i_overflow,
     input  carry_t                            i_carry,
     output carry_t                            o_carry
@@ -46,7 +44,6 @@ module hsd_sqr_merge
   always_ff @(posedge i_clk) begin
     carry_r <= i_carry;
     carry_r.record.r_diag[COLUMN] <= i_r_diag;
-    carry_r.record.inv_r_diag[COLUMN] <= i_inv_r;
     for (int col = 0; col < OFFDIAG; col++) begin
       carry_r.record.r_offdiag[offdiag_index(COLUMN, COLUMN+1+col)].re <= rounded[col][0][R_W-1:0];
       carry_r.record.r_offdiag[offdiag_index(COLUMN, COLUMN+1+col)].im <= rounded[col][1][R_W-1:0];

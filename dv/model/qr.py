@@ -84,7 +84,7 @@ def qr_tone(h, nv):
     norms = [256 * sum(h[r][c][0] ** 2 + h[r][c][1] ** 2 for r in range(N_RX)) + noise for c in range(N_STREAM)]
     order = list(range(N_STREAM))
     finished = []
-    r_diag, inv_r_diag = [], []
+    r_diag = []
 
     for k in range(N_STREAM):
         if k < N_STREAM - 1:
@@ -142,7 +142,6 @@ def qr_tone(h, nv):
         finished.append(rows[0])
         stored = rows[1:] + [noise_row]
         r_diag.append(rnd(s04, t04 + 1))
-        inv_r_diag.append((y04 >> 6, 14 - t04))
 
         if k < N_STREAM - 2:
             for j in range(k + 1, N_STREAM):
@@ -164,7 +163,6 @@ def qr_tone(h, nv):
     return {
         "r_diag": r_diag,
         "r_off": r_off,
-        "inv_r_diag": [list(v) for v in inv_r_diag],
         "qh": qh,
         "perm": order,
         "inv_noise": list(inv_noise_recip(y_nv, t_nv)),
@@ -219,7 +217,6 @@ def qr(h, nv):
     order = np.tile(np.arange(N_STREAM), (tones, 1))
     finished = np.zeros((tones, N_STREAM, width, 2), dtype=np.int64)
     r_diag = np.zeros((tones, N_STREAM), dtype=np.int64)
-    inv_r_diag = np.zeros((tones, N_STREAM, 2), dtype=np.int64)
     identity = np.zeros((tones, 2), dtype=np.int64)
     identity[:, 0] = 65536
     zero = np.zeros((tones, 2), dtype=np.int64)
@@ -283,8 +280,6 @@ def qr(h, nv):
         finished[:, k] = rows[:, 0]
         stored = np.concatenate([rows[:, 1:], noise_row[:, None]], axis=1)
         r_diag[:, k] = vrnd(s04, t04 + 1)
-        inv_r_diag[:, k, 0] = y04 >> 6
-        inv_r_diag[:, k, 1] = 14 - t04
 
         if k < N_STREAM - 2:
             element = finished[:, k, k + 1 : N_STREAM]
@@ -307,4 +302,4 @@ def qr(h, nv):
         [np.where(big >= 1 << 35, big >> 24, big >> 23), np.where(big >= 1 << 35, 16 - 2 * t_nv, 17 - 2 * t_nv)],
         axis=1,
     )
-    return Records(r_diag, r_off, inv_r_diag, qh, order, inv_noise), overflow
+    return Records(r_diag, r_off, qh, order, inv_noise), overflow

@@ -2,6 +2,8 @@ import numpy as np
 
 from dv.model.pkg import N_OFFDIAG, N_RX, N_STREAM, Q_W, R_W, RECIP_EXP_W, RECIP_MANT_W, to_signed
 
+PERM_W = 2
+
 
 def offdiag_index(row, col):
     return row * N_STREAM - (row * (row + 1)) // 2 + (col - row - 1)
@@ -10,13 +12,12 @@ def offdiag_index(row, col):
 class Records:
     """Channel records of a set of tones, one row per tone."""
 
-    FIELDS = ("r_diag", "r_off", "inv_r_diag", "qh", "perm", "inv_noise")
+    FIELDS = ("r_diag", "r_off", "qh", "perm", "inv_noise")
 
-    def __init__(self, r_diag, r_off, inv_r_diag, qh, perm, inv_noise):
+    def __init__(self, r_diag, r_off, qh, perm, inv_noise):
         self.r_diag = np.asarray(r_diag, dtype=np.int64).reshape(-1, N_STREAM)
         count = self.r_diag.shape[0]
         self.r_off = np.asarray(r_off, dtype=np.int64).reshape(count, N_OFFDIAG, 2)
-        self.inv_r_diag = np.asarray(inv_r_diag, dtype=np.int64).reshape(count, N_STREAM, 2)
         self.qh = np.asarray(qh, dtype=np.int64).reshape(count, N_STREAM, N_RX, 2)
         self.perm = np.asarray(perm, dtype=np.int64).reshape(count, N_STREAM)
         self.inv_noise = np.asarray(inv_noise, dtype=np.int64).reshape(count, 2)
@@ -37,7 +38,6 @@ class Records:
         return Records(
             np.zeros((count, N_STREAM)),
             np.zeros((count, N_OFFDIAG, 2)),
-            np.zeros((count, N_STREAM, 2)),
             np.zeros((count, N_STREAM, N_RX, 2)),
             np.tile(np.arange(N_STREAM), (count, 1)),
             np.zeros((count, 2)),
@@ -62,14 +62,11 @@ class Records:
             fields.append((int(self.r_off[tone, k, 0]), R_W))
             fields.append((int(self.r_off[tone, k, 1]), R_W))
         for i in range(N_STREAM):
-            fields.append((int(self.inv_r_diag[tone, i, 0]), RECIP_MANT_W))
-            fields.append((int(self.inv_r_diag[tone, i, 1]), RECIP_EXP_W))
-        for i in range(N_STREAM):
             for k in range(N_RX):
                 fields.append((int(self.qh[tone, i, k, 0]), Q_W))
                 fields.append((int(self.qh[tone, i, k, 1]), Q_W))
         for i in range(N_STREAM):
-            fields.append((int(self.perm[tone, i]), 2))
+            fields.append((int(self.perm[tone, i]), PERM_W))
         fields.append((int(self.inv_noise[tone, 0]), RECIP_MANT_W))
         fields.append((int(self.inv_noise[tone, 1]), RECIP_EXP_W))
         value, position = 0, 0
@@ -98,17 +95,14 @@ class Records:
                 out.r_off[tone, k, 0] = take(R_W, True)
                 out.r_off[tone, k, 1] = take(R_W, True)
             for i in range(N_STREAM):
-                out.inv_r_diag[tone, i, 0] = take(RECIP_MANT_W, False)
-                out.inv_r_diag[tone, i, 1] = take(RECIP_EXP_W, False)
-            for i in range(N_STREAM):
                 for k in range(N_RX):
                     out.qh[tone, i, k, 0] = take(Q_W, True)
                     out.qh[tone, i, k, 1] = take(Q_W, True)
             for i in range(N_STREAM):
-                out.perm[tone, i] = take(2, False)
+                out.perm[tone, i] = take(PERM_W, False)
             out.inv_noise[tone, 0] = take(RECIP_MANT_W, False)
             out.inv_noise[tone, 1] = take(RECIP_EXP_W, False)
         return out
 
 
-REC_W = 4 * R_W + N_OFFDIAG * 2 * R_W + N_STREAM * (RECIP_MANT_W + RECIP_EXP_W) + N_STREAM * N_RX * 2 * Q_W + 2 * N_STREAM + RECIP_MANT_W + RECIP_EXP_W
+REC_W = N_STREAM * R_W + N_OFFDIAG * 2 * R_W + N_STREAM * N_RX * 2 * Q_W + N_STREAM * PERM_W + RECIP_MANT_W + RECIP_EXP_W

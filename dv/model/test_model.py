@@ -134,9 +134,6 @@ def qr_against_numpy():
     assert r_db.max() < -50 and q_db.max() < -50, (r_db.max(), q_db.max())
     assert not overflow.any()
     assert (records.r_diag >= 16).all()
-    exponents = records.inv_r_diag[..., 1]
-    assert exponents.min() >= 2 and exponents.max() <= 12
-    assert (records.inv_r_diag[..., 0] >= 2048).all() and (records.inv_r_diag[..., 0] <= 4095).all()
     # the order may differ from a float sort only on near ties of the downdated norms
     agree = (float_ref.sorted_order(float_ref.extended(h, nv)) == records.perm).all(axis=1).mean()
     assert agree >= 0.99, agree
@@ -157,7 +154,7 @@ def qr_noise_recip():
 
 @test
 def record_pack_roundtrip():
-    assert REC_W == 856
+    assert REC_W == 792
     rng = np.random.default_rng(4)
     records, _ = qr.qr(random_channels(rng, 20), rng.integers(0, 1000, size=20))
     values = [records.pack(t) for t in range(20)]

@@ -142,9 +142,7 @@ module chstore_env
   // the qr stand-in maps a beat to a record that differs for every set and tone
   function automatic record_t qr_record(input logic [CH_TDATA_W-1:0] beat);
     logic [REC_W-1:0] bits;
-    bits[399:0]   = beat;
-    bits[799:400] = ~beat;
-    bits[855:800] = beat[399:344] ^ 56'h5a_c3_96_3c_a5_69_f0;
+    bits = REC_W'({beat[399:344] ^ 56'h5a_c3_96_3c_a5_69_f0, ~beat, beat});
     return record_t'(bits);
   endfunction
 

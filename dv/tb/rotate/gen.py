@@ -207,9 +207,6 @@ def pack_job(job):
         for k in reversed(range(N_RX)):
             p.put(record["qh"][i][k][1], 16)
             p.put(record["qh"][i][k][0], 16)
-    for i in reversed(range(N_STREAM)):
-        p.put(record["inv_r_diag"][i][1], 4)
-        p.put(record["inv_r_diag"][i][0], 12)
     for k in reversed(range(N_OFFDIAG)):
         p.put(record["r_offdiag"][k][1], 16)
         p.put(record["r_offdiag"][k][0], 16)
@@ -228,7 +225,7 @@ def pack_job(job):
     for r in reversed(range(N_RX)):
         p.put(job["y"][r][1], 12)
         p.put(job["y"][r][0], 12)
-    assert p.width == 1038
+    assert p.width == 974
     return p
 
 
@@ -283,7 +280,6 @@ class Stimulus:
             return {
                 "r_diag": [0] * N_STREAM,
                 "r_offdiag": [(0, 0)] * N_OFFDIAG,
-                "inv_r_diag": [(0, 0)] * N_STREAM,
                 "qh": [[(0, 0)] * N_RX for _ in range(N_STREAM)],
                 "perm": [0] * N_STREAM,
                 "inv_noise": (0, 0),
@@ -296,7 +292,6 @@ class Stimulus:
         return {
             "r_diag": [max(1, self.integer(0, (1 << self.integer(1, 16)) - 1)) for _ in range(N_STREAM)],
             "r_offdiag": [(self.log_signed(16), self.log_signed(16)) for _ in range(N_OFFDIAG)],
-            "inv_r_diag": [self.recip() for _ in range(N_STREAM)],
             "qh": [[(self.log_signed(qh_bits), self.log_signed(qh_bits)) for _ in range(N_RX)]
                    for _ in range(N_STREAM)],
             "perm": perm,

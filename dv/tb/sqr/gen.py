@@ -8,13 +8,21 @@ a near-tie flag and the number of references, then each reference as its
 column order, R (4x4 row-major, real and imaginary parts) and the top 4x4
 block of Q^H. A tone whose sort has two remaining norms within TIE_TOLERANCE
 of each other at some step carries references for every column order.
+model.txt holds, a line per tone, the overflow flag and the packed record_t
+of the bit-true model in hexadecimal.
 """
 
 import argparse
 import itertools
+import sys
 from pathlib import Path
 
 import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
+
+from dv.model import qr  # noqa: E402
+from dv.model.record import REC_W  # noqa: E402
 
 N = 4
 SEED = 20261220
@@ -129,6 +137,13 @@ def main():
                 fields += [f"{v:.17e}" for z in r.ravel() for v in (z.real, z.imag)]
                 fields += [f"{v:.17e}" for z in qh.ravel() for v in (z.real, z.imag)]
             refs.write(" ".join(fields) + "\n")
+
+    h_parts = np.array([[[int(v.real), int(v.imag)] for v in h.ravel()] for h, _ in tones]).reshape(-1, N, N, 2)
+    records, overflow = qr.qr(h_parts, np.array([nv for _, nv in tones]))
+    digits = (REC_W + 3) // 4
+    with open(args.out / "model.txt", "w") as model:
+        for tone in range(len(tones)):
+            model.write(f"{int(overflow[tone])} {records.pack(tone):0{digits}x}\n")
     print(f"{len(tones)} tones written to {args.out}")
 
 

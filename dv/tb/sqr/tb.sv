@@ -80,23 +80,28 @@ module tb;
 
   // vectors
   int         tones;
-  int         nv_code   [MAX_TONES];
-  int         h_part    [MAX_TONES] [2*N_RX*N_STREAM];
-  real        norm_ext  [MAX_TONES];
-  int         sort_order[MAX_TONES] [       N_STREAM];
-  int         near_tie  [MAX_TONES];
-  int         first_ref [MAX_TONES];
-  int         ref_count [MAX_TONES];
-  reference_t refs      [        $];
+  int         nv_code       [MAX_TONES];
+  int         h_part        [MAX_TONES] [2*N_RX*N_STREAM];
+  real        norm_ext      [MAX_TONES];
+  int         sort_order    [MAX_TONES] [       N_STREAM];
+  int         near_tie      [MAX_TONES];
+  int         first_ref     [MAX_TONES];
+  int         ref_count     [MAX_TONES];
+  reference_t refs          [        $];
+  logic       model_overflow[MAX_TONES];
+  record_t    model_record  [MAX_TONES];
 
   task automatic read_vectors(input string directory);
     int vectors;
     int expected;
+    int model;
     int status;
     reference_t entry;
+    logic [REC_W-1:0] bits;
     vectors  = $fopen({directory, "/in.txt"}, "r");
     expected = $fopen({directory, "/ref.txt"}, "r");
-    if (vectors == 0 || expected == 0) $fatal(1, "cannot open vectors in %s", directory);
+    model    = $fopen({directory, "/model.txt"}, "r");
+    if (vectors == 0 || expected == 0 || model == 0) $fatal(1, "cannot open vectors in %s", directory);
     tones = 0;
     while (!$feof(
         vectors
@@ -120,10 +125,14 @@ module tb;
         if (status != 1) $fatal(1, "bad reference at tone %0d", tones);
         refs.push_back(entry);
       end
+      status = $fscanf(model, "%d %h", model_overflow[tones], bits);
+      if (status != 2) $fatal(1, "bad model.txt line %0d", tones);
+      model_record[tones] = record_t'(bits);
       tones++;
     end
     $fclose(vectors);
     $fclose(expected);
+    $fclose(model);
   endtask
 
   // driver
@@ -189,9 +198,7 @@ module tb;
     real error;
     real total;
     real db;
-    real exact;
     real relative;
-    real slack;
     reference_t entry;
 
     // column order
@@ -255,21 +262,25 @@ module tb;
     check(db < QH_LIMIT_DB, $sformatf("%s tone %0d: qh error %0.1f dB", where, tone, db));
     if (where == "stream") worst_qh_db = (db > worst_qh_db) ? db : worst_qh_db;
 
-    // diagonal and its reciprocal
+    // diagonal and noise reciprocal
     for (int i = 0; i < N_STREAM; i++) begin
       check(record.r_diag[i] != '0, $sformatf("%s tone %0d: r_diag[%0d] is zero", where, tone, i));
-      exact = entry.r[2*(N_STREAM*i+i)];
-      relative = recip_value(record.inv_r_diag[i]) * exact - 1.0;
-      slack = ((real'(record.r_diag[i]) / 4.0 - exact) ** 2) ** 0.5 / exact + 0.125 / exact;
-      check(
-          record.inv_r_diag[i].mantissa[RECIP_MANT_W-1] && relative >= RECIP_LOW - slack &&
-                relative <= RECIP_HIGH + slack,
-          $sformatf("%s tone %0d: 1/r[%0d] off by %e (r %f)", where, tone, i, relative, exact));
     end
     relative = recip_value(record.inv_noise) * ((nv_code[tone] > 0) ? real'(nv_code[tone]) : 1.0) - 1.0;
     check(record.inv_noise.mantissa[RECIP_MANT_W-1] && relative >= RECIP_LOW && relative <= RECIP_HIGH, $sformatf(
           "%s tone %0d: 1/nv off by %e", where, tone, relative));
     check(overflow === 1'b0, $sformatf("%s tone %0d: overflow", where, tone));
+
+    // every bit against the bit-true model
+    check(record === model_record[tone] && overflow === model_overflow[tone], $sformatf(
+          "%s tone %0d: record %h overflow %b, model gives %h overflow %b",
+          where,
+          tone,
+          record,
+          overflow,
+          model_record[tone],
+          model_overflow[tone]
+          ));
   endtask
 
   // every output with its latency, against the tones sent
