@@ -19,15 +19,14 @@ module hsd_sqr_merge
   localparam int OFFDIAG = N_STREAM - COLUMN - 1;
   localparam int OUT_W = 16;
   localparam logic signed [ELEM_W-2:0] OUT_MAX = (ELEM_W - 1)'((1 << (OUT_W - 1)) - 1);
-  localparam logic signed [ELEM_W-2:0] OUT_MIN = -(ELEM_W - 1)'(1 << (OUT_W - 1));
 
   // sat(rnd(x, 2), 16) with its overflow flag on top
   function automatic logic [OUT_W:0] round_sat(input logic signed [ELEM_W-1:0] value);
     logic signed [ELEM_W-2:0] rounded;
     rounded = (ELEM_W - 1)'(((ELEM_W + 1)'(value) + (ELEM_W + 1)'(2)) >>> 2);
-    if (rounded > OUT_MAX) return {1'b1, OUT_MAX[OUT_W-1:0]};
-    if (rounded < OUT_MIN) return {1'b1, OUT_MIN[OUT_W-1:0]};
-    return {1'b0, OUT_W'(rounded)};
+    // rnd(x, 2) of an 18-bit x is at least -2^15, so only the top end can saturate
+    if (rounded > OUT_MAX) round_sat = {1'b1, OUT_MAX[OUT_W-1:0]};
+    else round_sat = {1'b0, OUT_W'(rounded)};
   endfunction
 
   carry_t                                  carry_r;

@@ -13,17 +13,17 @@ module hsd_sqr_round
     output logic                   o_overflow
 );
 
-  localparam int ROUND_W = IN_W - COEF_FRAC;
+  localparam int ROUND_W = IN_W - COEF_FRAC + 1;
   localparam logic signed [ROUND_W-1:0] MAX = ROUND_W'((1 << (ELEM_W - 1)) - 1);
   localparam logic signed [ROUND_W-1:0] MIN = -ROUND_W'(1 << (ELEM_W - 1));
 
   // sat(rnd(x, 16), 18) with its overflow flag on top
   function automatic logic [ELEM_W:0] round_sat(input logic signed [IN_W-1:0] value);
     logic signed [ROUND_W-1:0] rounded;
-    rounded = ROUND_W'((value + IN_W'(1 << (COEF_FRAC - 1))) >>> COEF_FRAC);
-    if (rounded > MAX) return {1'b1, MAX[ELEM_W-1:0]};
-    if (rounded < MIN) return {1'b1, MIN[ELEM_W-1:0]};
-    return {1'b0, ELEM_W'(rounded)};
+    rounded = ROUND_W'(((IN_W + 1)'(value) + (IN_W + 1)'(1 << (COEF_FRAC - 1))) >>> COEF_FRAC);
+    if (rounded > MAX) round_sat = {1'b1, MAX[ELEM_W-1:0]};
+    else if (rounded < MIN) round_sat = {1'b1, MIN[ELEM_W-1:0]};
+    else round_sat = {1'b0, ELEM_W'(rounded)};
   endfunction
 
   logic  [ELEM_W:0] upper_re;

@@ -9,7 +9,9 @@ column order, R (4x4 row-major, real and imaginary parts) and the top 4x4
 block of Q^H. A tone whose sort has two remaining norms within TIE_TOLERANCE
 of each other at some step carries references for every column order.
 model.txt holds, a line per tone, the overflow flag and the packed record_t
-of the bit-true model in hexadecimal.
+of the bit-true model in hexadecimal. round.txt and merge.txt drive the two
+saturating roundings alone, a case per line: the inputs, then the outputs
+and the overflow flag that the Numerics rules give.
 """
 
 import argparse
@@ -22,6 +24,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
 from dv.model import qr  # noqa: E402
+from dv.model.pkg import rnd, sat  # noqa: E402
 from dv.model.record import REC_W  # noqa: E402
 
 N = 4
@@ -110,6 +113,42 @@ def corner_cases(rng):
     return cases
 
 
+ELEMENT_W = 18
+ROUND_IN_W = 38
+MERGE_ELEMENTS = 2 * (2 * N - 1)
+
+
+def round_cases(rng):
+    """Rotation sums around both saturation limits of sat(rnd(x, 16), 18)."""
+    top = ((1 << (ELEMENT_W - 1)) - 1) << 16
+    bottom = -(1 << (ELEMENT_W - 1)) << 16
+    edges = [top - (1 << 15) - 1, top + (1 << 15) - 1, top + (1 << 15), bottom - (1 << 15), bottom - (1 << 15) - 1,
+             (1 << (ROUND_IN_W - 1)) - 1, -(1 << (ROUND_IN_W - 1)), 0, -1, (1 << 15) - 1, 1 << 15]
+    lines = []
+    for _ in range(200):
+        values = [int(rng.choice(edges)) if rng.uniform() < 0.6 else int(rng.integers(-(1 << 37), 1 << 37))
+                  for _ in range(4)]
+        outputs = [rnd(v, 16) for v in values]
+        clamped = [sat(v, ELEMENT_W) for v in outputs]
+        overflow = int(clamped != outputs)
+        lines.append(" ".join(str(v) for v in values + clamped + [overflow]))
+    return lines
+
+
+def merge_cases(rng):
+    """Row elements around the top limit of sat(rnd(x, 2), 16), the only one an 18-bit element reaches."""
+    edges = [(1 << 17) - 1, (1 << 17) - 2, (1 << 17) - 3, -(1 << 17), -(1 << 17) + 1, 0, 1, 2, -2, -3]
+    lines = []
+    for _ in range(100):
+        values = [int(rng.choice(edges)) if rng.uniform() < 0.5 else int(rng.integers(-(1 << 17), 1 << 17))
+                  for _ in range(MERGE_ELEMENTS)]
+        outputs = [rnd(v, 2) for v in values]
+        clamped = [sat(v, 16) for v in outputs]
+        overflow = int(clamped != outputs)
+        lines.append(" ".join(str(v) for v in values + clamped + [overflow]))
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", type=Path, required=True)
@@ -144,6 +183,9 @@ def main():
     with open(args.out / "model.txt", "w") as model:
         for tone in range(len(tones)):
             model.write(f"{int(overflow[tone])} {records.pack(tone):0{digits}x}\n")
+
+    (args.out / "round.txt").write_text("\n".join(round_cases(rng)) + "\n")
+    (args.out / "merge.txt").write_text("\n".join(merge_cases(rng)) + "\n")
     print(f"{len(tones)} tones written to {args.out}")
 
 

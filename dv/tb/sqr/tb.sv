@@ -53,6 +53,43 @@ module tb;
       .o_overflow(overflow_out)
   );
 
+  // the two saturating roundings alone, driven past their limits
+  localparam int ROUND_IN_W = hsd_sqr_pkg::PROD_W + 2;
+  localparam int MERGE_ELEMENTS = N_STREAM + N_RX - 1;
+  localparam int ROUND_CASES = 200;
+  localparam int MERGE_CASES = 100;
+
+  logic signed [ROUND_IN_W-1:0] round_in[4];
+  hsd_sqr_pkg::elem_t round_upper;
+  hsd_sqr_pkg::elem_t round_lower;
+  logic round_overflow;
+  hsd_sqr_pkg::elem_t [MERGE_ELEMENTS-1:0] merge_row;
+  hsd_sqr_pkg::carry_t merge_out;
+
+  hsd_sqr_round #(
+      .IN_W(ROUND_IN_W)
+  ) u_round_check (
+      .i_clk     (clk),
+      .i_upper_re(round_in[0]),
+      .i_upper_im(round_in[1]),
+      .i_lower_re(round_in[2]),
+      .i_lower_im(round_in[3]),
+      .o_upper   (round_upper),
+      .o_lower   (round_lower),
+      .o_overflow(round_overflow)
+  );
+
+  hsd_sqr_merge #(
+      .COLUMN(0)
+  ) u_merge_check (
+      .i_clk     (clk),
+      .i_row     (merge_row),
+      .i_r_diag  ('0),
+      .i_overflow(1'b0),
+      .i_carry   ('0),
+      .o_carry   (merge_out)
+  );
+
   always #1 clk = ~clk;
 
   int passed = 0;
@@ -313,6 +350,67 @@ module tb;
     sent_cycle.delete();
   endtask
 
+  task automatic check_roundings(input string directory);
+    int file;
+    int status;
+    longint value;
+    longint expected[2*MERGE_ELEMENTS];
+    int overflow;
+    logic signed [hsd_sqr_pkg::ELEM_W-1:0] seen[4];
+
+    file = $fopen({directory, "/round.txt"}, "r");
+    if (file == 0) $fatal(1, "cannot open round.txt in %s", directory);
+    for (int line = 0; line < ROUND_CASES; line++) begin
+      for (int i = 0; i < 4; i++) begin
+        status = $fscanf(file, "%d", value);
+        round_in[i] <= ROUND_IN_W'(value);
+      end
+      for (int i = 0; i < 4; i++) status = $fscanf(file, "%d", expected[i]);
+      status = $fscanf(file, "%d", overflow);
+      if (status != 1) $fatal(1, "bad round.txt line %0d", line);
+      @(posedge clk);
+      @(negedge clk);
+      seen = '{round_upper.re, round_upper.im, round_lower.re, round_lower.im};
+      for (int i = 0; i < 4; i++) begin
+        check(longint'(seen[i]) == expected[i], $sformatf(
+              "round case %0d part %0d: %0d, expected %0d", line, i, seen[i], expected[i]));
+      end
+      check(round_overflow === 1'(overflow), $sformatf(
+            "round case %0d: overflow %b, expected %0d", line, round_overflow, overflow));
+    end
+    $fclose(file);
+
+    file = $fopen({directory, "/merge.txt"}, "r");
+    if (file == 0) $fatal(1, "cannot open merge.txt in %s", directory);
+    for (int line = 0; line < MERGE_CASES; line++) begin
+      for (int i = 0; i < 2 * MERGE_ELEMENTS; i++) begin
+        status = $fscanf(file, "%d", value);
+        if (i % 2 == 0) merge_row[i/2].re <= hsd_sqr_pkg::ELEM_W'(value);
+        else merge_row[i/2].im <= hsd_sqr_pkg::ELEM_W'(value);
+      end
+      for (int i = 0; i < 2 * MERGE_ELEMENTS; i++) status = $fscanf(file, "%d", expected[i]);
+      status = $fscanf(file, "%d", overflow);
+      if (status != 1) $fatal(1, "bad merge.txt line %0d", line);
+      @(posedge clk);
+      @(negedge clk);
+      for (int k = 0; k < MERGE_ELEMENTS; k++) begin
+        logic signed [R_W-1:0] part[2];
+        if (k < N_STREAM - 1) begin
+          part = '{merge_out.record.r_offdiag[k].re, merge_out.record.r_offdiag[k].im};
+        end else begin
+          part = '{merge_out.record.qh[0][k-N_STREAM+1].re, merge_out.record.qh[0][k-N_STREAM+1].im};
+        end
+        for (int p = 0; p < 2; p++) begin
+          check(longint'(part[p]) == expected[2*k+p], $sformatf(
+                "merge case %0d element %0d part %0d: %0d, expected %0d", line, k, p, part[p], expected[2*k+p]));
+        end
+      end
+      check(merge_out.overflow === 1'(overflow), $sformatf(
+            "merge case %0d: overflow %b, expected %0d", line, merge_out.overflow, overflow));
+    end
+    $fclose(file);
+  endtask
+
   record_t stream_records[int];
 
   initial begin
@@ -324,6 +422,8 @@ module tb;
     read_vectors(directory);
     $display("%0d tones, depth %0d", tones, SQR_DEPTH);
     void'($urandom(1));
+
+    check_roundings(directory);
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
