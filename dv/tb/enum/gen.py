@@ -274,6 +274,25 @@ def tones_for(rng, level, k_best):
     return lines
 
 
+def clamp_tones(rng, level, k_best):
+    """Tones whose distances leave the 40-bit range at both ends, on an axis without symbols (s0 = 0, e0 = b)."""
+    lines = []
+    for distance, z, r in ((PD_SAT - 1, 1 << 20, 1), (PD_SAT, -(1 << 22), 5), (0, 1000, 1), (1 << 30, -7000, 40)):
+        a = min(abs(z), MAG_LIMIT)
+        high = distance + a * a > PD_SAT
+        low = 12 * r * r - 4 * r * a < 0
+        assert high or low, (distance, z, r)
+        parents = []
+        for rank in range(k_best):
+            path = [0] * N_LEVEL
+            for earlier in range(level):
+                path[earlier] = random_symbol(rng, rng.randrange(PAM_BITS_MAX + 1))
+            parents.append((1, distance, path))
+        row = Row(0, z, r, [(0, 0)] * (level // 2), reciprocal(rng, r, False))
+        lines.append(tone_line(row, level, k_best, parents, 0))
+    return lines
+
+
 BENCHES = [(0, 16), (3, 16), (6, 16), (7, 16), (5, 4)]
 
 
@@ -285,7 +304,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     for level, k_best in BENCHES:
         rng = random.Random(args.seed * 1000 + level * 17 + k_best)
-        lines = tones_for(rng, level, k_best)
+        lines = tones_for(rng, level, k_best) + clamp_tones(rng, level, k_best)
         with open(os.path.join(args.out, f"enum_l{level}_k{k_best}.txt"), "w") as handle:
             handle.write(f"{len(lines)}\n")
             handle.write("\n".join(lines) + "\n")
