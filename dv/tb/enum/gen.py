@@ -283,7 +283,7 @@ def clamp_tones(rng, level, k_best):
         low = 12 * r * r - 4 * r * a < 0
         assert high or low, (distance, z, r)
         parents = []
-        for rank in range(k_best):
+        for _ in range(k_best):
             path = [0] * N_LEVEL
             for earlier in range(level):
                 path[earlier] = random_symbol(rng, rng.randrange(PAM_BITS_MAX + 1))
