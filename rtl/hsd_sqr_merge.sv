@@ -2,7 +2,6 @@ module hsd_sqr_merge
   import hsd_pkg::N_STREAM;
   import hsd_pkg::R_W;
   import hsd_pkg::Q_W;
-  import hsd_pkg::recip_t;
   import hsd_pkg::offdiag_index;
   import hsd_sqr_pkg::*;
 #(
@@ -12,7 +11,6 @@ module hsd_sqr_merge
     input  logic                              i_clk,
     input  elem_t  [N_STREAM-COLUMN+N_RX-2:0] i_row,
     input  logic   [                 R_W-1:0] i_r_diag,
-    input  recip_t                            i_inv_r,
     input  logic                              i_overflow,
     input  carry_t                            i_carry,
     output carry_t                            o_carry
@@ -21,15 +19,14 @@ module hsd_sqr_merge
   localparam int OFFDIAG = N_STREAM - COLUMN - 1;
   localparam int OUT_W = 16;
   localparam logic signed [ELEM_W-2:0] OUT_MAX = (ELEM_W - 1)'((1 << (OUT_W - 1)) - 1);
-  localparam logic signed [ELEM_W-2:0] OUT_MIN = -(ELEM_W - 1)'(1 << (OUT_W - 1));
 
   // sat(rnd(x, 2), 16) with its overflow flag on top
   function automatic logic [OUT_W:0] round_sat(input logic signed [ELEM_W-1:0] value);
     logic signed [ELEM_W-2:0] rounded;
     rounded = (ELEM_W - 1)'(((ELEM_W + 1)'(value) + (ELEM_W + 1)'(2)) >>> 2);
-    if (rounded > OUT_MAX) return {1'b1, OUT_MAX[OUT_W-1:0]};
-    if (rounded < OUT_MIN) return {1'b1, OUT_MIN[OUT_W-1:0]};
-    return {1'b0, OUT_W'(rounded)};
+    // rnd(x, 2) of an 18-bit x is at least -2^15, so only the top end can saturate
+    if (rounded > OUT_MAX) round_sat = {1'b1, OUT_MAX[OUT_W-1:0]};
+    else round_sat = {1'b0, OUT_W'(rounded)};
   endfunction
 
   carry_t                                  carry_r;
@@ -46,7 +43,6 @@ module hsd_sqr_merge
   always_ff @(posedge i_clk) begin
     carry_r <= i_carry;
     carry_r.record.r_diag[COLUMN] <= i_r_diag;
-    carry_r.record.inv_r_diag[COLUMN] <= i_inv_r;
     for (int col = 0; col < OFFDIAG; col++) begin
       carry_r.record.r_offdiag[offdiag_index(COLUMN, COLUMN+1+col)].re <= rounded[col][0][R_W-1:0];
       carry_r.record.r_offdiag[offdiag_index(COLUMN, COLUMN+1+col)].im <= rounded[col][1][R_W-1:0];
