@@ -13,7 +13,10 @@ module hsd_kbest
     input  logic                     i_freeze,
     input  logic                     i_valid,
     input  child_list_t [K_BEST-1:0] i_lists,
+    // only the levels above this one are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  path_t       [K_BEST-1:0] i_paths,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [  PD_W-1:0] i_r2x8,
     input  logic                     i_overflow,
     output logic                     o_valid,
@@ -45,11 +48,10 @@ module hsd_kbest
     return low * K_BEST - (low * (low + 1)) / 2 + (high - low - 1);
   endfunction
 
-  // tone valid and sidebands
-  logic  [KBEST_DEPTH-1:0] valid_r;
-  logic  [KBEST_DEPTH-1:0] overflow_r;
-  logic  [       PD_W-1:0] r2x8_r     [ST_GATHER-1];
-  path_t [     K_BEST-1:0] paths_r    [ST_GATHER-1];
+  // tone valid and sidebands, 8R^2 up to the last step
+  logic [KBEST_DEPTH-1:0] valid_r;
+  logic [KBEST_DEPTH-1:0] overflow_r;
+  logic [       PD_W-1:0] r2x8_r     [ST_GATHER-2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) valid_r <= '0;
@@ -60,11 +62,28 @@ module hsd_kbest
     if (!i_freeze) begin
       overflow_r <= {overflow_r[KBEST_DEPTH-2:0], i_overflow};
       r2x8_r[0]  <= i_r2x8;
-      paths_r[0] <= i_paths;
-      for (int stage = 1; stage < ST_GATHER - 1; stage++) begin
-        r2x8_r[stage]  <= r2x8_r[stage-1];
-        paths_r[stage] <= paths_r[stage-1];
+      for (int stage = 1; stage < ST_GATHER - 2; stage++) r2x8_r[stage] <= r2x8_r[stage-1];
+    end
+  end
+
+  // parent paths up to the gather, only the levels above this one
+  path_t [K_BEST-1:0] gather_paths;
+
+  if (LEVEL == 0) begin : g_root
+    assign gather_paths = '0;
+  end else begin : g_paths
+    logic [K_BEST-1:0][LEVEL-1:0][SYM_W-1:0] paths_r[ST_GATHER-1];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_freeze) begin
+        for (int list = 0; list < K_BEST; list++) paths_r[0][list] <= i_paths[list][LEVEL-1:0];
+        for (int stage = 1; stage < ST_GATHER - 1; stage++) paths_r[stage] <= paths_r[stage-1];
       end
+    end
+
+    always_comb begin
+      gather_paths = '0;
+      for (int list = 0; list < K_BEST; list++) gather_paths[list][LEVEL-1:0] = paths_r[ST_GATHER-2][list];
     end
   end
 
@@ -117,43 +136,74 @@ module hsd_kbest
     end
   end
 
-  // rank of each head among all heads
-  logic        [RANK_W-1:0] rank_nxt      [K_BEST];
-  logic        [RANK_W-1:0] rank_r        [K_BEST];
-  list_state_t              rank_entries_r[K_BEST];
+  // rank of each head among all heads, and which heads sort ahead of the leader's next child
+  logic        [RANK_W-1:0] rank_nxt        [K_BEST];
+  logic        [RANK_W-1:0] rank_r          [K_BEST];
+  logic        [K_BEST-1:0] leads;
+  key_t                     lead_next_key;
+  logic        [K_BEST-1:0] before_lead_nxt;
+  logic        [K_BEST-1:0] before_lead_r;
+  list_state_t              rank_entries_r  [K_BEST];
 
   always_comb begin
     for (int list = 0; list < K_BEST; list++) begin
       rank_nxt[list] = '0;
+      leads[list] = 1'b1;
       for (int other = 0; other < K_BEST; other++) begin
-        if (other < list) rank_nxt[list] += RANK_W'(less_r[pair_index(other, list)]);
-        else if (other > list) rank_nxt[list] += RANK_W'(!less_r[pair_index(list, other)]);
+        if (other < list) begin
+          rank_nxt[list] += RANK_W'(less_r[pair_index(other, list)]);
+          if (less_r[pair_index(other, list)]) leads[list] = 1'b0;
+        end else if (other > list) begin
+          rank_nxt[list] += RANK_W'(!less_r[pair_index(list, other)]);
+          if (!less_r[pair_index(list, other)]) leads[list] = 1'b0;
+        end
       end
+    end
+  end
+
+  always_comb begin
+    lead_next_key = '0;
+    for (int list = 0; list < K_BEST; list++) begin
+      if (leads[list]) lead_next_key |= order_key(prep_r[list].next.valid, prep_r[list].next.distance, KIDX_W'(list));
+    end
+    for (int list = 0; list < K_BEST; list++) begin
+      before_lead_nxt[list] = order_key(prep_r[list].head.valid, prep_r[list].head.distance, KIDX_W'(list)) <
+          lead_next_key;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_freeze) begin
       rank_r <= rank_nxt;
+      before_lead_r <= before_lead_nxt;
       rank_entries_r <= prep_r;
     end
   end
 
   // lists in head order
-  list_state_t order_nxt[K_BEST];
-  list_state_t order_r  [K_BEST];
+  list_state_t              order_nxt       [K_BEST];
+  list_state_t              order_r         [K_BEST];
+  logic        [K_BEST-1:0] order_ahead_nxt;
+  logic        [K_BEST-1:0] order_ahead_r;
 
   always_comb begin
     for (int slot = 0; slot < K_BEST; slot++) begin
       order_nxt[slot] = '0;
+      order_ahead_nxt[slot] = slot == 0;
       for (int list = 0; list < K_BEST; list++) begin
-        if (rank_r[list] == RANK_W'(slot)) order_nxt[slot] |= rank_entries_r[list];
+        if (rank_r[list] == RANK_W'(slot)) begin
+          order_nxt[slot] |= rank_entries_r[list];
+          if (slot != 0) order_ahead_nxt[slot] |= before_lead_r[list];
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_freeze) order_r <= order_nxt;
+    if (!i_freeze) begin
+      order_r <= order_nxt;
+      order_ahead_r <= order_ahead_nxt;
+    end
   end
 
   // one survivor per step
@@ -161,18 +211,25 @@ module hsd_kbest
     localparam int SLOTS = K_BEST - step;
     localparam int TAP = ST_STEP + step - 1;
 
-    list_state_t entries_in[  SLOTS];
-    list_state_t entries   [SLOTS-1];
-    pick_t       pick;
-    pick_t       picks     [ step+1];
+    list_state_t             entries_in[  SLOTS];
+    logic        [SLOTS-1:0] ahead_in;
+    list_state_t             entries   [SLOTS-1];
+    // the last step's selects have no reader
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic        [SLOTS-2:0] ahead;
+    /* verilator lint_on UNUSEDSIGNAL */
+    pick_t                   pick;
+    pick_t                   picks     [ step+1];
 
     if (step == 0) begin : g_first
       assign entries_in = order_r;
+      assign ahead_in   = order_ahead_r;
       assign picks[0]   = pick;
     end else begin : g_later
       pick_t held_r[step];
 
       assign entries_in = g_step[step-1].entries;
+      assign ahead_in   = g_step[step-1].ahead;
       always_ff @(posedge i_clk) begin
         if (!i_freeze) held_r <= g_step[step-1].picks;
       end
@@ -188,9 +245,11 @@ module hsd_kbest
         .i_freeze (i_freeze),
         .i_valid  (valid_r[TAP-1]),
         .i_entries(entries_in),
+        .i_ahead  (ahead_in),
         .i_r2x8   (r2x8_r[TAP-1]),
         .o_pick   (pick),
-        .o_entries(entries)
+        .o_entries(entries),
+        .o_ahead  (ahead)
     );
   end
 
@@ -208,7 +267,7 @@ module hsd_kbest
       gather_nxt[rank].pd = picks_all[rank].child.distance;
       gather_nxt[rank].path = '0;
       for (int level = 0; level < LEVEL; level++) begin
-        gather_nxt[rank].path[level] = paths_r[ST_GATHER-2][picks_all[rank].index][level];
+        gather_nxt[rank].path[level] = gather_paths[picks_all[rank].index][level];
       end
       gather_nxt[rank].path[LEVEL] = picks_all[rank].child.symbol;
     end

@@ -25,10 +25,18 @@ package hsd_kbest_pkg;
     hsd_pkg::ray_t              away;
   } list_state_t;
 
+  typedef logic [hsd_pkg::PD_W+hsd_pkg::KIDX_W:0] key_t;
+
   // merge order: valid before invalid, then distance, then list rank
-  function automatic logic [hsd_pkg::PD_W+hsd_pkg::KIDX_W:0] order_key(
-      input logic valid, input logic [hsd_pkg::PD_W-1:0] distance, input logic [hsd_pkg::KIDX_W-1:0] index);
+  function automatic key_t order_key(input logic valid, input logic [hsd_pkg::PD_W-1:0] distance,
+                                     input logic [hsd_pkg::KIDX_W-1:0] index);
     return {!valid, valid ? distance : '0, index};
+  endfunction
+
+  // the ray with the nearer front gives the next child, toward on a tie
+  function automatic logic toward_leads(input logic toward_live, input logic [hsd_pkg::PD_W-1:0] toward_distance,
+                                        input logic away_live, input logic [hsd_pkg::PD_W-1:0] away_distance);
+    return toward_live && (!away_live || toward_distance <= away_distance);
   endfunction
 
 endpackage

@@ -4,20 +4,22 @@ module hsd_kbest_step
 #(
     parameter int SLOTS = K_BEST
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_freeze,
-    input  logic                   i_valid,
-    input  list_state_t            i_entries[  SLOTS],
-    input  logic        [PD_W-1:0] i_r2x8,
-    output pick_t                  o_pick,
-    output list_state_t            o_entries[SLOTS-1]
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_freeze,
+    input  logic                    i_valid,
+    input  list_state_t             i_entries[  SLOTS],
+    input  logic        [SLOTS-1:0] i_ahead,
+    input  logic        [ PD_W-1:0] i_r2x8,
+    output pick_t                   o_pick,
+    output list_state_t             o_entries[SLOTS-1],
+    output logic        [SLOTS-2:0] o_ahead
 );
 
   list_state_t             advanced;
   child_t                  head;
-  logic        [SLOTS-1:0] ahead;
   list_state_t             entries_nxt[SLOTS-1];
+  logic        [SLOTS-2:0] ahead_nxt;
   pick_t                   pick_nxt;
 
   // pop entry 0, its successor is already known as its next child
@@ -30,39 +32,89 @@ module hsd_kbest_step
 
   assign pick_nxt = '{index: i_entries[0].index, child: head};
 
-  // place the advanced list by one comparison per slot
+  // place the advanced list; the last slot can never be popped again, so it is dropped
   always_comb begin
-    ahead[0] = 1'b1;
-    for (int slot = 1; slot < SLOTS; slot++) begin
-      ahead[slot] = order_key(i_entries[slot].head.valid, i_entries[slot].head.distance, i_entries[slot].index) <
-          order_key(i_entries[0].next.valid, i_entries[0].next.distance, i_entries[0].index);
+    for (int slot = 0; slot < SLOTS - 1; slot++) begin
+      if (i_ahead[slot+1]) entries_nxt[slot] = i_entries[slot+1];
+      else if (i_ahead[slot]) entries_nxt[slot] = advanced;
+      else entries_nxt[slot] = i_entries[slot];
     end
   end
 
-  // the last slot can never be popped again, so it is dropped
-  always_comb begin
-    for (int slot = 0; slot < SLOTS - 1; slot++) begin
-      if (ahead[slot+1]) entries_nxt[slot] = i_entries[slot+1];
-      else if (ahead[slot]) entries_nxt[slot] = advanced;
-      else entries_nxt[slot] = i_entries[slot];
+  // The comparisons of the next step are made here, against both lists that can lead it, so that
+  // only the registered results drive the placement multiplexers there.
+  if (SLOTS > 2) begin : g_ahead
+    key_t             second_key;
+    key_t             popped_key;
+    key_t             toward_key;
+    key_t             away_key;
+    logic             take_toward;
+    logic             popped_before_second;
+    logic [SLOTS-1:2] before_second;
+    logic [SLOTS-2:1] before_toward;
+    logic [SLOTS-2:1] before_away;
+
+    // slot 1 leads next
+    assign second_key = order_key(i_entries[1].next.valid, i_entries[1].next.distance, i_entries[1].index);
+    assign popped_key = order_key(i_entries[0].next.valid, i_entries[0].next.distance, i_entries[0].index);
+    assign popped_before_second = popped_key < second_key;
+
+    for (genvar slot = 2; slot < SLOTS; slot++) begin : g_second
+      assign before_second[slot] = order_key(
+          i_entries[slot].head.valid, i_entries[slot].head.distance, i_entries[slot].index
+      ) < second_key;
     end
+
+    // the popped list leads next, keyed by either ray front
+    assign toward_key = order_key(advanced.next.valid, i_entries[0].toward.distance, i_entries[0].index);
+    assign away_key = order_key(advanced.next.valid, i_entries[0].away.distance, i_entries[0].index);
+    assign take_toward = toward_leads(
+        i_entries[0].toward.count != '0,
+        i_entries[0].toward.distance,
+        i_entries[0].away.count != '0,
+        i_entries[0].away.distance
+    );
+
+    for (genvar slot = 1; slot < SLOTS - 1; slot++) begin : g_popped
+      key_t head_key;
+
+      assign head_key = order_key(i_entries[slot].head.valid, i_entries[slot].head.distance, i_entries[slot].index);
+      assign before_toward[slot] = head_key < toward_key;
+      assign before_away[slot] = head_key < away_key;
+    end
+
+    // pick by where the advanced list goes
+    always_comb begin
+      ahead_nxt[0] = 1'b1;
+      if (!i_ahead[1]) ahead_nxt[1] = take_toward ? before_toward[1] : before_away[1];
+      else if (i_ahead[2]) ahead_nxt[1] = before_second[2];
+      else ahead_nxt[1] = popped_before_second;
+      for (int slot = 2; slot < SLOTS - 1; slot++) begin
+        if (!i_ahead[1]) ahead_nxt[slot] = take_toward ? before_toward[slot] : before_away[slot];
+        else if (i_ahead[slot+1]) ahead_nxt[slot] = before_second[slot+1];
+        else if (i_ahead[slot]) ahead_nxt[slot] = popped_before_second;
+        else ahead_nxt[slot] = before_second[slot];
+      end
+    end
+  end else begin : g_last
+    assign ahead_nxt = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_freeze) begin
       o_pick <= pick_nxt;
       o_entries <= entries_nxt;
+      o_ahead <= ahead_nxt;
     end
   end
 
 `ifndef SYNTHESIS
   logic entries_sorted;
-  logic slots_monotone;
+  logic ahead_exact;
   logic pop_ordered;
 
   always_comb begin
     entries_sorted = 1'b1;
-    slots_monotone = 1'b1;
     for (int slot = 1; slot < SLOTS; slot++) begin
       if (order_key(
               i_entries[slot-1].head.valid, i_entries[slot-1].head.distance, i_entries[slot-1].index
@@ -70,7 +122,19 @@ module hsd_kbest_step
               i_entries[slot].head.valid, i_entries[slot].head.distance, i_entries[slot].index
           ))
         entries_sorted = 1'b0;
-      if (ahead[slot] && !ahead[slot-1]) slots_monotone = 1'b0;
+    end
+  end
+
+  // the select made a step early equals the comparison it replaces
+  always_comb begin
+    ahead_exact = i_ahead[0];
+    for (int slot = 1; slot < SLOTS; slot++) begin
+      if (i_ahead[slot] != (order_key(
+              i_entries[slot].head.valid, i_entries[slot].head.distance, i_entries[slot].index
+          ) < order_key(
+              i_entries[0].next.valid, i_entries[0].next.distance, i_entries[0].index
+          )))
+        ahead_exact = 1'b0;
     end
   end
 
@@ -80,12 +144,13 @@ module hsd_kbest_step
 
 `ifndef FORMAL
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> entries_sorted);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> slots_monotone);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ahead_exact);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> pop_ordered);
 `endif
 
   // one-expression forms
   assert property (@(posedge i_clk) !i_rst_n || !i_valid || entries_sorted);
+  assert property (@(posedge i_clk) !i_rst_n || !i_valid || ahead_exact);
   assert property (@(posedge i_clk) !i_rst_n || !i_valid || pop_ordered);
 `endif
 
