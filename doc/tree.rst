@@ -143,9 +143,10 @@ children, one survivor per stage.
        chosen from the two rays by a list advance, and every pair of heads
        is compared (120 comparators at ``K_BEST`` = 16)
    * - 2
-     - rank of each head, the number of heads ahead of it
+     - rank of each head, the number of heads ahead of it, and for every
+       head whether it sorts ahead of the next child of the leading list
    * - 3
-     - the lists are placed in head order by their ranks
+     - the lists and those bits are placed in head order by their ranks
    * - 4 to 18
      - merge steps 0 to 14
    * - 19
@@ -157,14 +158,33 @@ children, one survivor per stage.
 The order of two heads is their distance, then their list index (the
 parent's rank). Invalid heads (a missing parent or an exhausted list) sort
 after every valid head, among themselves by list index. A merge step
-(``hsd_kbest_step``) holds the lists in head order. It emits the head of
-the first list as its survivor and moves that list forward by one child.
-The list's next child is already known, so its new key is compared in
-parallel against the heads of all other lists, and the list is placed at
-the first position whose head sorts after it. In the same cycle the list
-advance (``hsd_list_advance``) finds the child after the new head and steps
-one ray. The critical path is one comparison of ``PD_W + 5`` bits (valid,
-distance and list index) and the placement multiplexers.
+(``hsd_kbest_step``) holds the lists in head order, and with them one select
+bit per position that is set where the head sorts ahead of the next child
+of the first list. It emits the head of the first list as its survivor and
+moves that list forward by one child. The next child becomes the list's
+head, and the list is placed at the last position whose select bit is set,
+while the lists between move up by one. In the same cycle the list advance
+(``hsd_list_advance``) finds the child after the new head and steps one ray.
+
+The select bits are made one step early, so the placement multiplexers are
+driven from a register. The next step is led by the list at position 1
+when its head sorts ahead of the moved list's new head, and by the moved
+list otherwise. A step therefore compares every head, and the moved list's
+new head, with the next child of the list at position 1. It also compares
+every head with the fronts of both rays of the moved list, since one of
+them becomes that list's next child. Its own select bits then pick, for
+each position, the result that belongs to the list landing there, and the
+ray choice of the list advance picks between the two fronts. A step of
+``n > 2`` lists holds ``3n - 5`` comparators of ``PD_W + 5`` bits (valid,
+distance and list index). Its critical path is one comparison followed by
+two multiplexer levels, or one select bit fanned out to the multiplexers of
+two positions.
+
+Stage 2 makes the select bits of the first step. The leading list is the
+one whose head no other head sorts ahead of, and every head is compared
+with its next child. Stage 3 moves these bits with the lists. The parents'
+paths wait for the gather in a delay line that holds only the levels above
+the merge's own level.
 
 After step ``s`` only ``K_BEST - s - 1`` survivors remain to be taken, so a
 list at position ``K_BEST - s - 1`` or later can never be emitted and is
@@ -226,6 +246,8 @@ Each one is also written as a single clocked expression.
 * A ray never steps to a smaller distance.
 * The ranks at entry are distinct, and the lists of every merge step are in
   head order.
+* Every select bit that a merge step receives equals the comparison of its
+  head with the next child of the first list.
 * A popped head is never below the head popped before it.
 * The survivors are ascending with the valid ones first, and every tone
   leaves the tree with at least one valid survivor.
