@@ -158,13 +158,14 @@ children, one survivor per stage.
 The order of two heads is their distance, then their list index (the
 parent's rank). Invalid heads (a missing parent or an exhausted list) sort
 after every valid head, among themselves by list index. A merge step
-(``hsd_kbest_step``) holds the lists in head order, and with them one select
-bit per position that is set where the head sorts ahead of the next child
-of the first list. It emits the head of the first list as its survivor and
-moves that list forward by one child. The next child becomes the list's
-head, and the list is placed at the last position whose select bit is set,
-while the lists between move up by one. In the same cycle the list advance
-(``hsd_list_advance``) finds the child after the new head and steps one ray.
+(``hsd_kbest_step``) holds the lists in head order, and with them a select
+bit for each position after the first, set where the head sorts ahead of
+the next child of the first list. It emits the head of the first list as
+its survivor and moves that list forward by one child. The next child
+becomes the list's head, and the list is placed behind the lists whose
+select bit is set, which move up by one position. In the same cycle the
+list advance (``hsd_list_advance``) finds the child after the new head and
+steps one ray.
 
 The select bits are made one step early, so the placement multiplexers are
 driven from a register. The next step is led by the list at position 1
