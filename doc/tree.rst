@@ -172,14 +172,11 @@ driven from a register. The next step is led by the list at position 1
 when its head sorts ahead of the moved list's new head, and by the moved
 list otherwise. A step therefore compares every head, and the moved list's
 new head, with the next child of the list at position 1. It also compares
-every head with the fronts of both rays of the moved list, since one of
-them becomes that list's next child. Its own select bits then pick, for
-each position, the result that belongs to the list landing there, and the
-ray choice of the list advance picks between the two fronts. A step of
-``n > 2`` lists holds ``3n - 5`` comparators of ``PD_W + 5`` bits (valid,
-distance and list index). Its critical path is one comparison followed by
-two multiplexer levels, or one select bit fanned out to the multiplexers of
-two positions.
+every head with the moved list's new next child, as the list advance finds
+it. The step's own select bits then pick, for each position, the result
+that belongs to the list landing there. A step of ``n > 2`` lists holds
+``2n - 3`` comparators of ``PD_W + 5`` bits (valid, distance and list
+index).
 
 Stage 2 makes the select bits of the first step. The leading list is the
 one whose head no other head sorts ahead of, and every head is compared

@@ -33,10 +33,4 @@ package hsd_kbest_pkg;
     return {!valid, valid ? distance : '0, index};
   endfunction
 
-  // the ray with the nearer front gives the next child, toward on a tie
-  function automatic logic toward_leads(input logic toward_live, input logic [hsd_pkg::PD_W-1:0] toward_distance,
-                                        input logic away_live, input logic [hsd_pkg::PD_W-1:0] away_distance);
-    return toward_live && (!away_live || toward_distance <= away_distance);
-  endfunction
-
 endpackage

@@ -46,13 +46,10 @@ module hsd_kbest_step
   if (SLOTS > 2) begin : g_ahead
     key_t             second_key;
     key_t             popped_key;
-    key_t             toward_key;
-    key_t             away_key;
-    logic             take_toward;
+    key_t             advanced_key;
     logic             popped_before_second;
     logic [SLOTS-1:2] before_second;
-    logic [SLOTS-2:1] before_toward;
-    logic [SLOTS-2:1] before_away;
+    logic [SLOTS-2:1] before_popped;
 
     // slot 1 leads next
     assign second_key = order_key(i_entries[1].next.valid, i_entries[1].next.distance, i_entries[1].index);
@@ -65,32 +62,24 @@ module hsd_kbest_step
       ) < second_key;
     end
 
-    // the popped list leads next, keyed by either ray front
-    assign toward_key = order_key(advanced.next.valid, i_entries[0].toward.distance, i_entries[0].index);
-    assign away_key = order_key(advanced.next.valid, i_entries[0].away.distance, i_entries[0].index);
-    assign take_toward = toward_leads(
-        i_entries[0].toward.count != '0,
-        i_entries[0].toward.distance,
-        i_entries[0].away.count != '0,
-        i_entries[0].away.distance
-    );
+    // the popped list leads next
+    assign advanced_key = order_key(advanced.next.valid, advanced.next.distance, advanced.index);
 
     for (genvar slot = 1; slot < SLOTS - 1; slot++) begin : g_popped
       key_t head_key;
 
       assign head_key = order_key(i_entries[slot].head.valid, i_entries[slot].head.distance, i_entries[slot].index);
-      assign before_toward[slot] = head_key < toward_key;
-      assign before_away[slot] = head_key < away_key;
+      assign before_popped[slot] = head_key < advanced_key;
     end
 
     // pick by where the advanced list goes
     always_comb begin
       ahead_nxt[0] = 1'b1;
-      if (!i_ahead[1]) ahead_nxt[1] = take_toward ? before_toward[1] : before_away[1];
+      if (!i_ahead[1]) ahead_nxt[1] = before_popped[1];
       else if (i_ahead[2]) ahead_nxt[1] = before_second[2];
       else ahead_nxt[1] = popped_before_second;
       for (int slot = 2; slot < SLOTS - 1; slot++) begin
-        if (!i_ahead[1]) ahead_nxt[slot] = take_toward ? before_toward[slot] : before_away[slot];
+        if (!i_ahead[1]) ahead_nxt[slot] = before_popped[slot];
         else if (i_ahead[slot+1]) ahead_nxt[slot] = before_second[slot+1];
         else if (i_ahead[slot]) ahead_nxt[slot] = popped_before_second;
         else ahead_nxt[slot] = before_second[slot];

@@ -37,7 +37,7 @@ module hsd_list_advance
   // ray fronts, toward wins a tie
   assign toward_ok = i_state.toward.count != '0;
   assign away_ok = i_state.away.count != '0;
-  assign take_toward = toward_leads(toward_ok, i_state.toward.distance, away_ok, i_state.away.distance);
+  assign take_toward = toward_ok && (!away_ok || i_state.toward.distance <= i_state.away.distance);
   assign take_away = away_ok && !take_toward;
 
   assign toward_stepped = ray_step(i_state.toward, i_r2x8, i_state.up);
