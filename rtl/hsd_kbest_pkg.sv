@@ -25,9 +25,11 @@ package hsd_kbest_pkg;
     hsd_pkg::ray_t              away;
   } list_state_t;
 
+  typedef logic [hsd_pkg::PD_W+hsd_pkg::KIDX_W:0] key_t;
+
   // merge order: valid before invalid, then distance, then list rank
-  function automatic logic [hsd_pkg::PD_W+hsd_pkg::KIDX_W:0] order_key(
-      input logic valid, input logic [hsd_pkg::PD_W-1:0] distance, input logic [hsd_pkg::KIDX_W-1:0] index);
+  function automatic key_t order_key(input logic valid, input logic [hsd_pkg::PD_W-1:0] distance,
+                                     input logic [hsd_pkg::KIDX_W-1:0] index);
     return {!valid, valid ? distance : '0, index};
   endfunction
 
