@@ -62,9 +62,12 @@ module hsd_timing
   logic              stall_r;
   logic              shared_freeze;
   logic [COPIES-1:0] freeze_near_nxt;
-  logic [COPIES-1:0] freeze_near_r;
   logic [COPIES-1:0] freeze_far_nxt;
-  logic [COPIES-1:0] freeze_far_r;
+
+  // The copies hold equal values, so synthesis would merge them into one
+  // register that drives every frozen stage. The attribute keeps them apart.
+  (* dont_touch = "true" *)logic [COPIES-1:0] freeze_near_r;
+  (* dont_touch = "true" *)logic [COPIES-1:0] freeze_far_r;
 
   // stall register, the ingress drops data tready on it
   assign stall_nxt = i_stall;
