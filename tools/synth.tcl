@@ -1,0 +1,120 @@
+# gatesyn tools/synth.tcl, settings from the environment (tools/tools.mk sets them)
+foreach name {SYNTH_CLOCK SYNTH_TOP SYNTH_SDC SYNTH_OUT SYNTH_THREADS SYNTH_FILES SYNTH_LIBS SYNTH_RESET SYNTH_APB_PORTS} {
+  if {![info exists env($name)]} {
+    error "synthesis: $name is not set"
+  }
+}
+set top $env(SYNTH_TOP)
+set out_dir $env(SYNTH_OUT)
+set keep_modules [expr {[info exists env(SYNTH_KEEP)] ? $env(SYNTH_KEEP) : ""}]
+set parameters [expr {[info exists env(SYNTH_PARAMS)] ? $env(SYNTH_PARAMS) : ""}]
+set freeze_patterns [expr {[info exists env(SYNTH_FREEZE)] ? $env(SYNTH_FREEZE) : ""}]
+
+file mkdir $out_dir
+set_thread_count $env(SYNTH_THREADS)
+
+# standard cells first, since the first library sets the time unit
+foreach liberty $env(SYNTH_LIBS) {
+  read_liberty $liberty
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# sources from the file list
+set sources [list]
+set list_handle [open $env(SYNTH_FILES)]
+foreach line [split [read $list_handle] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match "#*" $line] && ![string match "//*" $line]} {
+    lappend sources $line
+  }
+}
+close $list_handle
+
+set read_options [list -top $top -define SYNTHESIS]
+foreach parameter $parameters {
+  lappend read_options -parameter $parameter
+}
+
+# units stay apart so that the reports can count them
+set kept [list]
+foreach module $keep_modules {
+  if {$module ne $top} {
+    lappend kept $module
+  }
+}
+if {[llength $kept] > 0} {
+  set_keep_hierarchy {*}$kept
+}
+set_reset_inputs $env(SYNTH_RESET)
+read_rtl {*}$read_options {*}$sources
+read_sdc $env(SYNTH_SDC)
+
+synthesize -removed $out_dir/removed.txt
+
+# reports
+report_results > $out_dir/results.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
+report_checks -path_count 20 > $out_dir/paths.rpt
+
+# Ports are split into the APB group and the rest. The reset port has no
+# input delay, so it starts no timed path and appears in neither group.
+set apb_inputs [list]
+set other_inputs [list]
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {$name eq $env(SYNTH_RESET) || $name eq $env(SYNTH_CLOCK)} {
+    continue
+  }
+  regsub {\[[0-9]+\]$} $name "" bus
+  set is_apb 0
+  foreach pattern $env(SYNTH_APB_PORTS) {
+    if {[string match $pattern $bus]} {
+      set is_apb 1
+    }
+  }
+  if {$is_apb} {
+    lappend apb_inputs $port
+  } else {
+    lappend other_inputs $port
+  }
+}
+
+set port_handle [open $out_dir/ports.rpt w]
+puts $port_handle "untimed inputs: $env(SYNTH_RESET)"
+puts $port_handle "apb patterns: $env(SYNTH_APB_PORTS)"
+puts $port_handle "from other inputs"
+close $port_handle
+if {[llength $other_inputs] > 0} {
+  report_checks -from $other_inputs -to [all_outputs] -path_count 100000 >> $out_dir/ports.rpt
+}
+set port_handle [open $out_dir/ports.rpt a]
+puts $port_handle "from apb inputs"
+close $port_handle
+if {[llength $apb_inputs] > 0} {
+  report_checks -from $apb_inputs -to [all_outputs] -path_count 100000 >> $out_dir/ports.rpt
+}
+
+# freeze copies, each with the registers that its paths reach
+if {[llength $freeze_patterns] > 0} {
+  set copies [list]
+  foreach pattern $freeze_patterns {
+    set ports [get_ports -quiet $pattern]
+    if {[llength $ports] > 0} {
+      lappend copies {*}$ports
+    } else {
+      lappend copies {*}[get_cells -hierarchical -quiet $pattern]
+    }
+  }
+  set freeze_handle [open $out_dir/freeze.rpt w]
+  puts $freeze_handle "freeze copies: [llength $copies]"
+  close $freeze_handle
+  foreach copy $copies {
+    set freeze_handle [open $out_dir/freeze.rpt a]
+    puts $freeze_handle "copy [get_full_name $copy]"
+    close $freeze_handle
+    report_checks -from $copy -path_count 100000000 -format end >> $out_dir/freeze.rpt
+  }
+}
+
+write_netlist $out_dir/$top.v
