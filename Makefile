@@ -55,7 +55,7 @@ VECTOR_STATUS := $(TEST_DIRS:%=%/vectors.status)
 VERILATOR_STATUS := $(TEST_DIRS:%=%/verilator.status)
 FOURSTATE_STATUS := $(TEST_DIRS:%=%/fourstate.status)
 
-.PHONY: all lint test elab format format-check mutants accuracy check-tools clean FORCE test-runs
+.PHONY: all lint test elab format format-check mutants accuracy check-tools clean FORCE test-runs synth
 
 all: lint test elab
 
@@ -195,6 +195,33 @@ $(FOURSTATE_STATUS): $(BUILD)/test/%/fourstate.status: $(BUILD)/test/%/vectors.s
 	rm -f $@
 	if [ "$$(cat $<)" != pass ]; then cat $< >$@; exit 0; fi
 	$(call classify_run,$(call fourstate_run,dv/tb/$*/tb.f,$(SEED)) +vecdir=$(@D),$(@D)/fourstate)
+
+# synthesis of the whole design or of one unit (SYNTH_TOP=hsd_llr, SYNTH_PARAMS="LEVEL=7" for a tree level)
+SYNTH_TOP ?= hsd_top
+SYNTH_PARAMS ?=
+SYNTH_THREADS ?= 2
+SYNTH_SDC := syn/hsd.sdc
+SYNTH_DIR = $(BUILD)/synth/$(SYNTH_TOP)$(if $(strip $(SYNTH_PARAMS)),-$(subst =,,$(subst $(space),-,$(strip $(SYNTH_PARAMS)))))
+SYNTH_CLOCK := i_clk
+SYNTH_RESET := i_rst_n
+SYNTH_APB_PORTS := i_psel i_penable i_pwrite i_paddr i_pwdata i_pstrb i_pprot o_prdata o_pready o_pslverr
+SYNTH_UNITS := hsd_ingress hsd_chstore hsd_sqr hsd_rotate hsd_tree hsd_enum hsd_kbest hsd_llr hsd_egress hsd_timing hsd_regs
+SYNTH_KEEP ?= $(if $(filter hsd_top,$(SYNTH_TOP)),$(SYNTH_UNITS))
+
+# freeze copies to report: the replicated registers, or the freeze input of a unit that has one
+SYNTH_UNFROZEN := hsd_sqr hsd_regs
+SYNTH_FREEZE ?= $(if $(filter hsd_top hsd_timing,$(SYNTH_TOP)),*freeze_far_r*,$(if $(filter $(SYNTH_UNFROZEN),$(SYNTH_TOP)),,i_freeze))
+
+space := $(subst ,, )
+
+synth:
+	rm -rf $(SYNTH_DIR)
+	mkdir -p $(SYNTH_DIR)
+	echo "synth: $(SYNTH_TOP) $(SYNTH_PARAMS) into $(SYNTH_DIR)"
+	if ! $(SYNTH_COMMAND) >$(SYNTH_DIR)/log.txt 2>&1; then
+	  tail -20 $(SYNTH_DIR)/log.txt; echo "synth: FAILED, synthesis stopped (log in $(SYNTH_DIR)/log.txt)"; exit 1
+	fi
+	$(SYNTH_REPORT_COMMAND)
 
 clean:
 	rm -rf $(BUILD)
