@@ -39,6 +39,8 @@ module hsd_llr
   typedef logic [BITS_AXIS_MAX-1:0] axis_bits_t;
   typedef logic [N_RIVAL-1:0] rival_t;
   typedef logic [LLR_W-1:0] llr_t;
+  typedef logic [PD_W-1:0] distance_t;
+  typedef logic [LLR_SCALE_MANT_W-1:0] mantissa_t;
 
   logic                                                                 enable;
   logic       [  LLR_DEPTH-1:0]                                         valid_r;
@@ -60,7 +62,7 @@ module hsd_llr
 
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][           PD_W-1:0] counter_nxt;
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][           PD_W-1:0] counter_r;
-  logic       [       PD_W-1:0]                                         best_r;
+
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][           PD_W-1:0] delta_r;
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0] low_product_r;
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0] middle_product_r;
@@ -92,6 +94,12 @@ module hsd_llr
   logic                                                                 lane_channel_r;
   llr_beat_t                                                            beat_nxt;
   llr_beat_t                                                            beat_r           [      OUT_PAD];
+
+  // One copy per level of the best distance and of the scale mantissa, each
+  // read by one level's subtractors or multipliers. A single register would
+  // drive every product of the stage and miss the clock on its fan-out.
+  (* dont_touch = "true" *)distance_t  [    N_LEVEL-1:0]                                         best_copy_r;
+  (* dont_touch = "true" *)mantissa_t  [    N_LEVEL-1:0]                                         mantissa_copy_r;
 
   assign enable = !i_freeze;
 
@@ -193,8 +201,8 @@ module hsd_llr
 
   always_ff @(posedge i_clk) begin
     if (enable) begin
-      counter_r <= counter_nxt;
-      best_r <= distance_r[1][0];
+      counter_r   <= counter_nxt;
+      best_copy_r <= {N_LEVEL{distance_r[1][0]}};
     end
   end
 
@@ -203,9 +211,10 @@ module hsd_llr
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
         for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-          delta_r[l][k] <= counter_r[l][k] - best_r;
+          delta_r[l][k] <= counter_r[l][k] - best_copy_r[l];
         end
       end
+      mantissa_copy_r <= {N_LEVEL{scale_r[PRODUCT_STAGE-3].mantissa}};
     end
   end
 
@@ -214,9 +223,9 @@ module hsd_llr
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
         for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-          low_product_r[l][k] <= delta_r[l][k][PIECE_W-1:0] * scale_r[PRODUCT_STAGE-2].mantissa;
-          middle_product_r[l][k] <= delta_r[l][k][2*PIECE_W-1:PIECE_W] * scale_r[PRODUCT_STAGE-2].mantissa;
-          high_product_r[l][k] <= delta_r[l][k][PD_W-1:2*PIECE_W] * scale_r[PRODUCT_STAGE-2].mantissa;
+          low_product_r[l][k] <= delta_r[l][k][PIECE_W-1:0] * mantissa_copy_r[l];
+          middle_product_r[l][k] <= delta_r[l][k][2*PIECE_W-1:PIECE_W] * mantissa_copy_r[l];
+          high_product_r[l][k] <= delta_r[l][k][PD_W-1:2*PIECE_W] * mantissa_copy_r[l];
         end
       end
     end
