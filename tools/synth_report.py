@@ -330,8 +330,6 @@ def main():
         failures.append(f"{latches} latches in the netlist")
 
     # units
-    out.append("")
-    out.append(f"{'unit':<22}{'instances':>10}{'cells':>12}{'area um2':>12}{'flip-flops':>12}")
     by_unit = defaultdict(lambda: [0, 0, 0.0, 0])
     for name in modules:
         if name == top:
@@ -348,9 +346,12 @@ def main():
     own_cells = sum(top_own["cells"].values())
     own_area = sum(top_own["areas"].values())
     own_flops = sum(n for cell, n in top_own["cells"].items() if REGISTER_CELL.match(cell))
+    width = max([len(top) + 12] + [len(unit) + 1 for unit in by_unit])
+    out.append("")
+    out.append(f"{'unit':<{width}}{'instances':>10}{'cells':>12}{'area um2':>12}{'flip-flops':>12}")
     for unit, (count, unit_cells, unit_area, unit_flops) in sorted(by_unit.items()):
-        out.append(f"{unit:<22}{count:>10}{unit_cells:>12,}{unit_area:>12,.1f}{unit_flops:>12,}")
-    out.append(f"{top + ' (own logic)':<22}{1:>10}{own_cells:>12,}{own_area:>12,.1f}{own_flops:>12,}")
+        out.append(f"{unit:<{width}}{count:>10}{unit_cells:>12,}{unit_area:>12,.1f}{unit_flops:>12,}")
+    out.append(f"{top + ' (own logic)':<{width}}{1:>10}{own_cells:>12,}{own_area:>12,.1f}{own_flops:>12,}")
     if by_unit:
         out.append("  units inside other units are counted in both rows")
 
@@ -394,15 +395,16 @@ def main():
     # freeze distribution
     if copies is not None:
         out.append("")
-        out.append("freeze copies (fan-out in registers, worst slack of their paths, ideal clocks):")
+        out.append("freeze copies (fan-out in timed endpoints, registers or ports, and the worst slack of their paths,"
+                   " ideal clocks):")
         if not copies:
             failures.append("no freeze copy was found")
         for name, slacks in sorted(copies.items()):
             if not slacks:
-                failures.append(f"freeze copy {name} reaches no register")
-                out.append(f"  {name}: no register")
+                failures.append(f"freeze copy {name} reaches no endpoint")
+                out.append(f"  {name}: no endpoint")
                 continue
-            out.append(f"  {name}: {len(slacks):,} registers, worst slack {min(slacks):.0f} ps")
+            out.append(f"  {name}: {len(slacks):,} endpoints, worst slack {min(slacks):.0f} ps")
             if min(slacks) < 0:
                 failures.append(f"freeze copy {name} misses by {-min(slacks):.0f} ps")
 
