@@ -271,8 +271,21 @@ def parse_freeze(path):
     return copies
 
 
-def parse_removed(path):
+def instance_of(register, split):
+    """The path to the first instance, or for those in split down to the next instance."""
+    parts = re.split(r"[./]", register)[:-1]
+    instances = [index for index, part in enumerate(parts) if part.startswith("u_")]
+    if not instances:
+        return "(top)"
+    end = instances[0]
+    if parts[end] in split and len(instances) > 1:
+        end = instances[1]
+    return "/".join(parts[:end + 1])
+
+
+def parse_removed(path, split):
     classes = Counter()
+    by_instance = Counter()
     for number, line in enumerate(read_lines(path), 1):
         if line.startswith("#"):
             continue
@@ -280,7 +293,9 @@ def parse_removed(path):
         if len(fields) != 3 or fields[1] not in ("kept", "plain", "spare", "fixed", "dead"):
             unparsed(path, number, line)
         classes[fields[1]] += 1
-    return classes
+        if fields[1] == "kept":
+            by_instance[instance_of(fields[0], split)] += 1
+    return classes, by_instance
 
 
 def is_apb(port, patterns):
@@ -297,6 +312,7 @@ def main():
                         help="apb-only fails every port-to-port path outside the APB interface")
     parser.add_argument("--freeze", action="store_true", help="the run reported the freeze copies")
     parser.add_argument("--worst", type=int, default=20)
+    parser.add_argument("--split", nargs="*", default=[], help="instances whose flip-flops are listed by sub-instance")
     args = parser.parse_args()
     folder = args.folder
     failures = []
@@ -310,7 +326,7 @@ def main():
         totals, instances = unit_totals(modules, top)
         worst = parse_paths(folder / "paths.rpt")
         untimed, patterns, other_ports, apb_ports = parse_ports(folder / "ports.rpt")
-        removed = parse_removed(folder / "removed.txt")
+        removed, flops_by_instance = parse_removed(folder / "removed.txt", args.split)
         copies = parse_freeze(folder / "freeze.rpt") if args.freeze else None
     except ReportError as error:
         print(f"synthesis report: FAILED, {error}")
@@ -354,6 +370,15 @@ def main():
     out.append(f"{top + ' (own logic)':<{width}}{1:>10}{own_cells:>12,}{own_area:>12,.1f}{own_flops:>12,}")
     if by_unit:
         out.append("  units inside other units are counted in both rows")
+
+    # flip-flops by instance, from the record of every register bit
+    out.append("")
+    out.append("flip-flops by instance (register record):")
+    for name, count in sorted(flops_by_instance.items()):
+        out.append(f"  {name:<{max(len(key) for key in flops_by_instance) + 2}}{count:>10,}")
+    if sum(flops_by_instance.values()) != int(results["registers"]):
+        failures.append(f"register bits kept ({sum(flops_by_instance.values())}) differ from the run's"
+                        f" {results['registers']} registers")
 
     # macros
     out.append("")

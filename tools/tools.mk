@@ -25,4 +25,5 @@ SYNTH_COMMAND = SYNTH_TOP='$(SYNTH_TOP)' SYNTH_OUT='$(SYNTH_DIR)' SYNTH_SDC='$(S
   gatesyn tools/synth.tcl
 
 SYNTH_REPORT_COMMAND = python3 tools/synth_report.py $(SYNTH_DIR) --top $(SYNTH_TOP) \
-  --port-rule $(if $(filter hsd_top,$(SYNTH_TOP)),apb-only,list) $(if $(strip $(SYNTH_FREEZE)),--freeze)
+  --port-rule $(if $(filter hsd_top,$(SYNTH_TOP)),apb-only,list) $(if $(strip $(SYNTH_FREEZE)),--freeze) \
+  --split u_tree
