@@ -89,26 +89,33 @@ below fills the remaining 15 stages.
      - interference products ``Reff_ij`` times a decided symbol
        (``REFF_W`` x 8 bits, the sign folded into the symbol), ``z`` as the
        first operand
-   * - 2 to 4
-     - adder tree of the seven operands, one level per stage
-   * - 5
+   * - 2
+     - the seven operands in two sums of up to four
+   * - 3
+     - the total of both sums
+   * - 4
      - ``b`` saturated to ``B_W`` bits, overflow of valid parents
-   * - 6
+   * - 5
      - center product ``b * m`` (``B_W`` x 12 bits)
-   * - 7
+   * - 6
      - arithmetic shift by ``e + 13``, clamp to the constellation, ``s0``
-   * - 8
+   * - 7
      - ``R * s0``
-   * - 9
+   * - 8
      - ``e0 = b - R * s0``
-   * - 10
+   * - 9
      - one-step correction toward the center, only to a symbol inside the
        constellation
-   * - 11
+   * - 10
      - ``a = min(|e0|, 2^H)`` with ``H = PD_W / 2``, direction ``u``, ray
-       counts capped at ``K_BEST - 1``, and ``R^2`` for the level
+       counts capped at ``K_BEST - 1``, and the three partial products of
+       ``R^2`` (``R`` split into two halves of ``H / 2`` bits)
+   * - 11
+     - partial products of ``a^2`` and ``R * a`` (``a`` split into a low part
+       of 11 bits and a high part of 10 bits), and ``R^2`` from its parts
    * - 12
-     - ``a^2`` and ``R * a``, ``4R^2``, ``12R^2`` and ``8R^2``
+     - ``a^2`` and ``R * a`` from their parts, ``4R^2``, ``12R^2`` and
+       ``8R^2``
    * - 13
      - ``D + a^2`` and the four ray terms ``4R^2 -/+ 4Ra`` and
        ``12R^2 -/+ 4Ra``
@@ -118,12 +125,13 @@ below fills the remaining 15 stages.
    * - 15
      - saturation of the first distances, list register
 
-The products of stage 12 take ``H + 1`` bits of ``a`` and the low ``H`` bits
-of ``R``, and the sums of stages 13 and 14 are ``PD_W + 5`` bits wide, one
-add per stage. When ``R >= 2^H`` every ray term saturates, because ``a``
-is at most ``2^H``, so the level sets the first distances and increments
-of both rays and ``8R^2`` to the saturated value directly and the products
-never need the high bits of ``R``. The level also outputs ``8R^2`` for the
+The products take ``H + 1`` bits of ``a`` and the low ``H`` bits of ``R``.
+Each is split so that no multiplier in one stage is wider than 20 x 11 bits,
+and the parts are added in the next stage. The sums of stages 13 and 14 are
+``PD_W + 5`` bits wide, one add per stage. When ``R >= 2^H`` every ray term
+saturates, because ``a`` is at most ``2^H``, so the level sets the first
+distances and increments of both rays and ``8R^2`` to the saturated value
+directly and the products never need the high bits of ``R``. The level also outputs ``8R^2`` for the
 merge, the parents' paths for the gather, and the overflow flag ORed into
 the one carried from the previous levels.
 

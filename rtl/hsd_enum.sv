@@ -30,6 +30,8 @@ module hsd_enum
   localparam int OPERANDS = 2 * (N_STREAM - 1) + 1;
   localparam int TREE_LEVELS = $clog2(OPERANDS);
   localparam int LEAVES = 1 << TREE_LEVELS;
+  localparam int SUM_STAGES = 2;
+  localparam int GROUP = (LEAVES + 1) / 2;
   localparam int BITS_MAX = $clog2(PAM_MAX);
 
   // widths
@@ -48,12 +50,18 @@ module hsd_enum
   localparam int WIDE_W = PD_W + 5;
   localparam int COUNT_W = SYM_W;
 
+  // split operands of the products at stages 10 and 11
+  localparam int R_LOW_W = HALF_W / 2;
+  localparam int R_HIGH_W = HALF_W - R_LOW_W;
+  localparam int A_LOW_W = (CLAMP_W + 1) / 2;
+  localparam int A_HIGH_W = CLAMP_W - A_LOW_W;
+
   localparam logic [CLAMP_W-1:0] MAG_LIMIT = CLAMP_W'(1) << HALF_W;
   localparam logic signed [WIDE_W-1:0] WIDE_SAT = WIDE_W'(PD_SAT);
 
   // stage numbers, counted in registers after the pad
   localparam int ST_PROD = 1;
-  localparam int ST_TREE = ST_PROD + TREE_LEVELS;
+  localparam int ST_TREE = ST_PROD + SUM_STAGES;
   localparam int ST_SAT = ST_TREE + 1;
   localparam int ST_CENTER = ST_SAT + 1;
   localparam int ST_SLICE = ST_CENTER + 1;
@@ -62,12 +70,13 @@ module hsd_enum
   localparam int ST_CORR = ST_ERR + 1;
   localparam int ST_ABS = ST_CORR + 1;
   localparam int ST_SQ = ST_ABS + 1;
-  localparam int ST_PART = ST_SQ + 1;
+  localparam int ST_FOLD = ST_SQ + 1;
+  localparam int ST_PART = ST_FOLD + 1;
   localparam int ST_SUM = ST_PART + 1;
   localparam int ST_LIST = ST_SUM + 1;
   localparam int PAD = ENUM_DEPTH - ST_LIST;
 
-  if (PAD < 0) begin : g_bad_depth
+  if (PAD < 1) begin : g_bad_depth
     $error("hsd_enum: pipeline does not fit ENUM_DEPTH");
   end
   if (N_STREAM < 1 || N_STREAM > hsd_pkg::N_STREAM || LEVEL < 0 || LEVEL >= 2 * N_STREAM) begin : g_bad_level
@@ -138,9 +147,45 @@ module hsd_enum
     return (SYM_W + 1)'((1 << axis_bits(bits)) - 1);
   endfunction
 
-  // interference products, z as the first operand
-  for (genvar tree = 0; tree <= TREE_LEVELS; tree++) begin : g_sum
-    localparam int NODES = LEAVES >> tree;
+  // The products of stage 1, the correction and the ray terms read values shared by
+  // every parent. Each group of parents reads its own register copy to keep the
+  // fan-out within the clock, and the attribute stops synthesis merging them.
+  localparam int COPIES = (K_BEST >= 4) ? 4 : 1;
+  localparam int PARENTS_PER_COPY = (K_BEST + COPIES - 1) / COPIES;
+
+  (* dont_touch = "true" *) reff_cplx_t [hsd_pkg::N_STREAM-2:0] offdiag_copy_r[COPIES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      for (int copy = 0; copy < COPIES; copy++) offdiag_copy_r[copy] <= row_tap[PAD+ST_PROD-2].r_off;
+    end
+  end
+
+  // decided symbols with their signs folded in, one stage ahead of the products
+  logic signed [SYM_W:0] factor_nxt[K_BEST][LEAVES];
+  logic signed [SYM_W:0] factor_r  [K_BEST][LEAVES];
+
+  always_comb begin
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      for (int node = 0; node < LEAVES; node++) factor_nxt[parent][node] = '0;
+      for (int column = 0; column < COLUMNS; column++) begin
+        logic signed [SYM_W:0] symbol_re;
+        logic signed [SYM_W:0] symbol_im;
+        symbol_re = (SYM_W + 1)'($signed(parents_tap[PAD+ST_PROD-2][parent].path[2*(COLUMNS-1-column)]));
+        symbol_im = (SYM_W + 1)'($signed(parents_tap[PAD+ST_PROD-2][parent].path[2*(COLUMNS-1-column)+1]));
+        factor_nxt[parent][1+2*column] = IMAG ? -symbol_im : -symbol_re;
+        factor_nxt[parent][2+2*column] = IMAG ? -symbol_re : symbol_im;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) factor_r <= factor_nxt;
+  end
+
+  // interference products, z as the first operand, then two sums of half the operands and their total
+  for (genvar tree = 0; tree <= SUM_STAGES; tree++) begin : g_sum
+    localparam int NODES = (tree == 0) ? LEAVES : (tree == 1) ? 2 : 1;
 
     logic signed [ACC_W-1:0] node_nxt[K_BEST][NODES];
     logic signed [ACC_W-1:0] node_r  [K_BEST][NODES];
@@ -153,29 +198,30 @@ module hsd_enum
           for (int node = 0; node < NODES; node++) node_nxt[parent][node] = '0;
           node_nxt[parent][0] = ACC_W'(row_tap[TAP].z);
           for (int column = 0; column < COLUMNS; column++) begin
-            logic signed [SYM_W:0] symbol_re;
-            logic signed [SYM_W:0] symbol_im;
-            logic signed [SYM_W:0] factor_re;
-            logic signed [SYM_W:0] factor_im;
             logic signed [PROD_W-1:0] product_re;
             logic signed [PROD_W-1:0] product_im;
-            symbol_re = (SYM_W + 1)'($signed(parents_tap[TAP][parent].path[2*(COLUMNS-1-column)]));
-            symbol_im = (SYM_W + 1)'($signed(parents_tap[TAP][parent].path[2*(COLUMNS-1-column)+1]));
-            factor_re = IMAG ? -symbol_im : -symbol_re;
-            factor_im = IMAG ? -symbol_re : symbol_im;
-            product_re = row_tap[TAP].r_off[column].re * factor_re;
-            product_im = row_tap[TAP].r_off[column].im * factor_im;
+            product_re = offdiag_copy_r[parent/PARENTS_PER_COPY][column].re * factor_r[parent][1+2*column];
+            product_im = offdiag_copy_r[parent/PARENTS_PER_COPY][column].im * factor_r[parent][2+2*column];
             node_nxt[parent][1+2*column] = ACC_W'(product_re);
             node_nxt[parent][2+2*column] = ACC_W'(product_im);
           end
         end
       end
-    end else begin : g_add
+    end else if (tree == 1) begin : g_group
       always_comb begin
         for (int parent = 0; parent < K_BEST; parent++) begin
           for (int node = 0; node < NODES; node++) begin
-            node_nxt[parent][node] = g_sum[tree-1].node_r[parent][2*node] + g_sum[tree-1].node_r[parent][2*node+1];
+            node_nxt[parent][node] = '0;
+            for (int leaf = node * GROUP; leaf < (node + 1) * GROUP && leaf < LEAVES; leaf++) begin
+              node_nxt[parent][node] = node_nxt[parent][node] + g_sum[0].node_r[parent][leaf];
+            end
           end
+        end
+      end
+    end else begin : g_total
+      always_comb begin
+        for (int parent = 0; parent < K_BEST; parent++) begin
+          node_nxt[parent][0] = g_sum[1].node_r[parent][0] + g_sum[1].node_r[parent][1];
         end
       end
     end
@@ -197,7 +243,7 @@ module hsd_enum
   always_comb begin
     for (int parent = 0; parent < K_BEST; parent++) begin
       logic signed [ACC_W-1:0] sum;
-      sum = g_sum[TREE_LEVELS].node_r[parent][0];
+      sum = g_sum[SUM_STAGES].node_r[parent][0];
       sat_hit[parent] = 1'b0;
       if (sum > ACC_W'(2 ** (B_W - 1) - 1)) begin
         sat_resid_nxt[parent] = B_W'(2 ** (B_W - 1) - 1);
@@ -306,14 +352,22 @@ module hsd_enum
   logic signed [ERR_W-1:0] corr_error_r   [K_BEST];
   logic signed [SYM_W-1:0] corr_symbol_r  [K_BEST];
 
+  (* dont_touch = "true" *) logic [REFF_W-1:0] corr_diag_copy_r[COPIES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      for (int copy = 0; copy < COPIES; copy++) corr_diag_copy_r[copy] <= row_tap[PAD+ST_CORR-2].r_diag;
+    end
+  end
+
   always_comb begin
-    logic signed [ERR_W-1:0] r_diag;
-    logic signed [  SYM_W:0] top;
-    r_diag = ERR_W'(row_tap[PAD+ST_CORR-1].r_diag);
+    logic signed [SYM_W:0] top;
     top = top_symbol(row_tap[PAD+ST_CORR-1].cfg.bits);
     for (int parent = 0; parent < K_BEST; parent++) begin
+      logic signed [ERR_W-1:0] r_diag;
       logic signed [ERR_W-1:0] error;
       logic signed [  SYM_W:0] symbol;
+      r_diag = ERR_W'(corr_diag_copy_r[parent/PARENTS_PER_COPY]);
       error = err_error_r[parent];
       symbol = (SYM_W + 1)'(err_symbol_r[parent]);
       corr_error_nxt[parent] = error;
@@ -335,18 +389,22 @@ module hsd_enum
     end
   end
 
-  // bounded |e0|, direction, ray lengths and R^2
-  logic        [ CLAMP_W-1:0] abs_mag_nxt         [K_BEST];
-  logic        [  K_BEST-1:0] abs_up_nxt;
-  logic        [  KIDX_W-1:0] abs_toward_count_nxt[K_BEST];
-  logic        [  KIDX_W-1:0] abs_away_count_nxt  [K_BEST];
-  logic        [ CLAMP_W-1:0] abs_mag_r           [K_BEST];
-  logic        [  K_BEST-1:0] abs_up_r;
-  logic        [  KIDX_W-1:0] abs_toward_count_r  [K_BEST];
-  logic        [  KIDX_W-1:0] abs_away_count_r    [K_BEST];
-  logic signed [   SYM_W-1:0] abs_symbol_r        [K_BEST];
-  logic        [2*HALF_W-1:0] abs_square_r;
-  logic                       abs_large_r;
+  // bounded |e0|, direction, ray lengths and the partial products of R^2
+  logic        [         CLAMP_W-1:0] abs_mag_nxt         [K_BEST];
+  logic        [          K_BEST-1:0] abs_up_nxt;
+  logic        [          KIDX_W-1:0] abs_toward_count_nxt[K_BEST];
+  logic        [          KIDX_W-1:0] abs_away_count_nxt  [K_BEST];
+  logic        [         CLAMP_W-1:0] abs_mag_r           [K_BEST];
+  logic        [          K_BEST-1:0] abs_up_r;
+  logic        [          KIDX_W-1:0] abs_toward_count_r  [K_BEST];
+  logic        [          KIDX_W-1:0] abs_away_count_r    [K_BEST];
+  logic signed [           SYM_W-1:0] abs_symbol_r        [K_BEST];
+  logic        [        R_HIGH_W-1:0] abs_r_high;
+  logic        [         R_LOW_W-1:0] abs_r_low;
+  logic        [      2*R_HIGH_W-1:0] abs_r2_high_r;
+  logic        [R_HIGH_W+R_LOW_W-1:0] abs_r2_middle_r;
+  logic        [       2*R_LOW_W-1:0] abs_r2_low_r;
+  logic                               abs_large_r;
 
   function automatic logic [KIDX_W-1:0] count_cap(input logic [COUNT_W-1:0] count);
     return (count > COUNT_W'(K_BEST - 1)) ? KIDX_W'(K_BEST - 1) : KIDX_W'(count);
@@ -371,6 +429,9 @@ module hsd_enum
     end
   end
 
+  assign abs_r_high = row_tap[PAD+ST_ABS-1].r_diag[HALF_W-1:R_LOW_W];
+  assign abs_r_low  = row_tap[PAD+ST_ABS-1].r_diag[R_LOW_W-1:0];
+
   always_ff @(posedge i_clk) begin
     if (!i_freeze) begin
       abs_mag_r <= abs_mag_nxt;
@@ -378,44 +439,101 @@ module hsd_enum
       abs_toward_count_r <= abs_toward_count_nxt;
       abs_away_count_r <= abs_away_count_nxt;
       abs_symbol_r <= corr_symbol_r;
-      abs_square_r <= row_tap[PAD+ST_ABS-1].r_diag[HALF_W-1:0] * row_tap[PAD+ST_ABS-1].r_diag[HALF_W-1:0];
+      abs_r2_high_r <= abs_r_high * abs_r_high;
+      abs_r2_middle_r <= abs_r_high * abs_r_low;
+      abs_r2_low_r <= abs_r_low * abs_r_low;
       abs_large_r <= |row_tap[PAD+ST_ABS-1].r_diag[REFF_W-1:HALF_W];
     end
   end
 
-  // a^2 and R * a, 4R^2 and 12R^2
-  logic        [   SQ_W-1:0] sq_square_nxt    [K_BEST];
-  logic        [CROSS_W-1:0] sq_cross_nxt     [K_BEST];
-  logic        [   SQ_W-1:0] sq_square_r      [K_BEST];
-  logic        [CROSS_W-1:0] sq_cross_r       [K_BEST];
-  logic        [ K_BEST-1:0] sq_up_r;
-  logic        [ KIDX_W-1:0] sq_toward_count_r[K_BEST];
-  logic        [ KIDX_W-1:0] sq_away_count_r  [K_BEST];
-  logic signed [  SYM_W-1:0] sq_symbol_r      [K_BEST];
-  logic signed [ WIDE_W-1:0] sq_r2x4_r;
-  logic signed [ WIDE_W-1:0] sq_r2x12_r;
-  logic        [   PD_W-1:0] sq_r2x8_r;
-  logic                      sq_large_r;
+  // partial products of a^2 and R * a, and R^2
+  logic        [      2*A_HIGH_W-1:0] sq_square_high_nxt  [K_BEST];
+  logic        [A_HIGH_W+A_LOW_W-1:0] sq_square_middle_nxt[K_BEST];
+  logic        [       2*A_LOW_W-1:0] sq_square_low_nxt   [K_BEST];
+  logic        [ HALF_W+A_HIGH_W-1:0] sq_cross_high_nxt   [K_BEST];
+  logic        [  HALF_W+A_LOW_W-1:0] sq_cross_low_nxt    [K_BEST];
+  logic        [      2*A_HIGH_W-1:0] sq_square_high_r    [K_BEST];
+  logic        [A_HIGH_W+A_LOW_W-1:0] sq_square_middle_r  [K_BEST];
+  logic        [       2*A_LOW_W-1:0] sq_square_low_r     [K_BEST];
+  logic        [ HALF_W+A_HIGH_W-1:0] sq_cross_high_r     [K_BEST];
+  logic        [  HALF_W+A_LOW_W-1:0] sq_cross_low_r      [K_BEST];
+  logic        [          K_BEST-1:0] sq_up_r;
+  logic        [          KIDX_W-1:0] sq_toward_count_r   [K_BEST];
+  logic        [          KIDX_W-1:0] sq_away_count_r     [K_BEST];
+  logic signed [           SYM_W-1:0] sq_symbol_r         [K_BEST];
+  logic        [        2*HALF_W-1:0] sq_r2_r;
+  logic                               sq_large_r;
 
   always_comb begin
+    logic [HALF_W-1:0] r_diag;
+    r_diag = row_tap[PAD+ST_SQ-1].r_diag[HALF_W-1:0];
     for (int parent = 0; parent < K_BEST; parent++) begin
-      sq_square_nxt[parent] = abs_mag_r[parent] * abs_mag_r[parent];
-      sq_cross_nxt[parent]  = row_tap[PAD+ST_SQ-1].r_diag[HALF_W-1:0] * abs_mag_r[parent];
+      logic [A_HIGH_W-1:0] high;
+      logic [ A_LOW_W-1:0] low;
+      high = abs_mag_r[parent][CLAMP_W-1:A_LOW_W];
+      low = abs_mag_r[parent][A_LOW_W-1:0];
+      sq_square_high_nxt[parent] = high * high;
+      sq_square_middle_nxt[parent] = high * low;
+      sq_square_low_nxt[parent] = low * low;
+      sq_cross_high_nxt[parent] = r_diag * high;
+      sq_cross_low_nxt[parent] = r_diag * low;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_freeze) begin
-      sq_square_r <= sq_square_nxt;
-      sq_cross_r <= sq_cross_nxt;
+      sq_square_high_r <= sq_square_high_nxt;
+      sq_square_middle_r <= sq_square_middle_nxt;
+      sq_square_low_r <= sq_square_low_nxt;
+      sq_cross_high_r <= sq_cross_high_nxt;
+      sq_cross_low_r <= sq_cross_low_nxt;
       sq_up_r <= abs_up_r;
       sq_toward_count_r <= abs_toward_count_r;
       sq_away_count_r <= abs_away_count_r;
       sq_symbol_r <= abs_symbol_r;
-      sq_r2x4_r <= WIDE_W'(abs_square_r) << 2;
-      sq_r2x12_r <= (WIDE_W'(abs_square_r) << 3) + (WIDE_W'(abs_square_r) << 2);
-      sq_r2x8_r <= (abs_large_r || abs_square_r[2*HALF_W-1-:3] != '0) ? PD_SAT : {abs_square_r[PD_W-4:0], 3'b000};
+      sq_r2_r <= ((2 * HALF_W)'(abs_r2_high_r) << (2 * R_LOW_W)) + ((2 * HALF_W)'(abs_r2_middle_r) << (R_LOW_W + 1)) +
+          (2 * HALF_W)'(abs_r2_low_r);
       sq_large_r <= abs_large_r;
+    end
+  end
+
+  // a^2 and R * a from their parts, 4R^2 and 12R^2
+  logic        [   SQ_W-1:0] fold_square_nxt    [K_BEST];
+  logic        [CROSS_W-1:0] fold_cross_nxt     [K_BEST];
+  logic        [   SQ_W-1:0] fold_square_r      [K_BEST];
+  logic        [CROSS_W-1:0] fold_cross_r       [K_BEST];
+  logic        [ K_BEST-1:0] fold_up_r;
+  logic        [ KIDX_W-1:0] fold_toward_count_r[K_BEST];
+  logic        [ KIDX_W-1:0] fold_away_count_r  [K_BEST];
+  logic signed [  SYM_W-1:0] fold_symbol_r      [K_BEST];
+  logic        [   PD_W-1:0] fold_r2x8_r;
+  logic                      fold_large_r;
+
+  (* dont_touch = "true" *)logic signed [ WIDE_W-1:0] fold_r2x4_r        [COPIES];
+  (* dont_touch = "true" *)logic signed [ WIDE_W-1:0] fold_r2x12_r       [COPIES];
+
+  always_comb begin
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      fold_square_nxt[parent] = (SQ_W'(sq_square_high_r[parent]) << (2 * A_LOW_W)) +
+          (SQ_W'(sq_square_middle_r[parent]) << (A_LOW_W + 1)) + SQ_W'(sq_square_low_r[parent]);
+      fold_cross_nxt[parent] = (CROSS_W'(sq_cross_high_r[parent]) << A_LOW_W) + CROSS_W'(sq_cross_low_r[parent]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      fold_square_r <= fold_square_nxt;
+      fold_cross_r <= fold_cross_nxt;
+      fold_up_r <= sq_up_r;
+      fold_toward_count_r <= sq_toward_count_r;
+      fold_away_count_r <= sq_away_count_r;
+      fold_symbol_r <= sq_symbol_r;
+      for (int copy = 0; copy < COPIES; copy++) begin
+        fold_r2x4_r[copy]  <= WIDE_W'(sq_r2_r) << 2;
+        fold_r2x12_r[copy] <= (WIDE_W'(sq_r2_r) << 3) + (WIDE_W'(sq_r2_r) << 2);
+      end
+      fold_r2x8_r  <= (sq_large_r || sq_r2_r[2*HALF_W-1-:3] != '0) ? PD_SAT : {sq_r2_r[PD_W-4:0], 3'b000};
+      fold_large_r <= sq_large_r;
     end
   end
 
@@ -442,12 +560,12 @@ module hsd_enum
     parents = parents_tap[PAD+ST_PART-1];
     for (int parent = 0; parent < K_BEST; parent++) begin
       logic signed [WIDE_W-1:0] cross4;
-      cross4 = WIDE_W'(sq_cross_r[parent]) << 2;
-      part_base_nxt[parent] = WIDE_W'(parents[parent].pd) + WIDE_W'(sq_square_r[parent]);
-      part_toward_nxt[parent] = sq_r2x4_r - cross4;
-      part_away_nxt[parent] = sq_r2x4_r + cross4;
-      part_toward_delta_nxt[parent] = sq_r2x12_r - cross4;
-      part_away_delta_nxt[parent] = sq_r2x12_r + cross4;
+      cross4 = WIDE_W'(fold_cross_r[parent]) << 2;
+      part_base_nxt[parent] = WIDE_W'(parents[parent].pd) + WIDE_W'(fold_square_r[parent]);
+      part_toward_nxt[parent] = fold_r2x4_r[parent/PARENTS_PER_COPY] - cross4;
+      part_away_nxt[parent] = fold_r2x4_r[parent/PARENTS_PER_COPY] + cross4;
+      part_toward_delta_nxt[parent] = fold_r2x12_r[parent/PARENTS_PER_COPY] - cross4;
+      part_away_delta_nxt[parent] = fold_r2x12_r[parent/PARENTS_PER_COPY] + cross4;
     end
   end
 
@@ -458,12 +576,12 @@ module hsd_enum
       part_away_r <= part_away_nxt;
       part_toward_delta_r <= part_toward_delta_nxt;
       part_away_delta_r <= part_away_delta_nxt;
-      part_up_r <= sq_up_r;
-      part_toward_count_r <= sq_toward_count_r;
-      part_away_count_r <= sq_away_count_r;
-      part_symbol_r <= sq_symbol_r;
-      part_r2x8_r <= sq_r2x8_r;
-      part_large_r <= sq_large_r;
+      part_up_r <= fold_up_r;
+      part_toward_count_r <= fold_toward_count_r;
+      part_away_count_r <= fold_away_count_r;
+      part_symbol_r <= fold_symbol_r;
+      part_r2x8_r <= fold_r2x8_r;
+      part_large_r <= fold_large_r;
     end
   end
 
