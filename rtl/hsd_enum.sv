@@ -147,7 +147,7 @@ module hsd_enum
     return (SYM_W + 1)'((1 << axis_bits(bits)) - 1);
   endfunction
 
-  // The products of stage 1, the correction and the ray terms read values shared by
+  // The products, the correction and the ray terms read values shared by
   // every parent. Each group of parents reads its own register copy to keep the
   // fan-out within the clock, and the attribute stops synthesis merging them.
   localparam int COPIES = (K_BEST >= 4) ? 4 : 1;
@@ -263,13 +263,21 @@ module hsd_enum
   end
 
   // center estimate b * m
-  logic signed [CENTER_W-1:0] center_prod_nxt[K_BEST];
-  logic signed [CENTER_W-1:0] center_prod_r  [K_BEST];
-  logic signed [     B_W-1:0] center_resid_r [K_BEST];
+  logic signed [    CENTER_W-1:0] center_prod_nxt       [K_BEST];
+  logic signed [    CENTER_W-1:0] center_prod_r         [K_BEST];
+  logic signed [         B_W-1:0] center_resid_r        [K_BEST];
+
+  (* dont_touch = "true" *)logic        [RECIP_MANT_W-1:0] center_mantissa_copy_r[COPIES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      for (int copy = 0; copy < COPIES; copy++) center_mantissa_copy_r[copy] <= row_tap[PAD+ST_CENTER-2].inv_r.mantissa;
+    end
+  end
 
   always_comb begin
     for (int parent = 0; parent < K_BEST; parent++) begin
-      center_prod_nxt[parent] = sat_resid_r[parent] * $signed({1'b0, row_tap[PAD+ST_CENTER-1].inv_r.mantissa});
+      center_prod_nxt[parent] = sat_resid_r[parent] * $signed({1'b0, center_mantissa_copy_r[parent/PARENTS_PER_COPY]});
     end
   end
 
