@@ -19,6 +19,10 @@ foreach liberty $env(SYNTH_LIBS) {
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
+# Build for 97% of the period. Layouts part from the estimate by about 3%, and
+# a unit that meets the full period by a few ps misses after a small edit.
+set_layout_estimate -figures {aim 0.97}
+
 # sources from the file list
 set sources [list]
 set list_handle [open $env(SYNTH_FILES)]
