@@ -1,5 +1,5 @@
 # gatesyn tools/synth.tcl, settings from the environment (tools/tools.mk sets them)
-foreach name {SYNTH_CLOCK SYNTH_TOP SYNTH_SDC SYNTH_OUT SYNTH_THREADS SYNTH_FILES SYNTH_LIBS SYNTH_RESET SYNTH_APB_PORTS} {
+foreach name {SYNTH_AIM SYNTH_CLOCK SYNTH_TOP SYNTH_SDC SYNTH_OUT SYNTH_THREADS SYNTH_FILES SYNTH_LIBS SYNTH_RESET SYNTH_APB_PORTS} {
   if {![info exists env($name)]} {
     error "synthesis: $name is not set"
   }
@@ -19,9 +19,10 @@ foreach liberty $env(SYNTH_LIBS) {
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
-# Build for 97% of the period. Layouts part from the estimate by about 3%, and
-# a unit that meets the full period by a few ps misses after a small edit.
-set_layout_estimate -figures {aim 0.97}
+# Build for a share of the period (SYNTH_AIM). gatesyn spends all spare time
+# on area, so a unit that meets the full period alone by a few ps misses once
+# it sits in the larger die of the whole design.
+set_layout_estimate -figures [list aim $env(SYNTH_AIM)]
 
 # sources from the file list
 set sources [list]
