@@ -1,0 +1,3 @@
+-f rtl/hsd.f
+-f dv/models.f
+dv/tb/accuracy/tb.sv

@@ -1,0 +1,313 @@
+module tb;
+  import hsd_pkg::*;
+
+  localparam realtime HALF_PERIOD = 0.938ns;
+  localparam int RESET_CYCLES = 8;
+  localparam int PROGRESS_LIMIT = 60000;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  // design ports
+  logic ch_tvalid;
+  logic ch_tready;
+  logic [CH_TDATA_W-1:0] ch_tdata;
+  logic [CH_TUSER_W-1:0] ch_tuser;
+  logic ch_tlast;
+  logic data_tvalid;
+  logic data_tready;
+  logic [DATA_TDATA_W-1:0] data_tdata;
+  logic [DATA_TUSER_W-1:0] data_tuser;
+  logic data_tlast;
+  logic llr_tvalid;
+  logic llr_tready;
+  logic [LLR_TDATA_W-1:0] llr_tdata;
+  logic [LLR_TKEEP_W-1:0] llr_tkeep;
+  logic [LLR_TUSER_W-1:0] llr_tuser;
+  logic llr_tlast;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [APB_DATA_W/8-1:0] pstrb;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  hsd_top dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_ch_tvalid(ch_tvalid),
+      .o_ch_tready(ch_tready),
+      .i_ch_tdata(ch_tdata),
+      .i_ch_tuser(ch_tuser),
+      .i_ch_tlast(ch_tlast),
+      .i_data_tvalid(data_tvalid),
+      .o_data_tready(data_tready),
+      .i_data_tdata(data_tdata),
+      .i_data_tuser(data_tuser),
+      .i_data_tlast(data_tlast),
+      .o_llr_tvalid(llr_tvalid),
+      .i_llr_tready(llr_tready),
+      .o_llr_tdata(llr_tdata),
+      .o_llr_tkeep(llr_tkeep),
+      .o_llr_tuser(llr_tuser),
+      .o_llr_tlast(llr_tlast),
+      .i_psel(psel),
+      .i_penable(penable),
+      .i_pwrite(pwrite),
+      .i_paddr(paddr),
+      .i_pwdata(pwdata),
+      .i_pstrb(pstrb),
+      .i_pprot(3'b000),
+      .o_prdata(prdata),
+      .o_pready(pready),
+      .o_pslverr(pslverr),
+      .o_irq(irq)
+  );
+
+  int passed;
+  int failed;
+  int captured;
+  int capture_fd;
+  longint unsigned cycle;
+  longint unsigned last_progress;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("[%0t] FAIL %s", $time, what);
+    end
+  endfunction
+
+  // output capture, one line per accepted llr beat in the format of llr_expected.hex without the mask
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && llr_tvalid && llr_tready) begin
+      $fwrite(capture_fd, "%h %h %h %h\n", llr_tdata, llr_tkeep, llr_tuser, llr_tlast);
+      captured <= captured + 1;
+    end
+    if (rst_n && ((ch_tvalid && ch_tready) || (data_tvalid && data_tready) || (llr_tvalid && llr_tready) ||
+                  (psel && penable && pready)))
+      last_progress <= cycle;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cycle - last_progress > longint'(PROGRESS_LIMIT)) begin
+      check(0, $sformatf("no transfer on any port for %0d cycles, %0d llr beats captured", PROGRESS_LIMIT, captured));
+      finish_run();
+    end
+  end
+
+  task automatic finish_run();
+    $fclose(capture_fd);
+    $display("%0d llr beats captured", captured);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0 || passed == 0) $fatal(1, "accuracy run failed");
+    $finish;
+  endtask
+
+  // a port is released only when the next command is for another port, because two nonblocking writes of one
+  // signal in one time step are not ordered alike by every simulator
+  task automatic release_ports(input string command);
+    if (command != "write" && command != "read") begin
+      psel <= 0;
+      penable <= 0;
+    end
+    if (command != "channel") ch_tvalid <= 0;
+    if (command != "data") data_tvalid <= 0;
+  endtask
+
+  task automatic apb_write(input logic [APB_ADDR_W-1:0] address, input logic [APB_DATA_W-1:0] value,
+                           input logic [APB_DATA_W/8-1:0] strobe, input logic expect_slverr);
+    psel <= 1;
+    penable <= 0;
+    pwrite <= 1;
+    paddr <= address;
+    pwdata <= value;
+    pstrb <= strobe;
+    @(posedge clk);
+    penable <= 1;
+    @(posedge clk);
+    while (!pready) @(posedge clk);
+    check(pslverr === expect_slverr, $sformatf("apb write 0x%03h: pslverr %b, want %b", address, pslverr, expect_slverr
+          ));
+  endtask
+
+  task automatic apb_read(input logic [APB_ADDR_W-1:0] address, input logic [APB_DATA_W-1:0] expect_rdata,
+                          input logic [APB_DATA_W-1:0] mask, input logic expect_slverr);
+    psel <= 1;
+    penable <= 0;
+    pwrite <= 0;
+    paddr <= address;
+    pstrb <= '0;
+    @(posedge clk);
+    penable <= 1;
+    @(posedge clk);
+    while (!pready) @(posedge clk);
+    check(pslverr === expect_slverr, $sformatf("apb read 0x%03h: pslverr %b, want %b", address, pslverr, expect_slverr
+          ));
+    check((prdata & mask) === (expect_rdata & mask), $sformatf(
+          "apb read 0x%03h: 0x%08h, want 0x%08h under mask 0x%08h", address, prdata, expect_rdata, mask));
+  endtask
+
+  task automatic send_channel(input int fd, input int count, inout int line_number);
+    string line;
+    int tuser, tlast;
+    logic [CH_TDATA_W-1:0] tdata;
+    for (int n = 0; n < count; n++) begin
+      line_number++;
+      if ($fgets(line, fd) <= 0 || $sscanf(line, "%h %h %h", tuser, tlast, tdata) != 3) begin
+        check(0, $sformatf("ch_beats.hex:%0d: missing or unparsed", line_number));
+        finish_run();
+      end
+      ch_tvalid <= 1;
+      ch_tuser  <= tuser[CH_TUSER_W-1:0];
+      ch_tlast  <= tlast[0];
+      ch_tdata  <= tdata;
+      @(posedge clk);
+      while (!ch_tready) @(posedge clk);
+    end
+  endtask
+
+  task automatic send_data(input int fd, input int count, inout int line_number);
+    string line;
+    logic [DATA_TUSER_W-1:0] tuser;
+    int tlast;
+    logic [DATA_TDATA_W-1:0] tdata;
+    for (int n = 0; n < count; n++) begin
+      line_number++;
+      if ($fgets(line, fd) <= 0 || $sscanf(line, "%h %h %h", tuser, tlast, tdata) != 3) begin
+        check(0, $sformatf("data_beats.hex:%0d: missing or unparsed", line_number));
+        finish_run();
+      end
+      data_tvalid <= 1;
+      data_tuser  <= tuser;
+      data_tlast  <= tlast[0];
+      data_tdata  <= tdata;
+      @(posedge clk);
+      while (!data_tready) @(posedge clk);
+    end
+  endtask
+
+  function automatic int open_file(input string path, input string mode);
+    int fd;
+    fd = $fopen(path, mode);
+    if (fd == 0) begin
+      $display("cannot open %s", path);
+      $fatal(1, "accuracy run failed");
+    end
+    return fd;
+  endfunction
+
+  function automatic int count_lines(input string path);
+    int fd, lines;
+    string line;
+    fd = open_file(path, "r");
+    lines = 0;
+    while ($fgets(line, fd) > 0) if (line.len() > 1) lines++;
+    $fclose(fd);
+    return lines;
+  endfunction
+
+  // the model's command list is replayed strictly in order, each command finishing before the next starts
+  initial begin
+    string vecdir, out, line, command;
+    int commands_fd, ch_fd, data_fd;
+    int ch_line, data_line, command_line, expected;
+    int count, strobe, slverr;
+    logic [31:0] address, value, mask;
+    bit ended;
+
+    if (!$value$plusargs("vecdir=%s", vecdir)) $fatal(1, "+vecdir=DIR is required");
+    if (!$value$plusargs("out=%s", out)) out = {vecdir, "/llr_rtl.hex"};
+    commands_fd = open_file({vecdir, "/apb.txt"}, "r");
+    ch_fd = open_file({vecdir, "/ch_beats.hex"}, "r");
+    data_fd = open_file({vecdir, "/data_beats.hex"}, "r");
+    capture_fd = open_file(out, "w");
+    expected = count_lines({vecdir, "/llr_expected.hex"});
+
+    passed = 0;
+    failed = 0;
+    captured = 0;
+    cycle = 0;
+    last_progress = 0;
+    rst_n = 0;
+    ch_tvalid = 0;
+    data_tvalid = 0;
+    llr_tready = 1;
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1;
+    @(posedge clk);
+
+    ch_line = 0;
+    data_line = 0;
+    command_line = 0;
+    ended = 0;
+    while (!ended && $fgets(
+        line, commands_fd
+    ) > 0) begin
+      command_line++;
+      if ($sscanf(line, "%s", command) != 1) continue;
+      release_ports(command);
+      case (command)
+        "write": begin
+          if ($sscanf(line, "%s %h %h %h %d", command, address, value, strobe, slverr) != 5) begin
+            check(0, $sformatf("apb.txt:%0d: unparsed", command_line));
+            finish_run();
+          end
+          apb_write(address[APB_ADDR_W-1:0], value, strobe[APB_DATA_W/8-1:0], slverr[0]);
+        end
+        "read": begin
+          if ($sscanf(line, "%s %h %h %h %d", command, address, value, mask, slverr) != 5) begin
+            check(0, $sformatf("apb.txt:%0d: unparsed", command_line));
+            finish_run();
+          end
+          apb_read(address[APB_ADDR_W-1:0], value, mask, slverr[0]);
+        end
+        "channel": begin
+          void'($sscanf(line, "%s %d", command, count));
+          send_channel(ch_fd, count, ch_line);
+        end
+        "data": begin
+          void'($sscanf(line, "%s %d", command, count));
+          send_data(data_fd, count, data_line);
+        end
+        // the accuracy runs drain once, after the last symbol, so drain waits for every expected beat
+        "drain": begin
+          while (captured < expected) @(posedge clk);
+        end
+        "idle": begin
+          void'($sscanf(line, "%s %d", command, count));
+          repeat (count) @(posedge clk);
+        end
+        "end": ended = 1;
+        default: begin
+          check(0, $sformatf("apb.txt:%0d: command %s is not replayed by this testbench", command_line, command));
+          finish_run();
+        end
+      endcase
+    end
+    check(ended, "apb.txt has no end command");
+    check($fgets(line, ch_fd) <= 0, $sformatf("ch_beats.hex holds beats past line %0d that no command sends", ch_line));
+    check($fgets(line, data_fd) <= 0, $sformatf(
+          "data_beats.hex holds beats past line %0d that no command sends", data_line));
+
+    // any beat past the expected count is caught here and by the comparison afterwards
+    repeat (2 * LATENCY_MAX + 64) @(posedge clk);
+    check(captured == expected, $sformatf("%0d llr beats captured, the model emits %0d", captured, expected));
+    finish_run();
+  end
+
+endmodule
