@@ -107,9 +107,24 @@ format-check:
 mutants:
 	dv/mutants/run.sh
 
-# detection accuracy of the bit-true model against the floating-point references
+# detection accuracy of the RTL, with the bit-true model beside it, against the floating-point references
+ACCURACY_DIR := $(BUILD)/accuracy
+ACCURACY_CASES := qam16 qam64 qam1k
+
 accuracy:
-	python3 -m dv.model.accuracy
+	rm -rf $(ACCURACY_DIR)
+	mkdir -p $(ACCURACY_DIR)
+	python3 -m dv.model.accuracy --write $(ACCURACY_DIR)
+	if verilator $(VERILATOR_FLAGS) $$(cat dv/tb/accuracy/verilator.flags) --top-module tb -Mdir $(ACCURACY_DIR)/verilator \
+	  -o Vtb -f dv/tb/accuracy/tb.f >$(ACCURACY_DIR)/verilator.build.log 2>&1; then
+	  for name in $(ACCURACY_CASES); do
+	    $(call classify_run,$(ACCURACY_DIR)/verilator/Vtb +vecdir=$(ACCURACY_DIR)/$$name $(VERILATOR_RUN_FLAGS),$(ACCURACY_DIR)/$$name/verilator)
+	    echo "$$name: simulation $$(cat $(ACCURACY_DIR)/$$name/verilator.status)"
+	  done
+	else
+	  echo "accuracy: the testbench did not build, see $(ACCURACY_DIR)/verilator.build.log"
+	fi
+	python3 -m dv.model.accuracy --rtl $(ACCURACY_DIR)
 
 # line, branch and cover-point coverage of the Verilator runs
 .PHONY: coverage

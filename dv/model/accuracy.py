@@ -1,4 +1,5 @@
 import argparse
+import json
 import sys
 import time
 from pathlib import Path
@@ -11,7 +12,7 @@ import numpy as np
 from dv.model import detect, float_ref, qr
 from dv.model import hsd_model as hm
 from dv.model.pkg import N_TONE
-from dv.model.vectors import Scenario, read_llr_file, unpack_llr
+from dv.model.vectors import Scenario, unpack_llr
 
 SCALE = 256.0
 STREAMS = 4
@@ -91,22 +92,17 @@ def find_snr(trial, detector, target=1e-3, low=10.0, high=40.0, steps=7, log=pri
     return low + fraction * (high - low)
 
 
-def rtl_llr(path, tones):
-    """LLRs of the first tones of a captured output file, skipping beats without kept bytes."""
-    values = []
-    for tdata, tkeep, _tuser, _tlast in read_llr_file(path):
-        if tkeep:
-            values.append(unpack_llr(tdata))
-        if len(values) == tones:
-            break
-    return np.array(values)
+CASES = {"qam16": hm.MOD_QAM16, "qam64": hm.MOD_QAM64, "qam1k": hm.MOD_QAM1K}
+BER_LIMIT_16QAM = 1.6e-3
+KBEST_MARGIN = 1.1
 
 
-def write_vectors(trial, snr_db, folder):
-    """Block-level stimulus of a trial: one channel set and one symbol per 4,096 tones."""
+def write_vectors(trial, snr_db, folder, name):
+    """Block-level stimulus of a trial, one channel set and one marked symbol per 4,096 tones. Returns the
+    folder and the model's LLR beats."""
     y_int, nv = trial.at(snr_db)
     symbols = -(-trial.tones // N_TONE)
-    scenario = Scenario(f"accuracy_{hm.MOD_NAMES[trial.modulation]}")
+    scenario = Scenario(name)
     scenario.write(hm.A_GAIN, 0x100)
     scenario.write_ru([hm.ru_entry(0, True, True, STREAMS, (1, 2, 3, 4), (trial.modulation,) * 4)])
     scenario.commit()
@@ -119,51 +115,153 @@ def write_vectors(trial, snr_db, folder):
         scenario.channel(hm.ChannelBeats.channel_set(h, nv[0]))
         scenario.data(hm.DataBeats.symbol(y, np.arange(N_TONE) >= used, mark=True, ppdu=number == 0))
     scenario.drain()
-    return scenario.write_files(folder)
+    return scenario.write_files(folder), scenario.outputs()
+
+
+def read_beats(path):
+    """Rows of TDATA, TKEEP, TUSER, TLAST (and the TUSER mask when the file has one)."""
+    rows = []
+    for number, line in enumerate(Path(path).read_text().splitlines()):
+        fields = line.split()
+        if not fields:
+            continue
+        if len(fields) not in (4, 5):
+            raise ValueError(f"{path}:{number + 1}: {len(fields)} fields")
+        rows.append([int(value, 16) for value in fields] + [-1] * (5 - len(fields)))
+    return rows
+
+
+def tone_llr(rows, tones, width):
+    """LLRs (tones, 4, 12) of the first beats, one per tone in order. Raises when a beat is not that tone's or
+    lacks a used LLR."""
+    if len(rows) < tones:
+        raise ValueError(f"{len(rows)} beats for {tones} tones")
+    wanted = sum(((1 << width) - 1) << (12 * t) for t in range(STREAMS))
+    llr = np.zeros((tones, 4, 12), dtype=np.int64)
+    for n in range(tones):
+        tdata, tkeep, tuser = rows[n][:3]
+        if tuser & 0xFFF != n % N_TONE or tkeep & wanted != wanted:
+            raise ValueError(f"beat {n} carries tone {tuser & 0xFFF} with TKEEP {tkeep:012x}, want tone {n % N_TONE}")
+        llr[n] = unpack_llr(tdata)
+    return llr
+
+
+def compare_beats(expected, actual, limit=5):
+    """Bit-for-bit comparison of every beat, TUSER under the model's mask. Returns differing LLRs, differing
+    beats and the first few cases."""
+    cases = []
+    if len(expected) != len(actual):
+        cases.append(f"{len(actual)} beats, the model emits {len(expected)}")
+    llr_differ = beats_differ = 0
+    for n, (want, got) in enumerate(zip(expected, actual)):
+        tdata, tkeep, tuser, tlast, mask = want
+        differ = int(np.count_nonzero(unpack_llr(tdata) != unpack_llr(got[0])))
+        if differ or (tkeep, tuser & mask, tlast) != (got[1], got[2] & mask, got[3]):
+            llr_differ += differ
+            beats_differ += 1
+            if len(cases) < limit:
+                cases.append(f"beat {n} (tone {tuser & 0xFFF}): {differ} LLRs differ, TKEEP {got[1]:012x} want "
+                             f"{tkeep:012x}, TUSER {got[2]:x} want {tuser:x}, TLAST {got[3]} want {tlast}")
+    return llr_differ, beats_differ + abs(len(expected) - len(actual)), cases
+
+
+def rule_text(name, reference):
+    if name == "qam16":
+        return f"at most {BER_LIMIT_16QAM:.1e}"
+    return f"at most {KBEST_MARGIN} x {reference:.3e} = {KBEST_MARGIN * reference:.3e}"
+
+
+def within_rule(name, measured, reference):
+    limit = BER_LIMIT_16QAM if name == "qam16" else KBEST_MARGIN * reference
+    return measured <= limit
+
+
+def search(name, trial, args):
+    """Operating SNR of a case and the reference BER there."""
+    if name == "qam16":
+        print(f"{name}: SNR search with exhaustive max-log, {trial.tones} tones")
+        snr = args.snr if args.snr is not None else find_snr(trial, exhaustive_llr, low=12.0, high=30.0)
+        reference = ber(trial, snr, exhaustive_llr)
+        return snr, reference, ber(trial, snr, kbest_llr)
+    print(f"{name}: SNR search with float K-best (K = 16), {trial.tones} tones")
+    low, high = (18.0, 40.0) if name == "qam64" else (26.0, 50.0)
+    snr = args.snr if args.snr is not None else find_snr(trial, kbest_llr, low=low, high=high)
+    reference = ber(trial, snr, kbest_llr)
+    return snr, reference, reference
+
+
+def run_model(name, trial, args):
+    start = time.time()
+    snr, reference, float_kbest = search(name, trial, args)
+    if args.write:
+        folder, beats = write_vectors(trial, snr, args.write, name)
+        (folder / "run.json").write_text(json.dumps({
+            "modulation": trial.modulation, "tones": trial.tones, "seed": args.seed + trial.modulation,
+            "snr": snr, "reference": reference, "float_kbest": float_kbest}, indent=1) + "\n")
+        errors, total = trial.errors(beats.llr[:trial.tones])
+        print(f"  stimulus and expected LLR beats in {folder}")
+    else:
+        errors, total = trial.errors(model_llr(trial, *trial.at(snr)))
+    measured = errors / total
+    ok = within_rule(name, measured, reference)
+    print(f"  SNR {snr:.2f} dB: reference BER {reference:.3e}, float K-best {float_kbest:.3e}, "
+          f"model {measured:.3e} ({rule_text(name, reference)}): {'pass' if ok else 'FAIL'}  [{time.time() - start:.0f} s]")
+    return [ok]
+
+
+def run_rtl(name, folder):
+    """Checks of one case from the RTL's captured beats: the simulation's own verdict, the bit-for-bit match
+    with the model and the BER figure."""
+    print(f"{name}: RTL against the model in {folder}")
+    try:
+        setup = json.loads((folder / "run.json").read_text())
+        status = (folder / "verilator.status").read_text().strip()
+        expected = read_beats(folder / "llr_expected.hex")
+        actual = read_beats(folder / "llr_rtl.hex")
+    except (OSError, ValueError) as error:
+        print(f"  {error}: FAIL")
+        return [False, False]
+    trial = Trial(setup["modulation"], setup["tones"], setup["seed"])
+    llr_differ, beats_differ, cases = compare_beats(expected, actual)
+    for case in cases:
+        print(f"  {case}")
+    matched = status == "pass" and beats_differ == 0
+    print(f"  simulation {status}, {len(actual)} beats of {len(expected)}, {llr_differ} LLRs and {beats_differ} beats "
+          f"differ from the model: {'pass' if matched else 'FAIL'}")
+    width = trial.bits.shape[2]
+    try:
+        model_errors, total = trial.errors(tone_llr(expected, trial.tones, width))
+        rtl_errors, _ = trial.errors(tone_llr(actual, trial.tones, width))
+    except ValueError as error:
+        print(f"  {error}: FAIL")
+        return [matched, False]
+    reference = setup["reference"]
+    measured = rtl_errors / total
+    ok = within_rule(name, measured, reference)
+    print(f"  SNR {setup['snr']:.2f} dB, {total} bits: reference BER {reference:.3e}, float K-best "
+          f"{setup['float_kbest']:.3e}, RTL {measured:.3e} ({rtl_errors} errors), model {model_errors / total:.3e} "
+          f"({model_errors} errors), RTL {rule_text(name, reference)}: {'pass' if ok else 'FAIL'}")
+    return [matched, ok]
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="detection accuracy of the bit-true model (or of captured RTL output)")
+    parser = argparse.ArgumentParser(description="detection accuracy of the bit-true model or of the RTL")
     parser.add_argument("--tones", type=int, default=20000)
     parser.add_argument("--seed", type=int, default=11)
-    parser.add_argument("--only", choices=["qam16", "qam64", "qam1k"], action="append")
-    parser.add_argument("--rtl", metavar="FILE", help="LLR beats captured from the RTL for the stimulus of --write")
+    parser.add_argument("--only", choices=list(CASES), action="append")
     parser.add_argument("--snr", type=float, help="skip the search and use this SNR")
-    parser.add_argument("--write", metavar="DIR", help="write the block-level stimulus at the SNR found")
+    mode = parser.add_mutually_exclusive_group()
+    mode.add_argument("--write", metavar="DIR", help="write stimulus and expected LLR beats, one folder per case")
+    mode.add_argument("--rtl", metavar="DIR", help="check the LLR beats that the RTL wrote into the folders of --write")
     args = parser.parse_args(argv)
-    cases = args.only or ["qam16", "qam64", "qam1k"]
     verdicts = []
-    for name in cases:
-        modulation = {"qam16": hm.MOD_QAM16, "qam64": hm.MOD_QAM64, "qam1k": hm.MOD_QAM1K}[name]
-        trial = Trial(modulation, args.tones, args.seed + modulation)
-        start = time.time()
-        if name == "qam16":
-            print(f"{name}: SNR search with exhaustive max-log, {args.tones} tones")
-            snr = args.snr if args.snr is not None else find_snr(trial, exhaustive_llr, low=12.0, high=30.0)
-            reference = ber(trial, snr, exhaustive_llr)
-        else:
-            print(f"{name}: SNR search with float K-best (K = 16), {args.tones} tones")
-            low, high = (18.0, 40.0) if name == "qam64" else (26.0, 50.0)
-            snr = args.snr if args.snr is not None else find_snr(trial, kbest_llr, low=low, high=high)
-            reference = ber(trial, snr, kbest_llr)
-        if args.write:
-            print(f"  stimulus in {write_vectors(trial, snr, args.write)}")
+    for name in args.only or list(CASES):
         if args.rtl:
-            errors, total = trial.errors(rtl_llr(args.rtl, args.tones))
-            measured, source = errors / total, "RTL"
+            verdicts += run_rtl(name, Path(args.rtl) / name)
         else:
-            measured, source = ber(trial, snr, model_llr), "model"
-        float_kbest = ber(trial, snr, kbest_llr) if name == "qam16" else reference
-        if name == "qam16":
-            ok = measured <= 1.6e-3
-            rule = "at most 1.6e-3"
-        else:
-            ok = measured <= 1.1 * reference
-            rule = f"at most 1.1 x {reference:.3e}"
-        print(f"  SNR {snr:.2f} dB: reference BER {reference:.3e}, float K-best {float_kbest:.3e}, {source} {measured:.3e} ({rule}): {'pass' if ok else 'FAIL'}  [{time.time() - start:.0f} s]")
-        verdicts.append(ok)
+            verdicts += run_model(name, Trial(CASES[name], args.tones, args.seed + CASES[name]), args)
     print(f"{sum(verdicts)} passed, {len(verdicts) - sum(verdicts)} failed")
-    return 0 if all(verdicts) else 1
+    return 0 if verdicts and all(verdicts) else 1
 
 
 if __name__ == "__main__":
