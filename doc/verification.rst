@@ -356,6 +356,62 @@ each other. A register access waits 16 cycles after data beats or a drain,
 and 400 cycles after a channel set, so that it sees the effect of the beats
 before it.
 
+Detection accuracy
+------------------
+
+``make accuracy`` measures the detection accuracy of the acceptance criteria
+on the RTL. The model writes one PPDU per constellation (16-QAM, 64-QAM and
+1024-QAM) of 20,000 tones over i.i.d. Rayleigh 4x4 channels with uniform
+symbols and noise at the operating SNR. The PPDU has five symbols, each
+with its own channel set and a marked start beat, and the tones past 20,000
+in the last symbol are skipped. The operating SNR is the one at which the
+reference reaches a bit error rate of 1e-3 on the same draw. It is found by
+bisection with the reference given in the table below.
+
+The accuracy testbench (``dv/tb/accuracy``) drives ``hsd_top`` in Verilator.
+It replays the model's command list strictly in order, each command
+finishing before the next starts, holds ``i_llr_tready`` high and writes
+every accepted LLR beat to ``llr_rtl.hex``. It fails on a PSLVERR other
+than the model's, on a beat count other than the model's and after 60,000
+cycles without a transfer.
+
+``dv/model/accuracy.py`` then makes two checks per constellation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - rule
+   * - match
+     - the simulation passed, and every LLR beat equals the model's in all 48
+       LLR bytes, TKEEP and TLAST, and in TUSER under the model's mask, with
+       no beat missing or extra
+   * - figure
+     - the bit error rate of the RTL's LLR signs is within the limit below
+
+The bit error rate counts every used LLR of the 20,000 tones (four streams,
+all label bits) against the transmitted label bits. A positive LLR decides 0
+and a negative one decides 1. A zero LLR, which the design must never emit
+for a tone with a channel, counts as an error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constellation
+     - reference that sets the SNR
+     - limit on the RTL's bit error rate
+   * - 16-QAM
+     - exhaustive max-log
+     - at most 1.6e-3
+   * - 64-QAM, 1024-QAM
+     - floating-point K-best, K = 16, same sorted QR order
+     - at most 1.1 times the reference's bit error rate
+
+The figures printed are those of the RTL run, with the model's bit error
+rate on the same tones beside them. The two are equal whenever the match
+check passes. The run ends with ``N passed, M failed`` and fails when any
+check fails, when a file is missing or when the testbench does not build.
+
 Status
 ------
 
