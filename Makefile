@@ -111,12 +111,17 @@ mutants:
 ACCURACY_DIR := $(BUILD)/accuracy
 ACCURACY_CASES := qam16 qam64 qam1k
 
+# the model searches the SNRs and writes the vectors while the testbench builds
 accuracy:
 	rm -rf $(ACCURACY_DIR)
 	mkdir -p $(ACCURACY_DIR)
-	python3 -m dv.model.accuracy --write $(ACCURACY_DIR)
-	if verilator $(VERILATOR_FLAGS) $$(cat dv/tb/accuracy/verilator.flags) --top-module tb -Mdir $(ACCURACY_DIR)/verilator \
-	  -o Vtb -f dv/tb/accuracy/tb.f >$(ACCURACY_DIR)/verilator.build.log 2>&1; then
+	python3 -m dv.model.accuracy --write $(ACCURACY_DIR) &
+	writer=$$!
+	built=0
+	verilator $(VERILATOR_FLAGS) $$(cat dv/tb/accuracy/verilator.flags) --top-module tb -Mdir $(ACCURACY_DIR)/verilator \
+	  -o Vtb -f dv/tb/accuracy/tb.f >$(ACCURACY_DIR)/verilator.build.log 2>&1 && built=1
+	wait $$writer
+	if [ $$built = 1 ]; then
 	  for name in $(ACCURACY_CASES); do
 	    $(call classify_run,$(ACCURACY_DIR)/verilator/Vtb +vecdir=$(ACCURACY_DIR)/$$name $(VERILATOR_RUN_FLAGS),$(ACCURACY_DIR)/$$name/verilator)
 	    echo "$$name: simulation $$(cat $(ACCURACY_DIR)/$$name/verilator.status)"

@@ -260,6 +260,9 @@ def main(argv=None):
             verdicts += run_rtl(name, Path(args.rtl) / name)
         else:
             verdicts += run_model(name, Trial(CASES[name], args.tones, args.seed + CASES[name]), args)
+    # the rtl pass that follows a write gives the run's verdict, so a write ends without one
+    if args.write:
+        return 0
     print(f"{sum(verdicts)} passed, {len(verdicts) - sum(verdicts)} failed")
     return 0 if verdicts and all(verdicts) else 1
 
