@@ -47,6 +47,7 @@ module hsd_ingress_data
     output logic                     o_ru_read_enable,
     output logic      [RU_IDX_W-1:0] o_ru_read_address,
     input  ru_entry_t                i_ru_read_data,
+    input  ru_entry_t [         1:0] i_ru_head,
     input  logic                     i_ru_copy_valid,
     input  logic      [  GAIN_W-1:0] i_gain,
     input  logic      [  CLIP_W-1:0] i_clip,
@@ -80,6 +81,8 @@ module hsd_ingress_data
     logic [GAIN_W-1:0]           gain;
     logic [CLIP_W-1:0]           clip;
     logic                        copy_valid;
+    ru_entry_t                   ru_entry;
+    logic [RU_IDX_W-1:0]         ru_index;
   } front_t;
 
   // beat decode
@@ -127,13 +130,13 @@ module hsd_ingress_data
   logic [3:1] valid_r;
   front_t s1_r;
   front_t s2_r;
-  // the walk fields and the bank of the last front stage are read by other stages only
+  // the bank of the last front stage and unused entry fields are read by other stages only
   // verilator lint_off UNUSEDSIGNAL
   front_t s3_r;
   front_t s1_nxt;
-  ru_entry_t ru_entry;
   ru_entry_t ru_used;
   // verilator lint_on UNUSEDSIGNAL
+  ru_entry_t ru_entry;
   logic [RU_IDX_W-1:0] ru_index;
   logic [N_STREAM-1:0] lane_valid;
   logic job_valid_r;
@@ -271,6 +274,8 @@ module hsd_ingress_data
     s1_nxt.gain = '0;
     s1_nxt.clip = '0;
     s1_nxt.copy_valid = 1'b0;
+    s1_nxt.ru_entry = '0;
+    s1_nxt.ru_index = '0;
   end
 
   // front stages never freeze
@@ -282,7 +287,7 @@ module hsd_ingress_data
     end
   end
 
-  // a commit lands at the end of the ppdu-start cycle, so active values are taken one cycle later
+  // a commit lands at the end of the ppdu-start cycle, so active values and the ru walk are taken one cycle later
   always_ff @(posedge i_clk) begin
     if (tone_accept) begin
       s1_r <= s1_nxt;
@@ -291,6 +296,8 @@ module hsd_ingress_data
     s2_r.gain       <= i_gain;
     s2_r.clip       <= i_clip;
     s2_r.copy_valid <= i_ru_copy_valid;
+    s2_r.ru_entry   <= ru_entry;
+    s2_r.ru_index   <= ru_index;
     s3_r            <= s2_r;
   end
 
@@ -304,14 +311,10 @@ module hsd_ingress_data
   hsd_ru_walk u_walk (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_s1_valid       (valid_r[1]),
-      .i_s1_ppdu        (s1_r.ppdu),
-      .i_s2_valid       (valid_r[2]),
-      .i_s2_ppdu        (s2_r.ppdu),
-      .i_s3_valid       (valid_r[3]),
-      .i_s3_start       (s3_r.start),
-      .i_s3_ppdu        (s3_r.ppdu),
-      .i_s3_tone        (s3_r.tone),
+      .i_valid          (valid_r[1]),
+      .i_start          (s1_r.start),
+      .i_tone           (s1_r.tone),
+      .i_head           (i_ru_head),
       .o_ru_read_enable (o_ru_read_enable),
       .o_ru_read_address(o_ru_read_address),
       .i_ru_read_data   (i_ru_read_data),
@@ -320,7 +323,7 @@ module hsd_ingress_data
   );
 
   // lanes of the entry
-  assign ru_used = s3_r.copy_valid ? ru_entry : '0;
+  assign ru_used = s3_r.copy_valid ? s3_r.ru_entry : '0;
 
   always_comb begin
     for (int lane = 0; lane < N_STREAM; lane++) begin
@@ -353,7 +356,7 @@ module hsd_ingress_data
 
       tag_r.no_channel        <= !s3_r.channel;
       tag_r.ppdu_start        <= s3_r.ppdu;
-      tag_r.ru_index          <= s3_r.copy_valid ? ru_index : '0;
+      tag_r.ru_index          <= s3_r.copy_valid ? s3_r.ru_index : '0;
       tag_r.lane_valid        <= lane_valid;
       tag_r.user              <= ru_used.user;
       tag_r.symbol            <= s3_r.symbol;

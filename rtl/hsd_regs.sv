@@ -35,6 +35,7 @@ module hsd_regs
     input  logic                     i_ru_read_enable,
     input  logic      [RU_IDX_W-1:0] i_ru_read_address,
     output ru_entry_t                o_ru_read_data,
+    output ru_entry_t [         1:0] o_ru_head,
     output logic                     o_ru_copy_valid,
 
     // channel store status
@@ -384,7 +385,8 @@ module hsd_regs
       .o_host_read_data (ru_host_read_data),
       .i_read_enable    (i_ru_read_enable),
       .i_read_address   (i_ru_read_address),
-      .o_read_data      (o_ru_read_data)
+      .o_read_data      (o_ru_read_data),
+      .o_head           (o_ru_head)
   );
 
 `ifndef SYNTHESIS

@@ -21,21 +21,24 @@ module hsd_regs_ru
     // ingress side, active copy
     input  logic                            i_read_enable,
     input  logic      [$clog2(ENTRIES)-1:0] i_read_address,
-    output ru_entry_t                       o_read_data
+    output ru_entry_t                       o_read_data,
+    output ru_entry_t [                1:0] o_head
 );
 
   localparam int COPIES = 2;
   localparam int HALVES = 2;
   localparam int ENTRY_W = $clog2(ENTRIES);
   localparam int WORD_W = RU_ENTRY_W / 2;
+  localparam int HEAD_ENTRIES = 2;
 
-  logic [COPIES-1:0][ HALVES-1:0]             ram_enable;
-  logic [COPIES-1:0][ HALVES-1:0]             ram_write;
-  logic [COPIES-1:0][ENTRY_W-1:0]             ram_address;
-  logic [COPIES-1:0][ HALVES-1:0][WORD_W-1:0] ram_read_data;
-  logic                                       read_copy_r;
-  logic                                       host_copy_r;
-  logic                                       host_high_r;
+  logic [COPIES-1:0][      HALVES-1:0]                         ram_enable;
+  logic [COPIES-1:0][      HALVES-1:0]                         ram_write;
+  logic [COPIES-1:0][     ENTRY_W-1:0]                         ram_address;
+  logic [COPIES-1:0][      HALVES-1:0][WORD_W-1:0]             ram_read_data;
+  logic                                                        read_copy_r;
+  logic                                                        host_copy_r;
+  logic                                                        host_high_r;
+  logic [COPIES-1:0][HEAD_ENTRIES-1:0][HALVES-1:0][WORD_W-1:0] head_r;
 
   // the host only reaches the shadow copy, so the two sides never share a macro
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
@@ -62,6 +65,23 @@ module hsd_regs_ru
     end
   end
 
+  // entries 0 and 1 are also kept in flops, so a symbol start can use them in the cycle its table becomes active
+  always_ff @(posedge i_clk) begin
+    for (int copy = 0; copy < COPIES; copy++) begin
+      for (int entry = 0; entry < HEAD_ENTRIES; entry++) begin
+        for (int half = 0; half < HALVES; half++) begin
+          if (ram_write[copy][half] && i_host_entry == ENTRY_W'(entry)) begin
+            head_r[copy][entry][half] <= i_host_write_data;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < HEAD_ENTRIES; entry++) begin : g_head
+    assign o_head[entry] = ru_entry_t'({head_r[i_active_copy][entry][1], head_r[i_active_copy][entry][0]});
+  end
+
   // read data follows the copy that was addressed
   always_ff @(posedge i_clk) begin
     read_copy_r <= i_active_copy;
@@ -80,6 +100,18 @@ module hsd_regs_ru
     a_active_never_written :
     assert property (p_active_never_written);
   end
+
+  property p_head_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) $stable(
+        i_active_copy
+    ) && !$isunknown(
+        $past(o_head)
+    ) |-> $stable(
+        o_head
+    );
+  endproperty
+  a_head_stable :
+  assert property (p_head_stable);
 
   property p_write_enabled;
     @(posedge i_clk) disable iff (!i_rst_n) i_host_write |-> i_host_enable;

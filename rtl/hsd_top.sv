@@ -83,6 +83,7 @@ module hsd_top
   logic                                               ru_read_enable;
   logic       [            RU_IDX_W-1:0]              ru_read_address;
   ru_entry_t                                          ru_read_data;
+  ru_entry_t  [                     1:0]              ru_head;
   logic                                               ru_copy_valid;
   logic       [              GAIN_W-1:0]              gain;
   logic       [              CLIP_W-1:0]              clip;
@@ -175,6 +176,7 @@ module hsd_top
       .o_ru_read_enable       (ru_read_enable),
       .o_ru_read_address      (ru_read_address),
       .i_ru_read_data         (ru_read_data),
+      .i_ru_head              (ru_head),
       .i_ru_copy_valid        (ru_copy_valid),
       .i_gain                 (gain),
       .i_clip                 (clip),
@@ -340,6 +342,7 @@ module hsd_top
       .i_ru_read_enable       (ru_read_enable),
       .i_ru_read_address      (ru_read_address),
       .o_ru_read_data         (ru_read_data),
+      .o_ru_head              (ru_head),
       .o_ru_copy_valid        (ru_copy_valid),
       .i_bank_state           (bank_state),
       .i_active_bank          (active_bank),

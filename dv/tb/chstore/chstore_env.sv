@@ -43,6 +43,7 @@ module chstore_env
   logic ru_read_enable;
   logic [RU_IDX_W-1:0] ru_read_address;
   ru_entry_t ru_read_data;
+  ru_entry_t [1:0] ru_head;
   logic ru_copy_valid;
   logic [GAIN_W-1:0] gain;
   logic [CLIP_W-1:0] clip;
@@ -121,6 +122,7 @@ module chstore_env
       .o_ru_read_enable       (ru_read_enable),
       .o_ru_read_address      (ru_read_address),
       .i_ru_read_data         (ru_read_data),
+      .i_ru_head              (ru_head),
       .i_ru_copy_valid        (ru_copy_valid),
       .i_gain                 (gain),
       .i_clip                 (clip),
@@ -262,6 +264,7 @@ module chstore_env
   bit commit_enable;
   bit degenerate_tables;
   bit staircase_tables;
+  bit low_tables;
   bit storm;
 
   // channel driver
@@ -491,8 +494,14 @@ module chstore_env
       entry.first_tone = TONE_W'(index - 1);
       entry.last = index == RU_ENTRIES - 1;
     end
+    if (low_tables && index > 0) begin
+      entry.first_tone = TONE_W'(draw(host_rng, 4));
+    end
     return entry;
   endfunction
+
+  // entries 0 and 1 of the active copy
+  assign ru_head = {ru_table[ru_active][1], ru_table[ru_active][0]};
 
   // spec model
   logic [1:0] model_live;
@@ -505,7 +514,7 @@ module chstore_env
   bit data_in_symbol;
   int data_tone;
   int walk_index;
-  longint last_ppdu_accept;
+  longint symbol_accept;
   logic [SYMCNT_W-1:0] symbol_number;
   logic [SYMCNT_W-1:0] symbol_next;
   logic [PHASE_W-1:0] symbol_phase;
@@ -578,7 +587,8 @@ module chstore_env
   int waits_seen;
   int no_channel_tones;
   int tones_checked;
-  int walk_limited;
+  int tight_walks;
+  int tight_commits;
   int chained_commits;
 
   // ru fields of a tone at a walk position
@@ -622,7 +632,7 @@ module chstore_env
     data_in_symbol = 1'b0;
     data_tone = 0;
     walk_index = 0;
-    last_ppdu_accept = -1000;
+    symbol_accept = -1000;
     symbol_number = '0;
     symbol_next = '0;
     expected.delete();
@@ -831,17 +841,13 @@ module chstore_env
             symbol_slope = data_tuser[DU_SLOPE+:SLOPE_W];
             walk_index = 0;
           end
-          // the table of a ppdu start is readable until the next one, one entry per cycle from entry 0, so a tone
-          // accepted k cycles after its ppdu start, one cycle before the next, cannot reach entry k
-          if (ppdu) begin
-            if (expected.size() > 0 && expected[$].accepted == cycle - 1 &&
-                longint'(expected[$].walk) == cycle - last_ppdu_accept) begin
-              expected[$].walk--;
-              set_ru_fields(expected[$]);
-              walk_limited++;
-            end
-            last_ppdu_accept = cycle;
+          // a tone that moved on every beat of its symbol, followed at once by the next start
+          if (start && expected.size() > 0 && expected[$].accepted == cycle - 1 &&
+              longint'(expected[$].walk) == cycle - symbol_accept) begin
+            tight_walks++;
+            if (apply) tight_commits++;
           end
+          if (start) symbol_accept = cycle;
           if (!ru_table[copy][walk_index].last && walk_index != RU_ENTRIES - 1 &&
               tone >= int'(ru_table[copy][walk_index+1].first_tone)) begin
             walk_index++;
@@ -1307,11 +1313,25 @@ module chstore_env
     wait_drained();
   endtask
 
-  // ppdu starts 1 to 4 beats apart, each applying a commit, on tables where every tone moves to the next entry
-  task automatic case_commit_chain(input int spacing, input bit staircase);
+  typedef enum int {
+    TABLE_RANDOM,
+    TABLE_ENTRY1_AT_0,
+    TABLE_STAIRCASE,
+    TABLE_LOW
+  } table_kind_e;
+
+  task automatic set_tables(input table_kind_e kind);
+    degenerate_tables = kind == TABLE_ENTRY1_AT_0;
+    staircase_tables = kind == TABLE_STAIRCASE;
+    low_tables = kind == TABLE_LOW;
+  endtask
+
+  // ppdu starts 1 to 4 beats apart, each applying a commit, on tables whose first entries start at tones 0 to 3,
+  // spacing 0 mixes the spacings
+  task automatic case_commit_chain(input int spacing, input table_kind_e kind);
     symbol_command_t command;
-    staircase_tables  = staircase;
-    degenerate_tables = !staircase;
+    int mixed[7] = '{1, 3, 1, 2, 4, 1, 2};
+    set_tables(kind);
     commit_now();
     command = symbol(1, 1, 0);
     command.length = 1;
@@ -1322,21 +1342,20 @@ module chstore_env
     chained_commits = 5;
     for (int burst = 0; burst < 7; burst++) begin
       command = symbol(1, 1, 0);
-      command.length = spacing;
+      command.length = spacing > 0 ? spacing : mixed[burst];
       command.tlast_at = -1;
       symbol_queue.push_back(command);
     end
     symbol_queue.push_back(symbol(0, 0, 0));
     wait_drained();
-    chained_commits   = 0;
-    staircase_tables  = 1'b0;
-    degenerate_tables = 1'b0;
+    chained_commits = 0;
+    set_tables(TABLE_RANDOM);
   endtask
 
-  // ppdu starts and plain starts 1 to 3 beats apart without commits
-  task automatic case_start_spacing(input bit staircase);
+  // ppdu starts and plain starts 1 to 4 beats apart without commits
+  task automatic case_start_spacing(input table_kind_e kind);
     symbol_command_t command;
-    staircase_tables = staircase;
+    set_tables(kind);
     commit_now();
     for (int burst = 0; burst < 12; burst++) begin
       command = symbol(1, burst % 3 != 1, 0);
@@ -1346,7 +1365,7 @@ module chstore_env
     end
     symbol_queue.push_back(symbol(0, 0, 0));
     wait_drained();
-    staircase_tables = 1'b0;
+    set_tables(TABLE_RANDOM);
   endtask
 
   task automatic case_ppdu_bursts();
@@ -1384,7 +1403,9 @@ module chstore_env
     degenerate_tables = 1'b0;
     staircase_tables = 1'b0;
     chained_commits = 0;
-    walk_limited = 0;
+    low_tables = 1'b0;
+    tight_walks = 0;
+    tight_commits = 0;
     storm = 1'b0;
     channel_busy = 1'b0;
     data_busy = 1'b0;
@@ -1441,12 +1462,14 @@ module chstore_env
     case_freeze_sweep(TONES <= 256 ? 9 : 3);
     case_ppdu_bursts();
     case_ppdu_bursts_degenerate();
-    for (int spacing = 1; spacing <= 4; spacing++) begin
-      case_commit_chain(spacing, 1'b1);
-      case_commit_chain(spacing, 1'b0);
+    for (int spacing = 0; spacing <= 4; spacing++) begin
+      case_commit_chain(spacing, TABLE_ENTRY1_AT_0);
+      case_commit_chain(spacing, TABLE_STAIRCASE);
+      case_commit_chain(spacing, TABLE_LOW);
     end
-    case_start_spacing(1'b1);
-    case_start_spacing(1'b0);
+    case_start_spacing(TABLE_STAIRCASE);
+    case_start_spacing(TABLE_LOW);
+    case_start_spacing(TABLE_ENTRY1_AT_0);
     if (TONES > RU_ENTRIES) begin
       staircase_tables = 1'b1;
       case_basic();
@@ -1496,7 +1519,8 @@ module chstore_env
 
     $display("%s: %0d tones checked, %0d without channel, %0d swaps, longest wait for a swap %0d, backlog cycles %0d",
              NAME, tones_checked, no_channel_tones, swaps_seen, max_swap_wait, backlog_cycles);
-    $display("%s: %0d tones kept their entry because the next was never readable", NAME, walk_limited);
+    $display("%s: %0d tones moved on every beat of a symbol cut by the next start, %0d of them before a commit", NAME,
+             tight_walks, tight_commits);
     $display(
         "%s: longest data wait %0d cycles against a bound of %0d (qr depth %0d), %0d claims held, %0d holds with a full slice",
         NAME, max_data_wait, WAIT_BOUND, QR_DEPTH, claims_held, full_slice_holds);
@@ -1508,8 +1532,8 @@ module chstore_env
              one_beat_held);
     if (claims_held > 0 && full_slice_holds > 0 && starts_unwritten > 0 && swap_holds > 0 && one_beat_sets > 0) pass();
     else fail("no claim was held, no hold met a full slice, or no start met an unwritten pair 0");
-    if (walk_limited > 0) pass();
-    else fail("no tone met the limit of a table read for a few cycles only");
+    if (tight_commits > 0) pass();
+    else fail("no tone moved on every beat of a symbol cut by a start that applies a commit");
     done = 1'b1;
   end
 
