@@ -102,6 +102,7 @@ module tb;
   logic      [ 6:0]      clip                         [VARIANTS];
   logic      [15:0]      deadline                     [VARIANTS];
   ru_entry_t             ru_read_data                 [VARIANTS];
+  ru_entry_t [ 1:0]      ru_head                      [VARIANTS];
   logic                  ru_copy_valid                [VARIANTS];
 
   for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_dut
@@ -127,6 +128,7 @@ module tb;
         .i_ru_read_enable       (ru_read_enable),
         .i_ru_read_address      (ru_read_address),
         .o_ru_read_data         (ru_read_data[variant]),
+        .o_ru_head              (ru_head[variant]),
         .o_ru_copy_valid        (ru_copy_valid[variant]),
         .i_bank_state           (bank_state),
         .i_active_bank          (active_bank),
@@ -173,6 +175,7 @@ module tb;
   bit               read_copy;
   logic      [ 7:0] read_address;
   int               ru_port_checks = 0;
+  int               head_checks = 0;
 
   // coverage of the races
   int               counter_restart_with_event = 0;
@@ -338,9 +341,25 @@ module tb;
     read_copy = model.active_copy;
     read_address = ru_read_address;
 
+    // entries 0 and 1 of the active copy, without a read
+    for (int entry = 0; entry < 2; entry++) begin
+      if (table_known[model.active_copy][entry][0] && table_known[model.active_copy][entry][1]) begin
+        for (int variant = 0; variant < VARIANTS; variant++) begin
+          check(ru_head[variant][entry] == table_data[model.active_copy][entry], $sformatf(
+                "head entry %0d of copy %0d is %h, expected %h",
+                entry,
+                model.active_copy,
+                ru_head[variant][entry],
+                table_data[model.active_copy][entry]
+                ));
+        end
+        head_checks++;
+      end
+    end
+
     // apb
     complete = 1'b0;
-    refuse = 1'b0;
+    refuse   = 1'b0;
     if (phase == PHASE_SETUP) begin
       for (int variant = 0; variant < VARIANTS; variant++) expected_read[variant] = read_value(active.address, variant);
     end else if (phase == PHASE_ACCESS) begin
@@ -702,6 +721,26 @@ module tb;
     step();
     ppdu_start_accept = 1'b0;
 
+    // entries 0 and 1 rewritten before every commit, with refused partial writes, and applied by ppdu starts one
+    // and two cycles apart
+    for (int round = 0; round < 12; round++) begin
+      for (int entry = 0; entry < 3; entry++) begin
+        push(1'b1, 12'(int'(A_RU) + 8 * entry), $urandom);
+        push(1'b1, 12'(int'(A_RU) + 8 * entry + 4), $urandom);
+        push(1'b1, 12'(int'(A_RU) + 8 * entry + 4 * (round % 2)), $urandom, 4'h7);
+      end
+      push(1'b1, A_CTRL, 32'h1);
+      run_queue(round % 3 == 0 ? 0 : 30);
+      for (int gap = 0; gap < round % 3; gap++) step();
+      ppdu_start_accept = 1'b1;
+      step();
+      ppdu_start_accept = round % 2 == 1;
+      step();
+      ppdu_start_accept = 1'b0;
+      step();
+      check(!model.pending, "commit of the head round not applied");
+    end
+
     // a clear in the same cycle as a new event keeps the flag
     transfer_now(1'b1, A_IRQ_ENABLE, 32'h1F);
     for (int flag = 0; flag < 5; flag++) begin
@@ -792,7 +831,8 @@ module tb;
 
     $display("transfers %0d, refused writes %0d, ru port checks %0d, restarts with events %0d, clears with events %0d",
              completed, refused_writes, ru_port_checks, counter_restart_with_event, clear_with_event);
-    $display("saturated counter reads %0d", saturated_reads);
+    $display("saturated counter reads %0d, head checks %0d", saturated_reads, head_checks);
+    check(head_checks > 1000, "head entries barely checked");
     check(ru_port_checks > 1000, "ru read port barely checked");
     check(counter_restart_with_event > 10, "restart with an event not exercised");
     check(clear_with_event > 5, "clear with an event not exercised");
