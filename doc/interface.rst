@@ -456,17 +456,14 @@ entry ``n + 1`` at the first tone ``t >= first_tone[n + 1]``, unless entry
 ``n`` has its last bit set or is entry 255. The walk moves at most one entry
 per tone. Each tone uses the entry that is current after this step.
 
-The walk reads the active copy one entry per cycle, and a commit is visible
-to it from the cycle after the PPDU-start beat that applies it. After a
-PPDU-start beat accepted in cycle ``a`` the walk therefore reads entry 0 in
-cycle ``a + 1`` and entry 1 in ``a + 2``. When the next PPDU-start beat is
-accepted in cycle ``a + k``, with or without a commit, the symbol that began
-in ``a`` can use entries 0 to ``k - 1`` only, and a tone that would move to
-entry ``k`` keeps entry ``k - 1``. This can only happen to the tone accepted
-in ``a + k - 1`` when that symbol has a tone in every cycle from ``a`` and
-each of them moved to the next entry. For example, a one-beat PPDU-start
-symbol followed at once by another PPDU start keeps entry 0 even if entry 1
-starts at tone 0.
+Every tone of a symbol walks the table that is active in the cycle after
+the symbol's start beat is accepted, which is the table applied by that beat
+when it applies a commit. This holds for any spacing of start beats, one
+beat apart included. A commit applied by a later start beat, and host writes
+to the copy that then becomes the shadow, never change the entry of a tone
+accepted before that beat. For example, a one-beat PPDU-start symbol whose
+entry 1 starts at tone 0 uses entry 1 even when the next beat is a PPDU
+start that applies a commit.
 
 .. list-table::
    :header-rows: 1
