@@ -141,10 +141,14 @@ RU walk
 -------
 
 The RU table has two copies of 256 entries, each held in two macros of
-256 x 32 bits. The ingress walks the active copy with a pointer and a
-prefetch of the next entry. It moves at most one entry per tone, stops at an
-entry with the last bit set, and restarts at entry 0 on every symbol. No loop
-searches the RAM.
+256 x 32 bits. Entries 0 and 1 of each copy are also kept in flip-flops,
+written together with the macros. The ingress walks the active copy in the
+cycle after a tone is accepted, with a pointer and a prefetch of the next
+entries. A symbol start takes entries 0 and 1 from the flip-flops and reads
+entry 2 at once, so the walk never waits for a read, even when the next
+start follows one beat later. It moves at most one entry per tone, stops at
+an entry with the last bit set, and restarts at entry 0 on every symbol. No
+loop searches the RAM.
 
 Tone capture
 ------------

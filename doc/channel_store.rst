@@ -174,14 +174,14 @@ The read runs in the front of the data pipeline, whose stages never freeze.
      - work
    * - 1
      - 1
-     - beat, tone, bank and channel flag registered
+     - beat, tone, bank and channel flag registered, RU walk
    * - 2
      - 2
-     - pair read for an even tone with channel, gain, clip and RU copy
-       validity taken
+     - pair read for an even tone with channel, gain, clip, RU copy
+       validity and RU entry taken
    * - 3
      - 3
-     - macro output, odd record held, RU walk
+     - macro output, odd record held
    * - boundary
      - 4
      - job, tag and record presented, first frozen stage
@@ -294,12 +294,13 @@ and at 4,096 tones behind a 300-cycle QR.
    * - start beats in consecutive cycles during a trailing read
      - write backlog
    * - one-beat and short symbols with PPDU starts and a commit
-     - RU refetch at PPDU starts
-   * - PPDU starts 1 to 4 beats apart, each applying a commit, on tables
-       whose entry 1 starts at tone 0 or where every tone moves to the next
-       entry, and PPDU and plain starts 1 to 4 beats apart without commits
-     - RU walk at any spacing of symbol starts, the entry limit of a table
-       read for a few cycles
+     - RU head entries at PPDU starts
+   * - PPDU starts 1 to 4 beats apart and at mixed spacings, each applying a
+       commit, and PPDU and plain starts 1 to 4 beats apart without commits,
+       on tables whose entry 1 starts at tone 0, where every tone moves to
+       the next entry, or whose entries all start at tones 0 to 3
+     - RU walk at any spacing of symbol starts, tones that moved on every
+       beat before the next start
    * - six sets of 1, 2, 5, 17 and half the QR depth beats at full rate, cut
        by the next first beat or by an early TLAST, while a marked start
        waits
