@@ -50,6 +50,18 @@ A_COUNT, A_LAST_COUNT, A_RU_WINDOW = 0x100, 0x140, 0x800
 RESET_GAIN = 0x0400
 RESET_CLIP = 0x7F
 
+# deadline misses and timer overflows depend on cycle timing, so the testbench predicts these bits
+TIMING_FLAGS = (1 << IRQ_DEADLINE) | (1 << IRQ_TIMER)
+
+
+def timing_bits(address):
+    address &= 0xFFC
+    if address == A_IRQ_STATUS:
+        return TIMING_FLAGS
+    if address in (A_COUNT + 4 * C_DEADLINE, A_LAST_COUNT + 4 * C_DEADLINE):
+        return 0xFFFFFFFF
+    return 0
+
 
 class ModelError(Exception):
     """The stimulus leaves the transaction-level model without a defined outcome."""
@@ -253,7 +265,7 @@ class Block:
         self.irq_enable = 0
         self.counters = [0] * N_COUNTERS
         self.last_counters = [0] * N_COUNTERS
-        self.deadline_known = True
+        self.symbol_deadlines = []
         self.in_symbol = False
         self.tone_index = 0
         self.symbol_count = None
@@ -279,7 +291,7 @@ class Block:
 
     @property
     def irq(self):
-        return bool(self.irq_status & self.irq_enable)
+        return bool(self.irq_status & self.irq_enable & ~TIMING_FLAGS)
 
     def status(self):
         return (
@@ -331,11 +343,9 @@ class Block:
         if address >= A_RU_WINDOW:
             return self.ru_ram[1 - self.active_ru][(address - A_RU_WINDOW) >> 2], False
         if A_COUNT <= address <= A_COUNT + 4 * (N_COUNTERS - 1):
-            k = (address - A_COUNT) >> 2
-            return (None if k == C_DEADLINE and not self.deadline_known else self.counters[k]), False
+            return self.counters[(address - A_COUNT) >> 2], False
         if A_LAST_COUNT <= address <= A_LAST_COUNT + 4 * (N_COUNTERS - 1):
-            k = (address - A_LAST_COUNT) >> 2
-            return (None if k == C_DEADLINE and not self.deadline_known else self.last_counters[k]), False
+            return self.last_counters[(address - A_LAST_COUNT) >> 2], False
         value = {
             A_ID: BLOCK_ID,
             A_CTRL: int(self.commit_pending),
@@ -353,10 +363,7 @@ class Block:
 
     def read_mask(self, address):
         """Bits of a read that the model predicts."""
-        address &= 0xFFC
-        if address == A_IRQ_STATUS and not self.deadline_known:
-            return 0xFFFFFFFF & ~((1 << IRQ_DEADLINE) | (1 << IRQ_TIMER))
-        return 0xFFFFFFFF
+        return 0xFFFFFFFF & ~timing_bits(address)
 
     # channel port
     def channel(self, beats):
@@ -475,8 +482,7 @@ class Block:
                 self._count(C_SYMBOLS)
                 if beats.mark[index]:
                     missing = not self._swap()
-                if self.active["deadline"]:
-                    self.deadline_known = False
+                self.symbol_deadlines.append(self.active["deadline"])
                 self.ru_pointer = 0
                 self.symbol_ppdu = ppdu_start
             elif not self.in_symbol:

@@ -2,7 +2,7 @@ import numpy as np
 
 from dv.model import float_ref
 from dv.model import hsd_model as hm
-from dv.model.pkg import N_TONE, ROT_COS, ROT_SIN
+from dv.model.pkg import LATENCY, N_TONE, ROT_COS, ROT_SIN
 from dv.model.rotate import rotation_index
 from dv.model.vectors import Scenario
 
@@ -573,6 +573,63 @@ def ppdu_boundary(seed):
     return scenario
 
 
+# the testbench's stretch pattern stalls each full symbol once, for 199, 200, 201, 0, 1000 and 50 cycles in
+# turn, so this deadline puts the last LLR beat one cycle before, at and one cycle after it
+STRETCH_MARGIN = 200
+EDGE_TONES = 9
+
+
+def timing_reads(scenario):
+    scenario.read(hm.A_IRQ_STATUS)
+    scenario.read(hm.A_COUNT + 4 * hm.C_DEADLINE)
+    scenario.read(hm.A_LAST_COUNT + 4 * hm.C_DEADLINE)
+    scenario.check_irq()
+
+
+def short_beats(rng, h, count, last=True, **flags):
+    beats = hm.DataBeats.symbol(received(rng, h[:count], random_symbols(rng, hm.MOD_QPSK, 4, count), 16.0), False, **flags)
+    beats.last[-1] = last
+    return beats
+
+
+def deadline(seed):
+    rng = np.random.default_rng(seed)
+    scenario = Scenario("deadline")
+    scenario.write(hm.A_IRQ_ENABLE, hm.TIMING_FLAGS)
+    scenario.write(hm.A_GAIN, 0x0005)
+    scenario.write(hm.A_DEADLINE, N_TONE - 1 + LATENCY + STRETCH_MARGIN)
+    scenario.write_ru(all_streams(hm.MOD_QPSK))
+    scenario.commit()
+    h = rayleigh(rng, 300.0)
+
+    # full symbols, some stretched past their deadline by output stalls
+    ppdu(scenario, rng, h, 16, 6, 16.0)
+    scenario.drain()
+    timing_reads(scenario)
+    scenario.write(hm.A_IRQ_STATUS, 1 << hm.IRQ_DEADLINE)
+    timing_reads(scenario)
+
+    # short symbols whose last LLR beat leaves one cycle before, at and one cycle after the deadline
+    scenario.write(hm.A_DEADLINE, EDGE_TONES - 1 + LATENCY)
+    scenario.write_ru(all_streams(hm.MOD_QPSK))
+    scenario.commit()
+    scenario.data(short_beats(rng, h, EDGE_TONES - 1, mark=True, ppdu=True))
+    scenario.data(short_beats(rng, h, EDGE_TONES))
+    scenario.data(short_beats(rng, h, EDGE_TONES + 1))
+    scenario.drain()
+    timing_reads(scenario)
+
+    # one-beat symbols cut by the next start keep seven in flight, and the last beat ends two symbols
+    beats = hm.DataBeats.concat([short_beats(rng, h, 1, last=False) for _ in range(6)] + [short_beats(rng, h, 1)])
+    scenario.data(beats)
+    scenario.data(short_beats(rng, h, 3))
+    scenario.drain()
+    timing_reads(scenario)
+    scenario.write(hm.A_IRQ_STATUS, 0x1F)
+    timing_reads(scenario)
+    return scenario
+
+
 SCENARIOS = {
     "qpsk_ppdu": qpsk_ppdu,
     "backpressure": backpressure,
@@ -592,4 +649,5 @@ SCENARIOS = {
     "idle_tables": idle_tables,
     "noise_free_all": noise_free_all,
     "ppdu_boundary": ppdu_boundary,
+    "deadline": deadline,
 }

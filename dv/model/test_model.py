@@ -525,9 +525,11 @@ def registers_and_errors():
     block.irq_status = 0b10101
     assert not block.irq
     block.write(hm.A_IRQ_ENABLE, 0x4)
+    assert not block.irq
+    block.write(hm.A_IRQ_ENABLE, 0x10)
     assert block.irq
-    block.write(hm.A_IRQ_STATUS, 0x4)
-    assert block.irq_status == 0b10001 and not block.irq
+    block.write(hm.A_IRQ_STATUS, 0x10)
+    assert block.irq_status == 0b00101 and not block.irq
 
 
 @test
@@ -780,8 +782,9 @@ def ppdu_boundary_events_and_counters():
 
     # the first ppdu as read during the second, the second as read during the third, the third at the end
     lines = scenario.commands
-    assert "read 140 00000001 ffffffff 0" in lines and "read 150 00000001 ffffffff 0" in lines
-    assert "read 154 00001000 ffffffff 0" in lines and "read 14c 00000000 ffffffff 0" in lines
+    assert "read 140 00000001 ffffffff 0 0" in lines and "read 150 00000001 ffffffff 0 0" in lines
+    assert "read 154 00001000 ffffffff 0 0" in lines and "read 14c 00000000 ffffffff 0 0" in lines
+    assert "read 158 00000000 00000000 0 1" in lines
     assert model.last_counters[:6] == [2, 4096 + 3000, 1, 1, 0, 0]
     assert model.counters[:6] == [2, 2 * 4096, 0, 1, 1, 1]
     assert model.last_counters[hm.C_CLIPS] == int(second.clipped.sum() + cut.clipped.sum())
@@ -789,13 +792,52 @@ def ppdu_boundary_events_and_counters():
 
 
 @test
+def deadline_bits_left_to_the_testbench():
+    rng = np.random.default_rng(24)
+    scenario = vectors.Scenario("timing")
+    scenario.write_ru([hm.ru_entry(0, True, True, 1, (1, 0, 0, 0), (1, 0, 0, 0))])
+    scenario.write(hm.A_DEADLINE, 500)
+    scenario.write(hm.A_IRQ_ENABLE, 0x1F)
+    scenario.commit()
+    scenario.data(short_symbol(rng, 3, mark=True, ppdu=True))
+    scenario.write(hm.A_DEADLINE, 0)
+    scenario.write_ru([hm.ru_entry(0, True, True, 1, (1, 0, 0, 0), (1, 0, 0, 0))])
+    scenario.commit()
+    scenario.data(short_symbol(rng, 2))
+    scenario.data(short_symbol(rng, 2, mark=True, ppdu=True))
+    assert scenario.model.symbol_deadlines == [500, 500, 0]
+    scenario.read(hm.A_IRQ_STATUS)
+    scenario.read(hm.A_IRQ_STATUS, 0x3)
+    scenario.read(hm.A_COUNT + 4 * hm.C_DEADLINE)
+    scenario.read(hm.A_COUNT + 4 * hm.C_SYMBOLS)
+    scenario.check_irq()
+    assert scenario.commands[-5:] == [
+        "read 00c 00000003 fffffff3 0 1", "read 00c 00000003 00000003 0 0", "read 118 00000000 00000000 0 1",
+        "read 100 00000001 ffffffff 0 0", "irq 1 1f"]
+    with tempfile.TemporaryDirectory() as folder:
+        path = scenario.write_files(folder)
+        assert (path / "deadlines.txt").read_text().split() == ["500", "500", "0"]
+
+
+@test
+def deadline_scenario_edges():
+    scenario = scenarios.deadline(1)
+    values = scenario.model.symbol_deadlines
+    assert values[:6] == [pkg.N_TONE - 1 + pkg.LATENCY + scenarios.STRETCH_MARGIN] * 6
+    assert values[6:] == [scenarios.EDGE_TONES - 1 + pkg.LATENCY] * 11
+    lengths = [int(line.split()[1]) for line in scenario.commands if line.startswith("data")]
+    assert lengths == [pkg.N_TONE] * 6 + [scenarios.EDGE_TONES - 1, scenarios.EDGE_TONES, scenarios.EDGE_TONES + 1, 7, 3]
+    assert sum(line.endswith(" 1") for line in scenario.commands if line.startswith("read")) == 15
+
+
+@test
 def control_scenarios():
     scenario = scenarios.registers(1)
     lines = scenario.commands
-    assert "read 018 00000000 ffffffff 1" in lines and "write 7fc ffffffff f 1" in lines
-    assert "read 020 00000478 ffffffff 0" in lines and "read 020 0000ef78 ffffffff 0" in lines
-    assert "write 828 11223344 7 1" in lines and "read 828 11223344 ffffffff 0" in lines
-    assert "read 004 00000001 ffffffff 0" in lines and lines[-1].startswith("irq")
+    assert "read 018 00000000 ffffffff 1 0" in lines and "write 7fc ffffffff f 1" in lines
+    assert "read 020 00000478 ffffffff 0 0" in lines and "read 020 0000ef78 ffffffff 0 0" in lines
+    assert "write 828 11223344 7 1" in lines and "read 828 11223344 ffffffff 0 0" in lines
+    assert "read 004 00000001 ffffffff 0 0" in lines and lines[-1].startswith("irq")
     scenario = scenarios.framing(1)
     model = scenario.model
     assert model.counters[:6] == [5, 13288, 1, 1, 4, 4096]

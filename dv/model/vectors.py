@@ -34,10 +34,12 @@ class Scenario:
         return error
 
     def read(self, address, mask=0xFFFFFFFF):
-        """mask: bits the caller expects to be exact at this point, on top of the model's own mask."""
+        """mask: bits the caller expects to be exact at this point. The testbench supplies the timing bits
+        under that mask, the model the rest."""
         data, error = self.model.read(address)
+        timing = hm.timing_bits(address) & mask
         mask = self.model.read_mask(address) & mask if data is not None else 0
-        self.commands.append(f"read {address:03x} {(data or 0) & mask:08x} {mask:08x} {int(error)}")
+        self.commands.append(f"read {address:03x} {(data or 0) & mask:08x} {mask:08x} {int(error)} {int(timing != 0)}")
         return data, error
 
     def write_ru(self, entries):
@@ -71,8 +73,12 @@ class Scenario:
         self.commands.append("drain")
 
     def check_irq(self):
-        if self.model.deadline_known:
-            self.commands.append(f"irq {int(self.model.irq)}")
+        """The level from the model's flags, and the enables that the testbench applies to its own."""
+        self.commands.append(f"irq {int(self.model.irq)} {self.model.irq_enable:02x}")
+
+    def settle(self, cycles):
+        """The next register access waits this many cycles after the stream commands before it."""
+        self.commands.append(f"settle {cycles}")
 
     def idle(self, cycles):
         self.commands.append(f"idle {cycles}")
@@ -105,6 +111,7 @@ class Scenario:
                         f"{int(beats.tuser_mask[n]):0{hex_width(LLR_TUSER_W)}x}\n"
                     )
         (folder / "apb.txt").write_text("\n".join(self.commands + ["end"]) + "\n")
+        (folder / "deadlines.txt").write_text("".join(f"{value}\n" for value in self.model.symbol_deadlines))
         if self.sent_bits and all(bits is not None for bits in self.sent_bits):
             with open(folder / "sent_bits.hex", "w") as stream:
                 for bits in self.sent_bits:

@@ -26,6 +26,7 @@ class Phase:
     regcheck: bool = False
     hard: bool = False
     throughput: bool = False
+    needs: str = "-"
 
 
 SCENARIOS = {
@@ -60,6 +61,7 @@ SCENARIOS = {
     "idle_tables": [Phase("idle_tables", ready="random")],
     "noise_free_all": [Phase("noise_free_all", hard=True, throughput=True)],
     "ppdu_boundary": [Phase("ppdu_boundary"), Phase("ppdu_boundary", ready="boundary")],
+    "deadline": [Phase("deadline", ready="stretch", needs="miss,meet,edge,overflow"), Phase("deadline", ready="long")],
 }
 
 
@@ -80,6 +82,7 @@ class Translation:
         self.drained = 0
         self.idle = 0
         self.settle = 0
+        self.settle_next = None
         self.sync_id = 0
         self.meeting = 0
         self.meeting_id = 0
@@ -102,8 +105,9 @@ class Translation:
             if other != port:
                 timing[other] = counts[other]
         if port == "apb":
-            timing["gap"] += self.settle
+            timing["gap"] += self.settle if self.settle_next is None else self.settle_next
             self.settle = 0
+            self.settle_next = None
         self.idle = 0
         return timing
 
@@ -140,8 +144,8 @@ class Translation:
             self.data_items.append((timing, f"{tuser} {int(last, 16)} {tdata}"))
         self.settle = max(self.settle, SETTLE_AFTER_DATA)
 
-    def apb(self, op, address, wdata, strobe, rdata, mask, error):
-        self.apb_items.append((self._timing("apb"), f"{op} {address} {wdata} {strobe} {rdata} {mask} {error}"))
+    def apb(self, op, address, wdata, strobe, rdata, mask, error, timing="0"):
+        self.apb_items.append((self._timing("apb"), f"{op} {address} {wdata} {strobe} {rdata} {mask} {error} {timing}"))
 
     def run(self):
         for number, line in enumerate((self.folder / "apb.txt").read_text().splitlines()):
@@ -157,10 +161,12 @@ class Translation:
                 address, data, strobe, error = words[1:5]
                 self.apb("W", address, data, strobe, "0", "0", error)
             elif command == "read":
-                address, data, mask, error = words[1:5]
-                self.apb("R", address, "0", "0", data, mask, error)
+                address, data, mask, error, timing = words[1:6]
+                self.apb("R", address, "0", "0", data, mask, error, timing)
             elif command == "irq":
-                self.apb("I", "0", "0", "0", words[1], "1", "0")
+                self.apb("I", "0", words[2], "0", words[1], "1", "0")
+            elif command == "settle":
+                self.settle_next = int(words[1])
             elif command == "drain":
                 self.drained = self.emitted
                 self.settle = max(self.settle, SETTLE_AFTER_DRAIN)
@@ -179,6 +185,9 @@ class Translation:
             raise ValueError("the command list does not use every beat of the beat files")
         if self.emitted != self.llr_count:
             raise ValueError(f"{self.emitted} data beats emit, llr_expected.hex holds {self.llr_count} beats")
+        starts = sum(1 for tuser, _, _ in self.data_lines if (int(tuser, 16) >> DU_START) & 1)
+        if len(self._lines("deadlines.txt")) != starts:
+            raise ValueError(f"deadlines.txt does not hold one line for each of the {starts} symbol starts")
 
     @staticmethod
     def _write(path, items):
@@ -220,7 +229,7 @@ def main(argv=None):
     (out / "model").mkdir(parents=True, exist_ok=True)
     available = model_scenarios()
     written = {}
-    lines = ["# scenario directory ready data_gap ch_gap cut overlap regcheck hard throughput"]
+    lines = ["# scenario directory ready data_gap ch_gap cut overlap regcheck hard throughput needs"]
     for name in names:
         for phase in SCENARIOS[name]:
             if phase.source not in written:
@@ -242,7 +251,7 @@ def main(argv=None):
                 print(f"{name}: the model wrote no sent_bits.hex for {phase.source}, so its sign check fails")
             lines.append(" ".join(str(value) for value in (
                 name, directory, phase.ready, phase.data_gap, phase.ch_gap, phase.cut, int(phase.overlap),
-                int(phase.regcheck), int(hard), int(phase.throughput))))
+                int(phase.regcheck), int(hard), int(phase.throughput), phase.needs)))
     (out / "run.cfg").write_text("\n".join(lines) + "\n")
     return 0
 

@@ -139,6 +139,27 @@ module tb;
       .irq(irq)
   );
 
+  tb_deadline deadline_check (
+      .clk(clk),
+      .cycle(cycle),
+      .rst_n(rst_n),
+      .data_tvalid(data_tvalid),
+      .data_tready(data_tready),
+      .data_tuser(data_tuser),
+      .llr_tvalid(llr_tvalid),
+      .llr_tready(llr_tready),
+      .llr_tuser(llr_tuser),
+      .llr_tlast(llr_tlast),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pready(pready),
+      .irq(irq)
+  );
+
   tb_cover cover_points (
       .clk(clk),
       .rst_n(rst_n),
@@ -206,6 +227,7 @@ module tb;
   int sync_hold;
   bit stall_plan[longint unsigned];
   int boundary_step;
+  int stretch_step;
 
   initial begin
     rst_n = 0;
@@ -227,9 +249,15 @@ module tb;
     drain = 0;
     sync_hold = 0;
     boundary_step = 0;
+    stretch_step = 0;
     abort = 0;
     phase_over = 1;
   end
+
+  // one stall per symbol once its tone STRETCH_TONE has left, for these lengths in turn
+  localparam int STRETCH_TONE = 1000;
+  localparam int STRETCH_SHAPES = 6;
+  localparam int STRETCH_LENGTH[STRETCH_SHAPES] = '{199, 200, 201, 0, 1000, 50};
 
   // stall shapes
   initial begin
@@ -256,6 +284,15 @@ module tb;
         end else if ($urandom_range(1499) == 0) begin
           hold = $urandom_range(700, 40);
           llr_tready <= 0;
+        end else llr_tready <= 1;
+      end else if (ready_mode == READY_STRETCH) begin
+        if (hold > 0) begin
+          hold--;
+          llr_tready <= hold == 0;
+        end else if (llr_tvalid && llr_tready && llr_tuser[LU_TONE+:TONE_W] == TONE_W'(STRETCH_TONE)) begin
+          hold = STRETCH_LENGTH[stretch_step%STRETCH_SHAPES];
+          stretch_step++;
+          llr_tready <= hold == 0;
         end else llr_tready <= 1;
       end else begin
         llr_tready <= !stall_plan.exists(cycle + 1);
@@ -445,7 +482,8 @@ module tb;
   task automatic apb_access(input logic write, input logic [APB_ADDR_W-1:0] address, input logic [APB_DATA_W-1:0] wdata,
                             input logic [APB_DATA_W/8-1:0] strobe, input logic expect_slverr,
                             input logic [APB_DATA_W-1:0] expect_rdata, input logic [APB_DATA_W-1:0] mask,
-                            input string label, output logic [APB_DATA_W-1:0] rdata, output bit completed);
+                            input string label, output logic [APB_DATA_W-1:0] rdata, output bit completed,
+                            input bit timing_owned = 0);
     logic slverr;
     int wait_states;
     string what;
@@ -454,6 +492,14 @@ module tb;
     if (abort) return;
     check(completed, {what, " got no pready"});
     if (!completed) return;
+
+    // deadline bits come from the testbench's own timers, read as held in the setup phase
+    if (!write && timing_owned) begin
+      logic [APB_DATA_W-1:0] owned;
+      owned = deadline_check.read_mask(address);
+      mask = mask & ~owned | owned;
+      expect_rdata = expect_rdata & ~owned | deadline_check.read_value(address, apb.access_cycle - 1) & owned;
+    end
     check(slverr === expect_slverr, $sformatf("%s: pslverr %b, want %b", what, slverr, expect_slverr));
     if (!write && mask != '0)
       check((rdata & mask) === (expect_rdata & mask), $sformatf(
@@ -544,11 +590,27 @@ module tb;
       end
       if (abort) break;
       if (item.op == APB_IRQ) begin
-        check(irq === item.rdata[0], $sformatf(
-              "%s: apb item %0d: irq %b, want %b", phase.scenario, i, irq, item.rdata[0]));
+        longint unsigned edge_cycle;
+        int timers;
+        bit seen;
+
+        // sampled after the deadline checker has taken this edge
+        edge_cycle = cycle;
+        @(negedge clk);
+        seen   = irq;
+        timers = deadline_check.irq_level(edge_cycle, item.wdata[4:0]);
+        check(irq !== 1'bx && (item.rdata[0] ? seen : timers == 2 || seen == timers[0]), $sformatf(
+              "%s: apb item %0d: irq %b, want %b from the model's flags and %0d from the deadline timers",
+              phase.scenario,
+              i,
+              seen,
+              item.rdata[0],
+              timers
+              ));
+        @(posedge clk);
       end else begin
         apb_access(item.op == APB_WRITE, item.address, item.wdata, item.strobe, item.slverr, item.rdata, item.mask,
-                   $sformatf("item %0d", i), value, completed);
+                   $sformatf("item %0d", i), value, completed, item.timing_owned);
         if (abort) break;
         if (item.timing.sync != 0) sync_cycles[item.timing.sync].push_back(apb.access_cycle);
       end
@@ -630,6 +692,7 @@ module tb;
     foreach (data_items[i]) count_sync(data_items[i].timing);
     foreach (apb_items[i]) count_sync(apb_items[i].timing);
     scoreboard.begin_phase(phase.scenario, directory, phase.hard);
+    deadline_check.begin_phase(phase.scenario, directory);
     $display("[%0t] phase %0d: %s from %s, %0d channel, %0d data, %0d apb items, %0d llr beats expected", $time,
              phase_index, phase.scenario, directory, ch_items.size(), data_items.size(), apb_items.size(),
              scoreboard.expected.size());
@@ -657,6 +720,7 @@ module tb;
     first_data_accept = 0;
     ready_mode = phase.ready;
     stall_plan.delete();
+    stretch_step  = 0;
     last_progress = cycle;
 
     // with overlap the first beats wait through the last reset cycle and the apb read starts right after it
@@ -715,6 +779,7 @@ module tb;
     if (phase.cut > 0)
       check(cut_done, $sformatf("%s: traffic ended before the cut at data beat %0d", phase.scenario, phase.cut));
     scoreboard.end_phase(cut_done || abort, phase.throughput && !cut_done);
+    deadline_check.end_phase(cut_done || abort, phase.needs);
 
     // every phase ends in reset
     if (!cut_done) begin

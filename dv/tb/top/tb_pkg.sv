@@ -102,6 +102,7 @@ package tb_pkg;
     logic [APB_DATA_W-1:0] rdata;
     logic [APB_DATA_W-1:0] mask;
     logic slverr;
+    bit timing_owned;
   } apb_item_t;
 
   // tuser_mask holds the tag bits that the model predicts
@@ -118,7 +119,8 @@ package tb_pkg;
     READY_RANDOM,
     READY_SINGLE,
     READY_LONG,
-    READY_BOUNDARY
+    READY_BOUNDARY,
+    READY_STRETCH
   } ready_mode_e;
 
   // one line of run.cfg
@@ -133,6 +135,7 @@ package tb_pkg;
     bit regcheck;
     bit hard;
     bit throughput;
+    string needs;
     bit missing;
   } phase_t;
 
@@ -144,6 +147,7 @@ package tb_pkg;
       "single": mode = READY_SINGLE;
       "long": mode = READY_LONG;
       "boundary": mode = READY_BOUNDARY;
+      "stretch": mode = READY_STRETCH;
       default: begin
         mode = READY_ALWAYS;
         parse_ready = 0;
@@ -259,7 +263,7 @@ package tb_pkg;
     string line, op;
     apb_item_t item;
     logic [31:0] address, wdata, strobe, rdata, mask;
-    int slverr;
+    int slverr, owned;
     items.delete();
     fd = open_vectors(path, 1);
     if (fd == 0) return 0;
@@ -270,8 +274,10 @@ package tb_pkg;
       line_number++;
       if (blank_line(line)) continue;
       fields = timing_fields(line, item.timing);
-      fields += $sscanf(skip_words(line, 6), "%s %h %h %h %h %h %d", op, address, wdata, strobe, rdata, mask, slverr);
-      if (fields != 13 || !(op == "W" || op == "R" || op == "I")) begin
+      fields += $sscanf(
+          skip_words(line, 6), "%s %h %h %h %h %h %d %d", op, address, wdata, strobe, rdata, mask, slverr, owned
+      );
+      if (fields != 14 || !(op == "W" || op == "R" || op == "I")) begin
         fail($sformatf("%s:%0d: cannot parse", path, line_number));
         $fclose(fd);
         return 0;
@@ -283,6 +289,7 @@ package tb_pkg;
       item.rdata = rdata;
       item.mask = mask;
       item.slverr = slverr[0];
+      item.timing_owned = owned[0];
       items.push_back(item);
     end
     $fclose(fd);
@@ -354,7 +361,7 @@ package tb_pkg;
 
   function automatic bit read_phases(input string path, ref phase_t phases[$]);
     int fd, line_number, fields;
-    string line, scenario, directory, ready;
+    string line, scenario, directory, ready, needs;
     int data_gap, ch_gap, cut, overlap, regcheck, hard, throughput;
     phase_t phase;
     phases.delete();
@@ -368,7 +375,7 @@ package tb_pkg;
       if (blank_line(line)) continue;
       fields = $sscanf(
           line,
-          "%s %s %s %d %d %d %d %d %d %d",
+          "%s %s %s %d %d %d %d %d %d %d %s",
           scenario,
           directory,
           ready,
@@ -378,12 +385,13 @@ package tb_pkg;
           overlap,
           regcheck,
           hard,
-          throughput
+          throughput,
+          needs
       );
       phase.scenario = scenario;
       phase.directory = directory;
       phase.missing = (directory == "-");
-      if (fields != 10 || !parse_ready(ready, phase.ready)) begin
+      if (fields != 11 || !parse_ready(ready, phase.ready)) begin
         fail($sformatf("%s:%0d: cannot parse", path, line_number));
         $fclose(fd);
         return 0;
@@ -395,6 +403,7 @@ package tb_pkg;
       phase.regcheck = regcheck[0];
       phase.hard = hard[0];
       phase.throughput = throughput[0];
+      phase.needs = needs;
       phases.push_back(phase);
     end
     $fclose(fd);
