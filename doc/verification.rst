@@ -39,9 +39,10 @@ options are columns of ``run.cfg``.
    * - ready
      - ``i_llr_tready`` pattern: ``always`` high, ``random`` (high 70 percent
        of cycles), ``single`` (one-cycle stalls 2 to 12 cycles apart),
-       ``long`` (stalls of 40 to 700 cycles) or ``boundary`` (stalls of 1 to
+       ``long`` (stalls of 40 to 700 cycles), ``boundary`` (stalls of 1 to
        40 cycles placed 1 cycle before to 4 cycles after every marked start
-       beat)
+       beat) or ``stretch`` (one stall per symbol after its tone 1,000 leaves,
+       of 199, 200, 201, 0, 1,000 and 50 cycles in turn)
    * - data_gap, ch_gap
      - a quarter of the beats get up to this many extra idle cycles
    * - cut
@@ -60,6 +61,10 @@ options are columns of ``run.cfg``.
    * - throughput
      - at least one symbol must pass at full rate with the output never
        stalled
+   * - needs
+     - deadline outcomes the phase must produce, any of ``miss``, ``meet``,
+       ``edge`` (last LLR beats 1 cycle before, at and 1 cycle after a
+       deadline) and ``overflow``, or ``-``
 
 Stalls, gaps and cut points come from fixed seeds, so a run is repeatable.
 
@@ -94,7 +99,16 @@ These checks run in every phase.
        the model, registers complete without a wait state, and a read of the
        RU window takes exactly one
    * - interrupt
-     - ``o_irq`` equals the model's level at each point the model checks it
+     - ``o_irq`` equals the model's level, raised by the deadline flags where
+       their enables are set, at each point the model checks it
+   * - deadline
+     - the testbench runs the four deadline timers of the *Flow control*
+       chapter from the cycles in which symbol starts and LLR beats are
+       accepted, with each symbol's deadline from the model. It predicts the
+       deadline-miss counter, its LAST_COUNT copy and the deadline-miss and
+       timer-overflow flags for every read (as held in the setup phase), and
+       requires ``o_irq`` high from the second cycle in which an enabled
+       deadline flag is set
    * - meetings
      - items that the model asks to meet are presented in one cycle, and the
        data beat among them is accepted in that cycle. An item presented in
@@ -211,6 +225,16 @@ Test plan
        third PPDU, and every counter after the drain. The phase runs with the output never stalled and with
        stalls around the marked beats.
      - DR-8, interface section *Counters*
+   * - deadline
+     - A PPDU of six full symbols, each stretched by one output stall so
+       that its last LLR beat leaves 1 cycle before, at and 1 cycle after
+       its deadline, or far from it. Then short symbols ending 1 cycle
+       before, at and 1 cycle after a new deadline, and seven one-beat
+       symbols cut by the next start, which overflow the timers and end two
+       symbols with one beat. The flags are cleared and read back, and
+       ``o_irq`` is raised by the deadline flags alone. A second phase runs
+       the same traffic under long random stalls.
+     - flow control section *Deadline timers*, DEADLINE register
 
 Invariants
 ----------
@@ -337,8 +361,13 @@ file starts with six timing fields.
      - TUSER (hex), TLAST (decimal), TDATA (hex)
    * - ``apb_stim.txt``
      - operation (``W`` write, ``R`` read, ``I`` interrupt level), address,
-       write data, strobe, expected read data, read mask (all hex) and
-       expected PSLVERR
+       write data, strobe, expected read data, read mask (all hex), expected
+       PSLVERR and a flag that marks a read whose deadline bits the
+       testbench supplies. An ``I`` line holds the IRQ_ENABLE value in its
+       write data.
+   * - ``deadlines.txt``
+     - one line per symbol start, the active deadline that the symbol
+       captures (decimal), no timing
    * - ``llr_expected.hex``
      - TDATA, TKEEP, TUSER, TLAST and TUSER mask (hex), no timing
    * - ``sent_bits.hex``
@@ -354,7 +383,7 @@ so far, ``idle N`` adds ``N`` idle cycles, and ``sync N`` lets the first
 items of the next ``N`` commands meet in one cycle instead of waiting for
 each other. A register access waits 16 cycles after data beats or a drain,
 and 400 cycles after a channel set, so that it sees the effect of the beats
-before it.
+before it. ``settle N`` sets that wait to ``N`` cycles for the next access.
 
 Status
 ------
