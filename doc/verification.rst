@@ -17,7 +17,10 @@ writes the folder that the testbench reads::
    python3 dv/tb/top/gen.py --out build/top --scenario backpressure
    python3 dv/tb/top/gen.py --out build/top
 
-Without ``--scenario`` every scenario of the test plan is written. The
+Without ``--scenario`` every scenario of the test folder's group is written
+(``--group``, ``top`` by default). The folders ``dv/tb/top_walk`` and
+``dv/tb/top_ingress`` run the same testbench on their own groups, so that
+``make test`` reports them apart. The
 testbench takes the folder as ``+vecdir=DIR`` and runs every phase listed in
 its ``run.cfg``, or only those of one scenario with ``+scenario=NAME``. All
 phases of one run share one latency value. A scenario that the model cannot
@@ -235,6 +238,21 @@ Test plan
        ``o_irq`` is raised by the deadline flags alone. A second phase runs
        the same traffic under long random stalls.
      - flow control section *Deadline timers*, DEADLINE register
+   * - framing_walk (``top_walk``)
+     - Two PPDU starts two beats apart that each apply a commit, the second
+       meeting the COMMIT write with the beat before it. A table whose entry
+       1 starts at tone 0, with the next PPDU start 1, 2, 3 and 4 beats
+       later, and ordinary and midamble starts at the same spacings. Every
+       tone must carry the fields of its own RU entry. Also run with
+       single-cycle stalls.
+     - interface sections *RU table* and *Symbol framing*
+   * - framing_random (``top_walk``)
+     - Eighty seeded bursts of short symbols with random start spacing (one
+       beat apart included), cut by the next start or ended by TLAST, stray
+       beats, skipped tones, random tables and commits, many of them meeting
+       the beat before a PPDU start. Also run with random stalls and data
+       gaps.
+     - interface sections *RU table* and *Symbol framing*
 
 Invariants
 ----------

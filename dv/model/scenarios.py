@@ -630,6 +630,160 @@ def deadline(seed):
     return scenario
 
 
+def beats_of(rng, count, starts=(), marks=(), ppdus=(), lasts=(), skips=()):
+    """count beats with the flags set at the listed indices."""
+    def flags(indices):
+        vector = np.zeros(count, dtype=bool)
+        vector[list(indices)] = True
+        return vector
+
+    phase = rng.integers(0, 65536, size=count)
+    slope = rng.integers(-200, 200, size=count)
+    return hm.DataBeats(rng.integers(-400, 400, size=(count, 4, 2)), flags(skips), flags(starts), flags(marks),
+                        flags(ppdus), phase, slope, flags(lasts))
+
+
+def ppdu_start_beats(rng, count, last=True):
+    """A PPDU start followed by count - 1 tones, with or without TLAST on the last."""
+    return beats_of(rng, count, starts=[0], marks=[0], ppdus=[0], lasts=[count - 1] if last else [])
+
+
+WALK_TABLES = (
+    [
+        hm.ru_entry(0, True, False, 1, (1, 0, 0, 0), (1, 0, 0, 0)),
+        hm.ru_entry(1, True, False, 4, (2, 3, 4, 5), (2, 2, 2, 2)),
+        hm.ru_entry(3, True, False, 2, (6, 7, 0, 0), (3, 0, 0, 0)),
+        hm.ru_entry(6, True, True, 3, (8, 9, 10, 0), (1, 4, 0, 0)),
+    ],
+    [
+        hm.ru_entry(0, True, False, 2, (11, 12, 0, 0), (0, 1, 0, 0)),
+        hm.ru_entry(2, False, False, 4, (13, 14, 15, 16), (1, 1, 1, 1)),
+        hm.ru_entry(4, True, False, 4, (17, 18, 19, 20), (5, 5, 5, 5)),
+        hm.ru_entry(5, True, True, 1, (21, 0, 0, 0), (6, 0, 0, 0)),
+    ],
+    [
+        hm.ru_entry(0, True, False, 1, (22, 0, 0, 0), (1, 0, 0, 0)),
+        hm.ru_entry(0, True, False, 4, (23, 24, 25, 26), (2, 2, 2, 2)),
+        hm.ru_entry(2, True, False, 3, (27, 28, 29, 0), (0, 3, 1, 0)),
+        hm.ru_entry(3, True, True, 2, (30, 31, 0, 0), (4, 2, 0, 0)),
+    ],
+)
+
+
+def walk_setup(name, seed):
+    rng = np.random.default_rng(seed)
+    scenario = Scenario(name)
+    scenario.write(hm.A_IRQ_ENABLE, 0x1F)
+    scenario.write(hm.A_GAIN, 0x0010)
+    scenario.write_ru(WALK_TABLES[0])
+    scenario.commit()
+    scenario.channel(hm.ChannelBeats.channel_set(rayleigh(rng, 300.0), 8))
+    scenario.data(ppdu_start_beats(rng, 12))
+    return scenario, rng
+
+
+def framing_walk(seed):
+    scenario, rng = walk_setup("framing_walk", seed)
+
+    # two PPDU starts two beats apart, each applying a commit; the second commit swaps back to the first table
+    scenario.write_ru(WALK_TABLES[1])
+    scenario.commit()
+    scenario.data(ppdu_start_beats(rng, 1, last=False))
+    scenario.settle(0)
+    scenario.sync(2)
+    scenario.commit()
+    scenario.data(beats_of(rng, 10, starts=[1], marks=[1], ppdus=[1], lasts=[9]))
+    scenario.drain()
+    scenario.read(hm.A_STATUS)
+
+    # entry 1 of the table starts at tone 0, and the next PPDU start follows 1, 2, 3 and 4 beats later
+    scenario.write_ru(WALK_TABLES[2])
+    scenario.commit()
+    for spacing in (3, 1, 2, 4):
+        scenario.data(ppdu_start_beats(rng, spacing, last=False))
+    scenario.data(ppdu_start_beats(rng, 8))
+
+    # the same spacings with ordinary and midamble starts, and a commit applied three beats after a PPDU start
+    scenario.data(beats_of(rng, 16, starts=[0, 3, 4, 6, 9], marks=[0, 4, 9], ppdus=[0], lasts=[15]))
+    scenario.write_ru(WALK_TABLES[1])
+    scenario.commit()
+    scenario.data(ppdu_start_beats(rng, 1, last=False))
+    scenario.settle(0)
+    scenario.sync(2)
+    scenario.commit()
+    scenario.data(beats_of(rng, 12, starts=[2], marks=[2], ppdus=[2], lasts=[11]))
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def random_table(rng):
+    count = int(rng.integers(1, 9))
+    first = np.sort(rng.integers(0, 14, size=count))
+    first[0] = int(rng.integers(0, 2))
+    entries = []
+    for n in range(count):
+        streams = int(rng.integers(1, 5))
+        entries.append(hm.ru_entry(int(first[n]), bool(rng.random() < 0.85), n == count - 1, streams,
+                                   tuple(int(v) for v in rng.integers(1, 256, size=4)),
+                                   tuple(int(v) for v in rng.integers(0, 8, size=4))))
+    return entries
+
+
+def random_burst(rng, count, first_start):
+    """Short symbols with random start spacing, cut by the next start or ended by TLAST, and stray beats."""
+    starts, marks, ppdus, lasts = [], [], [], []
+    n = 0
+    while n < count:
+        if n > 0 or first_start:
+            starts.append(n)
+            kind = rng.random()
+            if kind < 0.35:
+                marks.append(n)
+                ppdus.append(n)
+            elif kind < 0.5:
+                marks.append(n)
+            elif kind < 0.6:
+                ppdus.append(n)
+        length = int(rng.choice([1, 1, 2, 2, 3, 4, 5, 7, 10, 16]))
+        end = min(n + length, count) - 1
+        if rng.random() < 0.4:
+            lasts.append(end)
+            n = end + 1 + int(rng.choice([0, 0, 0, 1, 2]))
+        else:
+            n = end + 1
+    skips = np.flatnonzero(rng.random(count) < 0.15)
+    return beats_of(rng, count, starts, marks, ppdus, [n for n in lasts if n < count], skips)
+
+
+def framing_random(seed):
+    scenario, rng = walk_setup("framing_random", seed)
+    scenario.write_ru(random_table(rng))
+    scenario.commit()
+    scenario.data(ppdu_start_beats(rng, 4))
+
+    for step in range(80):
+        if not scenario.model.commit_pending and rng.random() < 0.5:
+            scenario.write_ru(random_table(rng))
+        if rng.random() < 0.4:
+            scenario.commit()
+            if rng.random() < 0.6:
+                # the first beat meets the COMMIT write, and it must not be a PPDU start, which would not apply it
+                scenario.settle(0)
+                scenario.sync(2)
+                scenario.commit()
+                scenario.data(random_burst(rng, int(rng.integers(2, 40)), False))
+                continue
+        scenario.data(random_burst(rng, int(rng.integers(1, 40)), True))
+        if rng.random() < 0.15:
+            scenario.drain()
+            scenario.read(hm.A_STATUS)
+    scenario.data(ppdu_start_beats(rng, 3))
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
 SCENARIOS = {
     "qpsk_ppdu": qpsk_ppdu,
     "backpressure": backpressure,
@@ -650,4 +804,6 @@ SCENARIOS = {
     "noise_free_all": noise_free_all,
     "ppdu_boundary": ppdu_boundary,
     "deadline": deadline,
+    "framing_walk": framing_walk,
+    "framing_random": framing_random,
 }

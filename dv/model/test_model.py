@@ -831,6 +831,34 @@ def deadline_scenario_edges():
 
 
 @test
+def walk_scenarios_after_framing_errors():
+    scenario = scenarios.framing_walk(1)
+    out = scenario.outputs()
+    commits = [event for event in scenario.model.events if event[0] == "commit"]
+    assert [copy for _, copy in commits] == [1, 0, 1, 0, 1, 0]
+    starts = np.flatnonzero(out.tone == 0)
+    second_table = [hm.ru_fields(value)["users"] for value in scenarios.WALK_TABLES[2]]
+    entry_one = [n for n in starts if out.users[n].tolist() == second_table[1]]
+    assert len(entry_one) >= 6 and all(out.ru_index[n] == 1 for n in entry_one)
+    assert np.diff(starts).min() == 1
+
+    for name in ("framing_walk", "framing_random"):
+        scenario = scenarios.SCENARIOS[name](1)
+        lines = scenario.commands
+        beats = hm.DataBeats.concat(scenario.data_beats)
+        position = 0
+        for n, line in enumerate(lines):
+            if line.startswith("sync"):
+                assert lines[n + 1] == "write 004 00000001 f 0" and lines[n + 2].startswith("data")
+                assert lines[n - 1] == "settle 0"
+                assert not (beats.start[position] and beats.mark[position] and beats.ppdu[position])
+            if line.startswith("data"):
+                position += int(line.split()[1])
+    gaps = np.diff(np.flatnonzero(beats.start))
+    assert (gaps == 1).sum() > 10 and len([e for e in scenario.model.events if e[0] == "commit"]) > 10
+
+
+@test
 def control_scenarios():
     scenario = scenarios.registers(1)
     lines = scenario.commands

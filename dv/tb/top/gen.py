@@ -62,7 +62,15 @@ SCENARIOS = {
     "noise_free_all": [Phase("noise_free_all", hard=True, throughput=True)],
     "ppdu_boundary": [Phase("ppdu_boundary"), Phase("ppdu_boundary", ready="boundary")],
     "deadline": [Phase("deadline", ready="stretch", needs="miss,meet,edge,overflow"), Phase("deadline", ready="long")],
+    "framing_walk": [Phase("framing_walk"), Phase("framing_walk", ready="single")],
+    "framing_random": [Phase("framing_random"), Phase("framing_random", ready="random", data_gap=2)],
 }
+
+# scenarios run by each test folder that shares this testbench
+GROUPS = {
+    "top_walk": ["framing_walk", "framing_random"],
+}
+GROUPS["top"] = [name for name in SCENARIOS if not any(name in names for names in GROUPS.values())]
 
 
 class Translation:
@@ -214,12 +222,13 @@ def model_scenarios():
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="write the top-level testbench's vectors")
-    parser.add_argument("--scenario", default="all", help="comma-separated names, or all")
+    parser.add_argument("--scenario", default="all", help="comma-separated names, or all of the group")
+    parser.add_argument("--group", default="top", choices=sorted(GROUPS))
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args(argv)
 
-    names = list(SCENARIOS) if args.scenario == "all" else args.scenario.split(",")
+    names = GROUPS[args.group] if args.scenario == "all" else args.scenario.split(",")
     unknown = [name for name in names if name not in SCENARIOS]
     if unknown:
         print(f"unknown scenarios: {', '.join(unknown)}; known: {', '.join(SCENARIOS)}")
