@@ -1,12 +1,12 @@
 # tests run by make test, each a folder under dv/tb (TESTS += NAME adds one)
-TESTS := sqr rotate llr egress chstore regs enum kbest tree top top_walk
+TESTS := sqr rotate llr egress chstore regs enum kbest tree top top_walk top_ingress
 
 # reference model self-tests, each a command
 MODEL_TESTS := model
 model_command := python3 dv/model/test_model.py
 
 # failing tests that stay in the suite, each listed with its reason in the README's known issues
-KNOWN_ISSUES := top_walk
+KNOWN_ISSUES := top_walk top_ingress
 
 SEED ?= 1
 COVERAGE ?= 0

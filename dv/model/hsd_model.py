@@ -50,6 +50,9 @@ A_COUNT, A_LAST_COUNT, A_RU_WINDOW = 0x100, 0x140, 0x800
 RESET_GAIN = 0x0400
 RESET_CLIP = 0x7F
 
+# a set of at most this many beats, given just before the data that use it, has no record written yet
+FRESH_LIMIT = qr_unit.SQR_DEPTH // 2
+
 # deadline misses and timer overflows depend on cycle timing, so the testbench predicts these bits
 TIMING_FLAGS = (1 << IRQ_DEADLINE) | (1 << IRQ_TIMER)
 
@@ -154,6 +157,10 @@ class DataBeats:
         return DataBeats(y, skip, start, mark_flags, ppdu_flags, phase, slope, last)
 
     @staticmethod
+    def select(beats, rows):
+        return DataBeats(*(getattr(beats, name)[rows] for name in ("y", "skip", "start", "mark", "ppdu", "phase", "slope", "last")))
+
+    @staticmethod
     def concat(parts):
         return DataBeats(
             *(np.concatenate([getattr(p, name) for p in parts]) for name in ("y", "skip", "start", "mark", "ppdu", "phase", "slope", "last"))
@@ -241,6 +248,33 @@ class Bank:
         self.state = INVALID
         self.records = None
         self.overflow = None
+        self.h = []
+        self.nv = []
+        self.base = 0
+        self.fresh = False
+        self.partial = None
+
+    def clear(self, base=0):
+        self.records = None
+        self.overflow = None
+        self.h = []
+        self.nv = []
+        self.base = base
+        self.fresh = False
+        self.partial = None
+
+    @property
+    def received(self):
+        return len(self.h)
+
+    def readable_records(self):
+        """Records of the beats received so far, for tones that trail a set still arriving."""
+        if self.records is not None:
+            return self.records
+        if self.partial is None or self.partial[0] != self.received:
+            records, _ = qr_unit.qr(np.array(self.h), np.array(self.nv))
+            self.partial = (self.received, records)
+        return self.partial[1]
 
 
 class Block:
@@ -274,7 +308,11 @@ class Block:
         self.ru_pointer = 0
         self.symbol_ppdu = False
         self.collecting = False
-        self.set_beats = []
+        self.channel_beats = 0
+        self.held_discard = None
+        self.release_beat = None
+        self.pair0_missing = False
+        self.beat_needs = []
         self.dropping = False
         self.events = []
 
@@ -365,58 +403,78 @@ class Block:
         """Bits of a read that the model predicts."""
         return 0xFFFFFFFF & ~timing_bits(address)
 
-    # channel port
+    # channel port; a set may arrive over several calls
     def channel(self, beats):
         for index in range(len(beats)):
+            number = self.channel_beats
+            self.channel_beats += 1
             first, last = bool(beats.first[index]), bool(beats.last[index])
             discarded = False
+            counted = False
             if first:
                 if self.collecting:
                     self._discard()
                     discarded = True
-                self._claim()
+                if self.held_discard is not None:
+                    counted = True
+                    self.held_discard = None
+                self._claim(number)
                 self.collecting = True
-                self.set_beats = [index]
-                self.set_source = beats
             elif not self.collecting:
                 continue
-            else:
-                if self.set_source is not beats:
-                    raise ModelError("a channel set must be given in one call")
-                self.set_beats.append(index)
-            count = len(self.set_beats)
+            bank = self.banks[self.target_bank]
+            bank.h.append(beats.h[index])
+            bank.nv.append(beats.nv[index])
+            bank.fresh = True
+            count = bank.received
             if last and count < N_TONE:
                 self._discard()
                 discarded = True
             elif count == N_TONE:
                 if last:
-                    self._complete(beats)
+                    self._complete()
                 else:
                     self._discard()
                     discarded = True
 
-            # a beat that ends the old set and its own counts one framing error
-            if discarded:
+            # a beat that ends the old set and its own counts one framing error, also when the first is counted
+            # at the head before a held claim
+            if discarded and not counted:
                 self._count(C_FRAMING, IRQ_FRAMING)
 
-    def _claim(self):
+    def hold_discard(self):
+        """The next channel beat is a first beat that reaches the channel slice's head while a data beat waits
+        for the set in progress. That set is discarded now, and the claim follows once the data beat is
+        accepted, so call this before the data and give the first beat to channel() after it."""
+        if self.collecting:
+            self._discard()
+            self._count(C_FRAMING, IRQ_FRAMING)
+            self.held_discard = self.channel_beats
+            self.release_beat = self.channel_beats
+
+    def settle(self):
+        """Enough cycles have passed for every received record to be written."""
+        for bank in self.banks:
+            bank.fresh = False
+
+    def _claim(self, number):
         self.target_bank = 1 - self.active_bank
         self.banks[self.target_bank].state = WRITING
-        self.banks[self.target_bank].records = None
+        self.banks[self.target_bank].clear(number)
 
     def _discard(self):
         bank = self.banks[self.target_bank]
         bank.state = INVALID
-        bank.records = None
+        bank.clear()
         self.collecting = False
         self.events.append(("channel_discard", self.target_bank))
 
-    def _complete(self, beats):
-        index = np.array(self.set_beats)
-        records, overflow = qr_unit.qr(beats.h[index], beats.nv[index])
+    def _complete(self):
         bank = self.banks[self.target_bank]
+        records, overflow = qr_unit.qr(np.array(bank.h), np.array(bank.nv))
         bank.records = records
         bank.overflow = overflow
+        bank.fresh = False
         bank.state = ACTIVE if bank.state == ACTIVE_WRITING else READY
         self.collecting = False
         self._count(C_SETS)
@@ -428,12 +486,10 @@ class Block:
     def _swap(self):
         other = 1 - self.active_bank
         if self.banks[other].state in (WRITING, READY):
-            if self.banks[other].state == WRITING and self.collecting:
-                raise ModelError("a swap to a set still arriving depends on timing")
             self.banks[self.active_bank].state = INVALID
-            self.banks[self.active_bank].records = None
+            self.banks[self.active_bank].clear()
             self.active_bank = other
-            self.banks[other].state = ACTIVE
+            self.banks[other].state = ACTIVE_WRITING if self.banks[other].state == WRITING else ACTIVE
             self._count(C_SWAPS)
             self.events.append(("swap", other))
             return True
@@ -464,6 +520,7 @@ class Block:
             start = bool(beats.start[index])
             framing = False
             missing = False
+            inside = self.in_symbol
             if start:
                 ppdu_start = bool(beats.mark[index] and beats.ppdu[index])
                 if ppdu_start:
@@ -482,10 +539,12 @@ class Block:
                 self._count(C_SYMBOLS)
                 if beats.mark[index]:
                     missing = not self._swap()
+                self.pair0_missing = not self._pair0_readable(inside)
                 self.symbol_deadlines.append(self.active["deadline"])
                 self.ru_pointer = 0
                 self.symbol_ppdu = ppdu_start
             elif not self.in_symbol:
+                self.beat_needs.append(-1)
                 continue
             else:
                 self.tone_index += 1
@@ -502,6 +561,10 @@ class Block:
                 self.in_symbol = False
             tag = self._tag(beats, index, tone, start, out_last)
             tags.append(tag)
+            if self.release_beat is not None:
+                tag["needs"] = max(tag["needs"], self.release_beat)
+                self.release_beat = None
+            self.beat_needs.append(tag["needs"])
 
             # one event per beat and counter
             if framing:
@@ -537,14 +600,34 @@ class Block:
         else:
             tag.update(ru_index=0, users=[0] * N_STREAM, modulation=[0] * N_STREAM, streams=1, active=False)
 
-        # channel
+        # channel; the odd tone of a pair whose even tone had no read has no channel either
         bank = self.banks[self.active_bank]
-        if bank.state in (ACTIVE, ACTIVE_WRITING):
+        tag["bank"] = None
+        tag["needs"] = -1
+        if bank.state in (ACTIVE, ACTIVE_WRITING) and not (self.pair0_missing and tone < 2):
+            needed = tone | 1
+            if bank.records is None and needed >= bank.received:
+                raise ModelError(f"tone {tone} waits for channel beat {needed} of a set with {bank.received} beats so far")
             tag["bank"] = self.active_bank
-            tag["records"] = bank.records
-        else:
-            tag["bank"] = None
+            tag["records"] = bank.readable_records()
+            tag["needs"] = bank.base + needed
         return tag
+
+    def _pair0_readable(self, inside):
+        """A start beat takes pair 0 of its bank as it stands at acceptance. Between symbols the port waits for
+        it, inside a symbol the beat is taken at once and, if the pair is not written, goes without channel."""
+        bank = self.banks[self.active_bank]
+        if bank.state not in (ACTIVE, ACTIVE_WRITING) or bank.records is not None:
+            return True
+        if not inside:
+            if bank.received < 2:
+                raise ModelError("a start beat would wait for pair 0 of a set whose second beat comes later")
+            return True
+        if bank.received < 2 or bank.fresh and bank.received <= FRESH_LIMIT:
+            return False
+        if bank.fresh:
+            raise ModelError(f"whether pair 0 of a set of {bank.received} beats is written depends on timing")
+        return True
 
     def _detect(self, beats, tags):
         count = len(tags)

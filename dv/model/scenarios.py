@@ -1,6 +1,7 @@
 import numpy as np
 
 from dv.model import float_ref
+from dv.model import qr as qr_unit
 from dv.model import hsd_model as hm
 from dv.model.pkg import LATENCY, N_TONE, ROT_COS, ROT_SIN
 from dv.model.rotate import rotation_index
@@ -784,6 +785,137 @@ def framing_random(seed):
     return scenario
 
 
+def partial_set(h, nv, start, count, first=True, last=False):
+    """Beats start to start + count - 1 of a set, with TUSER on its first beat and TLAST where asked."""
+    beats = hm.ChannelBeats(h[start:start + count], nv, False, False)
+    beats.first[0] = first and start == 0
+    beats.last[-1] = last
+    return beats
+
+
+def set_train(rng, lengths, final=True):
+    """Sets of the given lengths back to back, each cut by the next first beat, and a whole set at the end."""
+    parts = [partial_set(rayleigh(rng, 300.0, length), 6, 0, length) for length in lengths]
+    if final:
+        parts.append(hm.ChannelBeats.channel_set(rayleigh(rng, 300.0), 6))
+    return hm.ChannelBeats(np.concatenate([part.h for part in parts]), np.concatenate([part.nv for part in parts]),
+                           np.concatenate([part.first for part in parts]), np.concatenate([part.last for part in parts]))
+
+
+def channel_symbol(rng, h, count, last=True, **flags):
+    """count tones over the channel h, noise added, TLAST on the last unless asked otherwise."""
+    beats = hm.DataBeats.symbol(received(rng, h[:count], random_symbols(rng, hm.MOD_QPSK, 4, count), 12.0), False,
+                                **flags)
+    beats.last[-1] = last
+    return beats
+
+
+def ingress_setup(name, seed):
+    rng = np.random.default_rng(seed)
+    scenario = new_scenario(name, all_streams(hm.MOD_QPSK), 0x0008)
+    h = rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(h, 6))
+    scenario.data(channel_symbol(rng, h, 24, mark=True, ppdu=True))
+    return scenario, rng, h
+
+
+def short_sets_wait(seed):
+    scenario, rng, h = ingress_setup("short_sets_wait", seed)
+
+    # a marked start waits for pair 0 of a set that the next first beat cuts short, while sets of 1, a few and
+    # up to half the QR depth follow at full rate; it is taken with the old channel once the cut is at the head
+    for first_length in (1, 5, qr_unit.SQR_DEPTH // 2):
+        scenario.channel(partial_set(rayleigh(rng, 300.0, first_length), 6, 0, first_length))
+        scenario.meet(2)
+        scenario.model.hold_discard()
+        scenario.data(channel_symbol(rng, h, 16, mark=True))
+        train = set_train(rng, (1, 3, 1, 7, 50, qr_unit.SQR_DEPTH - 10))
+        scenario.channel(train)
+        scenario.data(channel_symbol(rng, h, 16))
+        scenario.drain()
+        scenario.read(hm.A_STATUS)
+        h = train.h[-N_TONE:]
+        scenario.data(channel_symbol(rng, h, 20, mark=True))
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def set_cut_running(seed):
+    scenario, rng, h = ingress_setup("set_cut_running", seed)
+
+    # a symbol swaps to a set in progress and trails it, then the next first beat cuts the set short: the tone
+    # taken in the cycle of the cut keeps its record, the later ones go without channel
+    for gap in (0, 2):
+        fresh = rayleigh(rng, 300.0)
+        scenario.channel(partial_set(fresh, 6, 0, 200))
+        scenario.data(channel_symbol(rng, fresh, 100, last=False, mark=True))
+        following = rayleigh(rng, 300.0)
+        scenario.channel(partial_set(following, 6, 0, 1), pending=gap == 0)
+        if gap:
+            scenario.idle(gap)
+        scenario.data(hm.DataBeats.select(channel_symbol(rng, fresh, 140), slice(100, 140)))
+        scenario.channel(partial_set(following, 6, 1, N_TONE - 1, last=True))
+        scenario.drain()
+        scenario.read(hm.A_STATUS)
+        scenario.data(channel_symbol(rng, following, 30, mark=True))
+        h = following
+
+    # the same with a set that ends with a wrong TLAST
+    fresh = rayleigh(rng, 300.0)
+    scenario.channel(partial_set(fresh, 6, 0, 200))
+    scenario.data(channel_symbol(rng, fresh, 60, last=False, mark=True))
+    scenario.channel(partial_set(fresh, 6, 200, 1, last=True))
+    scenario.idle(2)
+    scenario.data(hm.DataBeats.select(channel_symbol(rng, fresh, 90), slice(60, 90)))
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def start_inside_fresh(seed):
+    scenario, rng, h = ingress_setup("start_inside_fresh", seed)
+
+    # a marked start inside a symbol swaps to a set whose pair 0 is not written: tones 0 and 1 go without
+    # channel, and the later tones trail the writer
+    for length in (2, 20, qr_unit.SQR_DEPTH // 2):
+        fresh = rayleigh(rng, 300.0)
+        scenario.data(channel_symbol(rng, h, 40, last=False))
+        scenario.channel(partial_set(fresh, 6, 0, length))
+        scenario.data(channel_symbol(rng, fresh, length - length % 2, mark=True))
+        scenario.channel(partial_set(fresh, 6, length, N_TONE - length, last=True))
+        scenario.drain()
+        scenario.read(hm.A_STATUS)
+        scenario.data(channel_symbol(rng, fresh, 30))
+        h = fresh
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def claim_meets_swap(seed):
+    scenario, rng, h = ingress_setup("claim_meets_swap", seed)
+
+    # a set's first beat is taken one cycle before a marked start, so its claim waits in the channel slice
+    # behind the swap, and the mark takes the ready set
+    for _ in range(3):
+        ready = rayleigh(rng, 300.0)
+        scenario.channel(hm.ChannelBeats.channel_set(ready, 6))
+        scenario.data(channel_symbol(rng, h, 30, last=False))
+        scenario.sync(2)
+        closing = hm.DataBeats.select(channel_symbol(rng, h, 31), slice(30, 31))
+        scenario.data(hm.DataBeats.concat([closing, channel_symbol(rng, ready, 40, mark=True)]))
+        following = rayleigh(rng, 300.0)
+        scenario.channel(hm.ChannelBeats.channel_set(following, 6))
+        scenario.drain()
+        scenario.read(hm.A_STATUS)
+        scenario.data(channel_symbol(rng, following, 20, mark=True))
+        h = following
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
 SCENARIOS = {
     "qpsk_ppdu": qpsk_ppdu,
     "backpressure": backpressure,
@@ -806,4 +938,8 @@ SCENARIOS = {
     "deadline": deadline,
     "framing_walk": framing_walk,
     "framing_random": framing_random,
+    "short_sets_wait": short_sets_wait,
+    "set_cut_running": set_cut_running,
+    "start_inside_fresh": start_inside_fresh,
+    "claim_meets_swap": claim_meets_swap,
 }

@@ -859,6 +859,72 @@ def walk_scenarios_after_framing_errors():
 
 
 @test
+def registered_readiness_rules():
+    rng = np.random.default_rng(25)
+    scenario = vectors.Scenario("ingress")
+    scenario.write_ru([hm.ru_entry(0, True, True, 4, (1, 2, 3, 4), (1, 1, 1, 1))])
+    scenario.commit()
+    h = scenarios.rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(h, 4))
+    model = scenario.model
+    scenario.data(short_symbol(rng, 4, mark=True, ppdu=True))
+    assert model.beat_needs == [1, 1, 3, 3]
+
+    # a start inside a symbol on a set of a few beats: tones 0 and 1 without channel, then trailing
+    open_symbol = short_symbol(rng, 6)
+    open_symbol.last[-1] = False
+    scenario.data(open_symbol)
+    fresh = scenarios.rayleigh(rng, 300.0)
+    scenario.channel(scenarios.partial_set(fresh, 4, 0, 10))
+    missing = model.counters[hm.C_MISSING]
+    out = scenario.data(short_symbol(rng, 8, mark=True))
+    assert out.no_channel.tolist() == [True, True] + [False] * 6
+    assert model.counters[hm.C_MISSING] == missing + 2 and model.status() & 0x77 in (0x40, 0x04)
+    assert model.beat_needs[-8:] == [-1, -1] + [4096 + (t | 1) for t in range(2, 8)]
+    try:
+        scenario.data(short_symbol(rng, 12))
+    except hm.ModelError:
+        pass
+    else:
+        raise AssertionError("a tone past the received beats must be refused")
+
+    # the rest of the set may follow in another call
+    model.in_symbol = False
+    scenario.channel(scenarios.partial_set(fresh, 4, 10, pkg.N_TONE - 10, last=True))
+    assert model.banks[model.active_bank].state == hm.ACTIVE and model.counters[hm.C_SETS] == 1
+
+    # a held claim: the cut counts one framing error, the mark misses, the first beat claims afterwards
+    framing = model.counters[hm.C_FRAMING]
+    scenario.channel(scenarios.partial_set(scenarios.rayleigh(rng, 300.0, 5), 4, 0, 5))
+    model.hold_discard()
+    out = scenario.data(short_symbol(rng, 4, mark=True))
+    assert not out.no_channel.any() and model.counters[hm.C_FRAMING] == framing + 2
+    assert model.beat_needs[-4] == model.channel_beats
+    first = hm.ChannelBeats(scenarios.rayleigh(rng, 300.0, 1), 4, True, True)
+    scenario.channel(first)
+    assert model.counters[hm.C_FRAMING] == framing + 2
+    assert model.banks[1 - model.active_bank].state == hm.INVALID
+
+
+@test
+def ingress_scenarios():
+    scenario = scenarios.set_cut_running(1)
+    out = scenario.outputs()
+    cut = [n for n in range(len(out)) if out.tone[n] == 100 and out.symbol[n] in (1, 3)]
+    assert [bool(out.no_channel[n]) for n in cut] == [False, True]
+    assert all(out.no_channel[n + 1] for n in cut)
+    scenario = scenarios.start_inside_fresh(1)
+    out = scenario.outputs()
+    starts = [n for n in np.flatnonzero(out.tone == 0) if out.no_channel[n]]
+    assert len(starts) == 3 and all(out.no_channel[n + 1] for n in starts)
+    scenario = scenarios.short_sets_wait(1)
+    assert sum(line.startswith("meet") for line in scenario.commands) == 3
+    assert not scenario.outputs().no_channel.any()
+    scenario = scenarios.claim_meets_swap(1)
+    assert [event for event in scenario.model.events if event[0] == "missing_channel"] == []
+
+
+@test
 def control_scenarios():
     scenario = scenarios.registers(1)
     lines = scenario.commands

@@ -8,7 +8,12 @@ if __package__ in (None, ""):
 import numpy as np
 
 from dv.model import hsd_model as hm
+from dv.model import qr as qr_unit
 from dv.model.pkg import CH_TDATA_W, DATA_TDATA_W, DATA_TUSER_W, LLR_TUSER_W
+
+
+# idle cycles after which every record of the channel beats before them is written
+SETTLE_CYCLES = qr_unit.SQR_DEPTH + 32
 
 
 def hex_width(bits):
@@ -26,6 +31,7 @@ class Scenario:
         self.data_beats = []
         self.llr_beats = []
         self.sent_bits = []
+        self.pending_channel = None
 
     # apb
     def write(self, address, data, strobe=0xF):
@@ -51,14 +57,24 @@ class Scenario:
         self.write(hm.A_CTRL, 1)
 
     # streams
-    def channel(self, beats):
-        self.model.channel(beats)
+    def channel(self, beats, pending=False):
+        """pending: the beats take effect in the model only at the next data command, after its first beat."""
+        if pending:
+            self.pending_channel = beats
+        else:
+            self.model.channel(beats)
         self.channel_beats.append(beats)
         self.commands.append(f"channel {len(beats)}")
 
     def data(self, beats, sent=None):
         """sent: transmitted label bits (beats, 4, 12) of a symbol whose beats all leave as LLR beats."""
-        out = self.model.data(beats)
+        if self.pending_channel is not None:
+            head = self.model.data(hm.DataBeats.select(beats, slice(0, 1)))
+            self.model.channel(self.pending_channel)
+            self.pending_channel = None
+            out = hm.LlrBeats.concat([head, self.model.data(hm.DataBeats.select(beats, slice(1, None)))])
+        else:
+            out = self.model.data(beats)
         self.data_beats.append(beats)
         self.llr_beats.append(out)
         self.sent_bits.append(sent if sent is None or len(sent) == len(out) else None)
@@ -68,6 +84,10 @@ class Scenario:
     def sync(self, count):
         """The first items of the next count commands meet in one cycle."""
         self.commands.append(f"sync {count}")
+
+    def meet(self, count):
+        """As sync, but the data beat among them may wait for TREADY."""
+        self.commands.append(f"meet {count}")
 
     def drain(self):
         self.commands.append("drain")
@@ -82,6 +102,8 @@ class Scenario:
 
     def idle(self, cycles):
         self.commands.append(f"idle {cycles}")
+        if cycles >= SETTLE_CYCLES:
+            self.model.settle()
 
     def outputs(self):
         return hm.LlrBeats.concat(self.llr_beats)
@@ -111,6 +133,7 @@ class Scenario:
                         f"{int(beats.tuser_mask[n]):0{hex_width(LLR_TUSER_W)}x}\n"
                     )
         (folder / "apb.txt").write_text("\n".join(self.commands + ["end"]) + "\n")
+        (folder / "waits.txt").write_text("".join(f"{value}\n" for value in self.model.beat_needs))
         (folder / "deadlines.txt").write_text("".join(f"{value}\n" for value in self.model.symbol_deadlines))
         if self.sent_bits and all(bits is not None for bits in self.sent_bits):
             with open(folder / "sent_bits.hex", "w") as stream:

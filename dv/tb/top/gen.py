@@ -64,11 +64,17 @@ SCENARIOS = {
     "deadline": [Phase("deadline", ready="stretch", needs="miss,meet,edge,overflow"), Phase("deadline", ready="long")],
     "framing_walk": [Phase("framing_walk"), Phase("framing_walk", ready="single")],
     "framing_random": [Phase("framing_random"), Phase("framing_random", ready="random", data_gap=2)],
+    "short_sets_wait": [Phase("short_sets_wait", needs="registered,held_by_channel,released_by_cut,slice_full")],
+    "set_cut_running": [Phase("set_cut_running", needs="registered")],
+    "start_inside_fresh": [Phase("start_inside_fresh", needs="registered,held_by_channel"),
+                           Phase("start_inside_fresh", ready="random", needs="registered")],
+    "claim_meets_swap": [Phase("claim_meets_swap", needs="registered,claim_behind_swap,slice_full")],
 }
 
 # scenarios run by each test folder that shares this testbench
 GROUPS = {
     "top_walk": ["framing_walk", "framing_random"],
+    "top_ingress": ["short_sets_wait", "set_cut_running", "start_inside_fresh", "claim_meets_swap"],
 }
 GROUPS["top"] = [name for name in SCENARIOS if not any(name in names for names in GROUPS.values())]
 
@@ -94,6 +100,7 @@ class Translation:
         self.sync_id = 0
         self.meeting = 0
         self.meeting_id = 0
+        self.meeting_sign = 1
         self.meeting_counts = {}
 
     def _lines(self, name):
@@ -106,7 +113,7 @@ class Translation:
         timing = {"gap": self.idle, "ch": 0, "data": 0, "apb": 0, "llr": self.drained, "sync": 0}
         counts = {"ch": len(self.ch_items), "data": len(self.data_items), "apb": len(self.apb_items)}
         if self.meeting:
-            timing["sync"] = self.meeting_id
+            timing["sync"] = self.meeting_sign * self.meeting_id
             counts = self.meeting_counts
             self.meeting -= 1
         for other in ("ch", "data", "apb"):
@@ -180,9 +187,10 @@ class Translation:
                 self.settle = max(self.settle, SETTLE_AFTER_DRAIN)
             elif command == "idle":
                 self.idle += int(words[1])
-            elif command == "sync":
+            elif command in ("sync", "meet"):
                 self.meeting_id += 1
                 self.meeting = int(words[1])
+                self.meeting_sign = 1 if command == "sync" else -1
                 self.meeting_counts = {"ch": len(self.ch_items), "data": len(self.data_items),
                                        "apb": len(self.apb_items)}
             elif command == "end":
@@ -194,6 +202,8 @@ class Translation:
         if self.emitted != self.llr_count:
             raise ValueError(f"{self.emitted} data beats emit, llr_expected.hex holds {self.llr_count} beats")
         starts = sum(1 for tuser, _, _ in self.data_lines if (int(tuser, 16) >> DU_START) & 1)
+        if len(self._lines("waits.txt")) != len(self.data_lines):
+            raise ValueError("waits.txt does not hold one line for each data beat")
         if len(self._lines("deadlines.txt")) != starts:
             raise ValueError(f"deadlines.txt does not hold one line for each of the {starts} symbol starts")
 

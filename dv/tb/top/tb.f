@@ -5,5 +5,6 @@ dv/tb/top/tb_apb_master.sv
 dv/tb/top/tb_scoreboard.sv
 dv/tb/top/tb_port_checks.sv
 dv/tb/top/tb_deadline.sv
+dv/tb/top/tb_wait.sv
 dv/tb/top/tb_cover.sv
 dv/tb/top/tb.sv

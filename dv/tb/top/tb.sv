@@ -22,6 +22,9 @@ module tb;
     end
   end
 
+  // readiness rules of the phase
+  bit registered;
+
   // design ports
   logic rst_n;
   logic ch_tvalid;
@@ -118,6 +121,7 @@ module tb;
   tb_port_checks port_checks (
       .clk(clk),
       .rst_n(rst_n),
+      .registered(registered),
       .ch_tvalid(ch_tvalid),
       .ch_tready(ch_tready),
       .data_tvalid(data_tvalid),
@@ -158,6 +162,18 @@ module tb;
       .pstrb(pstrb),
       .pready(pready),
       .irq(irq)
+  );
+
+  tb_wait wait_check (
+      .clk(clk),
+      .cycle(cycle),
+      .rst_n(rst_n),
+      .ch_tvalid(ch_tvalid),
+      .ch_tready(ch_tready),
+      .data_tvalid(data_tvalid),
+      .data_tready(data_tready),
+      .llr_tvalid(llr_tvalid),
+      .llr_tready(llr_tready)
   );
 
   tb_cover cover_points (
@@ -221,6 +237,11 @@ module tb;
   int sync_arrived[int];
   longint unsigned sync_cycles[int][$];
 
+  int unsigned perturbed;
+  int unsigned moved_cycles;
+  longint unsigned first_moved;
+  string first_moved_what;
+
   // llr tready
   ready_mode_e ready_mode;
   bit drain;
@@ -246,12 +267,62 @@ module tb;
     llr_count = 0;
     last_progress = 0;
     ready_mode = READY_ALWAYS;
+    registered = 0;
+    perturbed = 0;
+    moved_cycles = 0;
+    first_moved = 0;
     drain = 0;
     sync_hold = 0;
     boundary_step = 0;
     stretch_step = 0;
     abort = 0;
     phase_over = 1;
+  end
+
+  // The stream outputs must come from registered state, so every input of the three streams is changed in
+  // the middle of each cycle and put back before the edge, and the outputs must not move meanwhile.
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (registered && rst_n === 1'b1 && !phase_over) begin
+        logic [2:0] held, moved;
+        logic saved_ch_tvalid, saved_ch_tlast, saved_data_tvalid, saved_data_tlast, saved_llr_tready;
+        logic [  CH_TUSER_W-1:0] saved_ch_tuser;
+        logic [DATA_TUSER_W-1:0] saved_data_tuser;
+        held = {ch_tready, data_tready, llr_tvalid};
+        saved_ch_tvalid = ch_tvalid;
+        saved_ch_tuser = ch_tuser;
+        saved_ch_tlast = ch_tlast;
+        saved_data_tvalid = data_tvalid;
+        saved_data_tuser = data_tuser;
+        saved_data_tlast = data_tlast;
+        saved_llr_tready = llr_tready;
+        ch_tvalid = !saved_ch_tvalid;
+        ch_tuser = ~saved_ch_tuser;
+        ch_tlast = !saved_ch_tlast;
+        data_tvalid = !saved_data_tvalid;
+        data_tuser = ~saved_data_tuser;
+        data_tlast = !saved_data_tlast;
+        llr_tready = !saved_llr_tready;
+        #(HALF_PERIOD / 4);
+        moved = {ch_tready, data_tready, llr_tvalid};
+        ch_tvalid = saved_ch_tvalid;
+        ch_tuser = saved_ch_tuser;
+        ch_tlast = saved_ch_tlast;
+        data_tvalid = saved_data_tvalid;
+        data_tuser = saved_data_tuser;
+        data_tlast = saved_data_tlast;
+        llr_tready = saved_llr_tready;
+        perturbed++;
+        if (moved !== held) begin
+          if (moved_cycles == 0) begin
+            first_moved = cycle;
+            first_moved_what = $sformatf("%b became %b", held, moved);
+          end
+          moved_cycles++;
+        end
+      end
+    end
   end
 
   // one stall per symbol once its tone STRETCH_TONE has left, for these lengths in turn
@@ -463,8 +534,8 @@ module tb;
       while (!(rst_n && data_tready) && !abort) @(posedge clk);
       if (abort) break;
       if (i == 0) first_data_accept = cycle;
-      if (item.timing.sync != 0) begin
-        sync_cycles[item.timing.sync].push_back(presented);
+      if (item.timing.sync != 0) sync_cycles[item.timing.sync].push_back(presented);
+      if (item.timing.sync > 0) begin
         check(cycle == presented, $sformatf(
               "%s: data beat %0d of sync %0d held %0d cycles by tready",
               phase.scenario,
@@ -693,6 +764,8 @@ module tb;
     foreach (apb_items[i]) count_sync(apb_items[i].timing);
     scoreboard.begin_phase(phase.scenario, directory, phase.hard);
     deadline_check.begin_phase(phase.scenario, directory);
+    cover_points.clear_hits();
+    wait_check.begin_phase(phase.scenario, directory);
     $display("[%0t] phase %0d: %s from %s, %0d channel, %0d data, %0d apb items, %0d llr beats expected", $time,
              phase_index, phase.scenario, directory, ch_items.size(), data_items.size(), apb_items.size(),
              scoreboard.expected.size());
@@ -719,6 +792,9 @@ module tb;
     first_ch_accept = 0;
     first_data_accept = 0;
     ready_mode = phase.ready;
+    registered = has_word(phase.needs, "registered");
+    perturbed = 0;
+    moved_cycles = 0;
     stall_plan.delete();
     stretch_step  = 0;
     last_progress = cycle;
@@ -776,10 +852,36 @@ module tb;
             ));
     end
     if (!cut_done) check_syncs();
+    $display("%s: cover %s", phase.scenario, cover_points.hits());
+    if (!cut_done) begin
+      if (has_word(phase.needs, "claim_behind_swap"))
+        check(cover_points.claim_behind_swap > 0, $sformatf("%s: no claim held behind a swap", phase.scenario));
+      if (has_word(phase.needs, "slice_full"))
+        check(cover_points.channel_slice_full > 0, $sformatf("%s: the channel slice never filled", phase.scenario));
+      if (has_word(phase.needs, "held_by_channel"))
+        check(cover_points.data_held_by_channel > 0, $sformatf(
+              "%s: no data beat waited on a channel record", phase.scenario));
+      if (has_word(phase.needs, "released_by_cut"))
+        check(cover_points.wait_released_by_cut > 0, $sformatf(
+              "%s: no waiting data beat was released by a set cut short", phase.scenario));
+    end
+    if (registered) begin
+      check(perturbed > 0, $sformatf(
+            "%s: the stream outputs were never tested against this cycle's inputs", phase.scenario));
+      check(moved_cycles == 0, $sformatf(
+            "%s: in %0d of %0d cycles ch_tready, data_tready, llr_tvalid moved with that cycle's inputs, first %s %0d cycles into the phase",
+            phase.scenario,
+            moved_cycles,
+            perturbed,
+            first_moved_what,
+            first_moved - release_cycle
+            ));
+    end
     if (phase.cut > 0)
       check(cut_done, $sformatf("%s: traffic ended before the cut at data beat %0d", phase.scenario, phase.cut));
     scoreboard.end_phase(cut_done || abort, phase.throughput && !cut_done);
     deadline_check.end_phase(cut_done || abort, phase.needs);
+    wait_check.end_phase(cut_done || abort);
 
     // every phase ends in reset
     if (!cut_done) begin
@@ -814,6 +916,8 @@ module tb;
     $display("latency %0d cycles on %0d tones (measured %0d to %0d), register %0d, %0d symbols at full rate",
              scoreboard.latency, scoreboard.tones_measured, scoreboard.latency_min, scoreboard.latency_max,
              scoreboard.latency, scoreboard.symbols_timed);
+    $display("data wait at most %0d cycles on %0d beats, bound %0d", wait_check.worst, wait_check.beats_measured,
+             wait_check.WAIT_BOUND);
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed > 0 || checks_passed == 0) $fatal(1, "top-level test failed");
     $finish;

@@ -149,6 +149,60 @@ module tb_cover
   int stall_run;
   initial stall_run = 0;
 
+  // hits of the readiness cover points in the current phase, which a phase can require
+  int unsigned claim_behind_swap;
+  int unsigned channel_slice_full;
+  int unsigned data_held_by_channel;
+  int unsigned wait_released_by_cut;
+  bit first_beat_before;
+  bit refused_before;
+  bit stall_before;
+  int released_window;
+
+  function automatic void clear_hits();
+    claim_behind_swap = 0;
+    channel_slice_full = 0;
+    data_held_by_channel = 0;
+    wait_released_by_cut = 0;
+  endfunction
+
+  initial begin
+    clear_hits();
+    first_beat_before = 0;
+    refused_before = 0;
+    stall_before = 0;
+    released_window = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_beat_before <= 0;
+      refused_before <= 0;
+      stall_before <= 0;
+      released_window <= 0;
+    end else begin
+      if (first_beat_before && marked_start) claim_behind_swap++;
+      if (!ch_tready) channel_slice_full++;
+      if (data_tvalid && !data_tready && refused_before && !stall_before) data_held_by_channel++;
+      if (data_beat && released_window > 0) wait_released_by_cut++;
+      first_beat_before <= ch_beat && ch_tuser[0];
+      refused_before <= data_tvalid && !data_tready;
+      stall_before <= out_stall;
+      if (data_tvalid && !data_tready && ch_beat && ch_tuser[0]) released_window <= 3;
+      else if (released_window > 0) released_window <= released_window - 1;
+    end
+  end
+
+  function automatic string hits();
+    return $sformatf(
+        "claim behind swap %0d, channel slice full %0d, data held by channel %0d, wait released by cut %0d",
+        claim_behind_swap,
+        channel_slice_full,
+        data_held_by_channel,
+        wait_released_by_cut
+    );
+  endfunction
+
   always @(posedge clk) begin
     if (llr_beat)
       llr_beat_cov.sample($countones(llr_tuser[LU_LANE_VALID+:N_STREAM]), lane_llrs(llr_tkeep, 0), lane_llrs(
@@ -168,8 +222,12 @@ module tb_cover
   // meetings and boundaries
   c_stall_on_accept :
   cover property (@(posedge clk) out_stall && data_beat);
-  c_swap_refuses_channel :
-  cover property (@(posedge clk) marked_start && ch_tvalid && !ch_tready && ch_tuser[0]);
+  c_claim_behind_swap :
+  cover property (@(posedge clk) ch_beat && ch_tuser[0] ##1 marked_start);
+  c_channel_slice_full :
+  cover property (@(posedge clk) rst_n && $past(rst_n) && !ch_tready);
+  c_wait_released_by_cut :
+  cover property (@(posedge clk) rst_n && data_tvalid && !data_tready && ch_beat && ch_tuser[0] ##[1:3] data_beat);
   c_set_start_with_mark :
   cover property (@(posedge clk) marked_start && ch_tvalid && ch_tuser[0]);
   c_stall_after_mark_1 :
@@ -181,7 +239,11 @@ module tb_cover
   c_single_stall :
   cover property (@(posedge clk) !out_stall ##1 out_stall ##1 !out_stall && llr_tvalid);
   c_data_held_by_channel :
-  cover property (@(posedge clk) rst_n && data_tvalid && !data_tready && !$past(out_stall));
+  cover property (@(posedge clk) rst_n && data_tvalid && !data_tready && $past(
+      rst_n && data_tvalid && !data_tready
+  ) && !$past(
+      out_stall
+  ));
   c_midamble_while_frozen :
   cover property (@(posedge clk)
       rst_n && data_tvalid && data_tuser[DU_START] && data_tuser[DU_MARK] && !data_tuser[DU_PPDU] && out_stall);

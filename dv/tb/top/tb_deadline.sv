@@ -128,9 +128,11 @@ module tb_deadline
             "%s: deadline events still due at the end of the phase", phase_name));
     end
     if (needs != "-") begin
-      if (has_word(needs, "miss")) check(misses > 0, $sformatf("%s: no symbol missed its deadline", phase_name));
-      if (has_word(needs, "meet")) check(meets > 0, $sformatf("%s: no timed symbol met its deadline", phase_name));
-      if (has_word(needs, "edge"))
+      if (tb_pkg::has_word(needs, "miss"))
+        check(misses > 0, $sformatf("%s: no symbol missed its deadline", phase_name));
+      if (tb_pkg::has_word(needs, "meet"))
+        check(meets > 0, $sformatf("%s: no timed symbol met its deadline", phase_name));
+      if (tb_pkg::has_word(needs, "edge"))
         check(margin_early > 0 && margin_exact > 0 && margin_late > 0, $sformatf(
               "%s: last LLR beats 1 before, at and 1 after a deadline: %0d, %0d, %0d",
               phase_name,
@@ -138,23 +140,11 @@ module tb_deadline
               margin_exact,
               margin_late
               ));
-      if (has_word(needs, "overflow"))
+      if (tb_pkg::has_word(needs, "overflow"))
         check(overflows > 0, $sformatf("%s: no symbol overflowed the timers", phase_name));
     end
     active = 0;
   endtask
-
-  function automatic bit has_word(input string list, input string word);
-    int start;
-    start = 0;
-    for (int i = 0; i <= list.len(); i++) begin
-      if (i == list.len() || list[i] == ",") begin
-        if (list.substr(start, i - 1) == word) return 1;
-        start = i + 1;
-      end
-    end
-    return 0;
-  endfunction
 
   function automatic int timed_in_flight();
     int count;
@@ -253,7 +243,7 @@ module tb_deadline
       // deadlines passing with the symbol still in flight
       foreach (flight[i]) begin
         if (flight[i].timed && cycle == flight[i].start + flight[i].deadline) begin
-          miss_due.push_back(cycle + PULSE_DELAY);
+          miss_due.push_back(cycle + longint'(PULSE_DELAY));
           misses++;
         end
       end
@@ -269,7 +259,7 @@ module tb_deadline
         started++;
         if (symbol.deadline != 0) begin
           if (timed_in_flight() >= N_TIMER) begin
-            overflow_due.push_back(cycle + PULSE_DELAY);
+            overflow_due.push_back(cycle + longint'(PULSE_DELAY));
             overflows++;
           end else symbol.timed = 1;
         end
@@ -297,7 +287,8 @@ module tb_deadline
           if (pwdata[IRQ_DEADLINE] && mask[IRQ_DEADLINE]) state.miss_flag = 0;
           if (pwdata[IRQ_TIMER] && mask[IRQ_TIMER]) state.overflow_flag = 0;
         end
-        if (word == REG_IRQ_ENABLE) state.enable = N_IRQ'((state.enable & ~mask) | (pwdata & mask));
+        if (word == REG_IRQ_ENABLE)
+          state.enable = (state.enable & ~mask[N_IRQ-1:0]) | (pwdata[N_IRQ-1:0] & mask[N_IRQ-1:0]);
       end
       if (miss_now) state.miss_flag = 1;
       if (overflow_now) state.overflow_flag = 1;

@@ -410,6 +410,19 @@ package tb_pkg;
     return 1;
   endfunction
 
+  // a word of a comma-separated list
+  function automatic bit has_word(input string list, input string word);
+    int start;
+    start = 0;
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == ",") begin
+        if (list.substr(start, i - 1) == word) return 1;
+        start = i + 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // llr tuser fields
   function automatic int tuser_tone(input logic [LLR_TUSER_W-1:0] tuser);
     return int'(tuser[LU_TONE+:TONE_W]);

@@ -4,6 +4,7 @@ module tb_port_checks
 (
     input logic                    clk,
     input logic                    rst_n,
+    input logic                    registered,
     input logic                    ch_tvalid,
     input logic                    ch_tready,
     input logic                    data_tvalid,
@@ -123,10 +124,31 @@ module tb_port_checks
   assert property (@(posedge clk) rst_n && out_stall ##1 rst_n |-> !data_tready)
   else fail("data tready high in the cycle after an output stall");
 
+  wire marked_accept = data_tvalid && data_tready && data_tuser[DU_START] && data_tuser[DU_MARK];
+
   a_ch_ready :
-  assert property (@(posedge clk) rst_n && !ch_tready |->
-      data_tvalid && data_tready && data_tuser[DU_START] && data_tuser[DU_MARK])
+  assert property (@(posedge clk) rst_n && !registered && !ch_tready |-> marked_accept)
   else fail("channel tready low without reset or a marked start beat");
+
+  // with registered readiness, channel tready falls only once the two-entry slice is full, which takes a beat
+  // accepted behind a first beat whose claim is held by a swap or by a waiting data beat
+  a_ch_ready_slice :
+  assert property (@(posedge clk) rst_n && $past(
+      rst_n
+  ) && registered && !ch_tready |-> $past(
+      !ch_tready
+  ) || $past(
+      ch_tvalid && ch_tready
+  ) && ($past(
+      marked_accept
+  ) || $past(
+      data_tvalid && !data_tready, 2
+  )))
+  else fail("channel tready low without a held claim behind a full slice");
+
+  a_ready_after_reset :
+  assert property (@(posedge clk) registered && $rose(rst_n) |-> ch_tready && data_tready)
+  else fail("a tready low in the first cycle after reset");
 
   // apb, where the ru window may read unwritten macro words
   a_apb_known :

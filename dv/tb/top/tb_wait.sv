@@ -1,0 +1,113 @@
+module tb_wait
+  import hsd_pkg::*;
+  import tb_pkg::*;
+(
+    input logic            clk,
+    input longint unsigned cycle,
+    input logic            rst_n,
+    input logic            ch_tvalid,
+    input logic            ch_tready,
+    input logic            data_tvalid,
+    input logic            data_tready,
+    input logic            llr_tvalid,
+    input logic            llr_tready
+);
+
+  // channel slice, QR input register, QR, pair push, pair buffer (its own bank's read, an older pair ahead),
+  // written-count register, readiness register, acceptance
+  localparam int SLICE_CYCLES = 2;
+  localparam int BUFFER_CYCLES = 3;
+  localparam int WAIT_BOUND = SLICE_CYCLES + 1 + SQR_DEPTH + 1 + BUFFER_CYCLES + 1 + 1 + 1;
+
+  string phase_name;
+  bit active;
+  int needs[$];
+  longint unsigned channel_accepted[$];
+  int unsigned beat;
+  bit presented;
+  int waited;
+  bit stall_before;
+
+  // run totals
+  int worst;
+  int unsigned beats_measured;
+
+  initial begin
+    phase_name = "";
+    active = 0;
+    worst = 0;
+    beats_measured = 0;
+  end
+
+  task automatic begin_phase(input string name, input string directory);
+    int fd;
+    int value;
+    string line;
+    phase_name = name;
+    needs.delete();
+    fd = open_vectors({directory, "/waits.txt"}, 1);
+    if (fd != 0) begin
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        if (blank_line(line)) continue;
+        if ($sscanf(line, "%d", value) != 1) begin
+          fail($sformatf("%s/waits.txt: cannot parse '%s'", directory, line));
+          break;
+        end
+        needs.push_back(value);
+      end
+      $fclose(fd);
+    end
+    channel_accepted.delete();
+    beat = 0;
+    presented = 0;
+    waited = 0;
+    stall_before = 0;
+    active = 1;
+  endtask
+
+  task automatic end_phase(input bit was_cut);
+    if (!was_cut)
+      check(beat == needs.size(), $sformatf(
+            "%s: %0d data beats accepted, waits.txt lists %0d", phase_name, beat, needs.size()));
+    active = 0;
+  endtask
+
+  // a refused cycle counts once the channel beat that completes the needed pair, or ends its set short, has
+  // been accepted, unless the cycle before was an output stall
+  function automatic bit counts(input int index);
+    int needed;
+    if (stall_before) return 0;
+    if (index >= needs.size()) return 1;
+    needed = needs[index];
+    if (needed < 0) return 1;
+    return needed < channel_accepted.size() && cycle >= channel_accepted[needed];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      presented = 0;
+      waited = 0;
+      stall_before = 0;
+    end else if (active) begin
+      if (ch_tvalid && ch_tready) channel_accepted.push_back(cycle);
+      if (data_tvalid && !data_tready) begin
+        if (counts(int'(beat))) waited++;
+        presented = 1;
+      end
+      if (data_tvalid && data_tready) begin
+        if (waited > worst) worst = waited;
+        beats_measured++;
+        check(waited <= WAIT_BOUND, $sformatf(
+              "%s: data beat %0d accepted after a wait of %0d cycles, bound %0d", phase_name, beat, waited, WAIT_BOUND
+              ));
+        beat++;
+        presented = 0;
+        waited = 0;
+      end
+      stall_before = llr_tvalid && !llr_tready;
+    end
+  end
+
+endmodule

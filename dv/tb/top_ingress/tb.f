@@ -1,0 +1,1 @@
+-f dv/tb/top/tb.f
