@@ -65,9 +65,13 @@ options are columns of ``run.cfg``.
      - at least one symbol must pass at full rate with the output never
        stalled
    * - needs
-     - deadline outcomes the phase must produce, any of ``miss``, ``meet``,
-       ``edge`` (last LLR beats 1 cycle before, at and 1 cycle after a
-       deadline) and ``overflow``, or ``-``
+     - words, or ``-``. ``registered`` applies the rules of registered port
+       readiness (see *Checks* and *Invariants*). The others name outcomes
+       that the phase must produce: the deadline outcomes ``miss``,
+       ``meet``, ``edge`` (last LLR beats 1 cycle before, at and 1 cycle
+       after a deadline) and ``overflow``, and the cover points
+       ``claim_behind_swap``, ``slice_full``, ``held_by_channel`` and
+       ``released_by_cut``
 
 Stalls, gaps and cut points come from fixed seeds, so a run is repeatable.
 
@@ -123,6 +127,21 @@ These checks run in every phase.
    * - progress
      - a phase fails when it runs past its cycle budget or when no transfer
        happens on any port for 60,000 cycles
+   * - data wait
+     - every data beat is accepted within ``W = SQR_DEPTH + 10`` cycles
+       (channel slice 2, QR input register 1, QR, pair push 1, pair buffer
+       3, written count 1, readiness 1, acceptance 1) after the later of its
+       first presented cycle and the acceptance of the channel beat that
+       completes the pair it needs or ends that set short. The model names
+       that beat for every data beat. Cycles after an output stall do not
+       count.
+   * - registered readiness
+     - in phases with ``registered``, the TVALID, TUSER and TLAST inputs of
+       both slave ports and ``i_llr_tready`` are inverted in the middle of
+       every cycle and restored before the edge, and ``o_ch_tready``,
+       ``o_data_tready`` and ``o_llr_tvalid`` must not move meanwhile. This
+       fails for any combinational path from those inputs to the three
+       outputs, whether or not the traffic would expose it.
 
 Test plan
 ---------
@@ -246,6 +265,32 @@ Test plan
        tone must carry the fields of its own RU entry. Also run with
        single-cycle stalls.
      - interface sections *RU table* and *Symbol framing*
+   * - short_sets_wait (``top_ingress``)
+     - A marked start waits for pair 0 of a set of 1, 5 or 59 beats, while a
+       train of sets of 1, 3, 1, 7, 50 and 108 beats and a whole set arrives
+       at full rate. The first of them cuts the awaited set short at the
+       head of the channel slice, the mark finds nothing to swap in and
+       keeps the old channel, and the held claim follows. The next mark
+       swaps in the whole set.
+     - interface sections *Timing at the ports* and *Requests that meet*,
+       bounded data wait
+   * - set_cut_running (``top_ingress``)
+     - A symbol trails a set in progress, which the next first beat cuts
+       short, with the next data beat in the cycle of the cut (it keeps its
+       record) or two cycles later, and once with a wrong TLAST. The later
+       tones have no channel.
+     - channel store sections *Bank states* and *Trailing reads*
+   * - start_inside_fresh (``top_ingress``)
+     - A marked start inside a symbol swaps to a set of 2, 20 or 59 beats
+       whose pair 0 is not written. Tones 0 and 1 have no channel and count
+       missing-channel events, and the later tones trail the writer. Also
+       run with random stalls.
+     - interface section *Channel banks*, no-channel tag
+   * - claim_meets_swap (``top_ingress``)
+     - A set's first beat is accepted one cycle before a marked start,
+       three times. The mark swaps in the ready set, and the new set claims
+       the other bank one cycle later.
+     - interface section *Requests that meet*, ``c_claim_behind_swap``
    * - framing_random (``top_walk``)
      - Eighty seeded bursts of short symbols with random start spacing (one
        beat apart included), cut by the next start or ended by TLAST, stray
@@ -287,8 +332,17 @@ the first reset edge on.
    * - ``a_data_ready_after_stall``
      - ``o_data_tready`` is low in the cycle after an output stall
    * - ``a_ch_ready``
-     - ``o_ch_tready`` is low out of reset only in a cycle that accepts a
-       data beat with start and mark set
+     - without ``registered``, ``o_ch_tready`` is low out of reset only in a
+       cycle that accepts a data beat with start and mark set
+   * - ``a_ch_ready_slice``
+     - with ``registered``, ``o_ch_tready`` is low out of reset only if it
+       was low in the cycle before, or a channel beat was accepted in the
+       cycle before together with a marked start beat, or behind a data
+       beat refused two cycles before (a claim held by a swap or by a
+       waiting beat)
+   * - ``a_ready_after_reset``
+     - with ``registered``, both TREADYs are high in the first cycle after
+       reset
    * - ``a_apb_known``
      - PSLVERR, and the read data outside the RU window, are known when
        PREADY completes a transfer
@@ -322,8 +376,14 @@ are collected by the coverage build.
        write and refused write, unmapped read and write
    * - ``c_stall_on_accept``
      - an output stall in the cycle a data beat is accepted
-   * - ``c_swap_refuses_channel``
-     - a channel set's first beat refused by a swap in the same cycle
+   * - ``c_claim_behind_swap``
+     - a channel set's first beat accepted one cycle before a marked start
+       beat, so that its claim waits in the channel slice behind the swap
+   * - ``c_channel_slice_full``
+     - ``o_ch_tready`` low out of reset
+   * - ``c_wait_released_by_cut``
+     - a refused data beat meeting a channel set's first beat, and accepted
+       1 to 3 cycles later
    * - ``c_set_start_with_mark``
      - a channel set's first beat presented with a marked start beat
    * - ``c_stall_after_mark_1`` to ``_3``
@@ -331,7 +391,8 @@ are collected by the coverage build.
    * - ``c_single_stall``
      - a one-cycle output stall
    * - ``c_data_held_by_channel``
-     - a data beat held with no stall in the cycle before (a trailing read)
+     - a data beat refused for a second cycle with no output stall in the
+       cycle before (a wait on a channel record)
    * - ``c_midamble_while_frozen``
      - a midamble start beat presented during an output stall
    * - ``c_apb_wait_state``
@@ -386,6 +447,10 @@ file starts with six timing fields.
    * - ``deadlines.txt``
      - one line per symbol start, the active deadline that the symbol
        captures (decimal), no timing
+   * - ``waits.txt``
+     - one line per data beat, the number of the channel beat in the phase
+       (from 0) that completes the pair it needs or ends that set short, or
+       -1, no timing
    * - ``llr_expected.hex``
      - TDATA, TKEEP, TUSER, TLAST and TUSER mask (hex), no timing
    * - ``sent_bits.hex``
@@ -402,6 +467,8 @@ items of the next ``N`` commands meet in one cycle instead of waiting for
 each other. A register access waits 16 cycles after data beats or a drain,
 and 400 cycles after a channel set, so that it sees the effect of the beats
 before it. ``settle N`` sets that wait to ``N`` cycles for the next access.
+``meet N`` is ``sync N`` without requiring the data beat to be accepted in
+the meeting cycle.
 
 Status
 ------
