@@ -259,11 +259,13 @@ Test plan
      - flow control section *Deadline timers*, DEADLINE register
    * - framing_walk (``top_walk``)
      - Two PPDU starts two beats apart that each apply a commit, the second
-       meeting the COMMIT write with the beat before it. A table whose entry
-       1 starts at tone 0, with the next PPDU start 1, 2, 3 and 4 beats
-       later, and ordinary and midamble starts at the same spacings. Every
-       tone must carry the fields of its own RU entry. Also run with
-       single-cycle stalls.
+       meeting the COMMIT write with the beat before it. Two PPDU starts one
+       and two beats apart (two and three cycles), the first applying a
+       table whose entry 1 starts at tone 0 and meeting the COMMIT write
+       that the second applies. The same table with the next PPDU start 1,
+       2, 3 and 4 beats later, and ordinary and midamble starts at the same
+       spacings. Every tone must carry the fields of its own RU entry. Also
+       run with single-cycle stalls.
      - interface sections *RU table* and *Symbol framing*
    * - short_sets_wait (``top_ingress``)
      - A marked start waits for pair 0 of a set of 1, 5 or 59 beats, while a

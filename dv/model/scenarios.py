@@ -697,6 +697,17 @@ def framing_walk(seed):
     scenario.drain()
     scenario.read(hm.A_STATUS)
 
+    # the same two cycles apart, where the first PPDU start meets the COMMIT write that the second applies, and
+    # the first applies a table whose entry 1 starts at tone 0; the model takes the data before the write
+    for length in (1, 2):
+        scenario.write_ru(WALK_TABLES[2])
+        scenario.commit()
+        scenario.sync(2)
+        scenario.data(ppdu_start_beats(rng, length, last=False))
+        scenario.commit()
+        scenario.data(ppdu_start_beats(rng, 10))
+        scenario.drain()
+
     # entry 1 of the table starts at tone 0, and the next PPDU start follows 1, 2, 3 and 4 beats later
     scenario.write_ru(WALK_TABLES[2])
     scenario.commit()

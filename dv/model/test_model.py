@@ -835,7 +835,7 @@ def walk_scenarios_after_framing_errors():
     scenario = scenarios.framing_walk(1)
     out = scenario.outputs()
     commits = [event for event in scenario.model.events if event[0] == "commit"]
-    assert [copy for _, copy in commits] == [1, 0, 1, 0, 1, 0]
+    assert [copy for _, copy in commits] == [1, 0, 1, 0, 1, 0, 1, 0, 1, 0]
     starts = np.flatnonzero(out.tone == 0)
     second_table = [hm.ru_fields(value)["users"] for value in scenarios.WALK_TABLES[2]]
     entry_one = [n for n in starts if out.users[n].tolist() == second_table[1]]
@@ -848,10 +848,12 @@ def walk_scenarios_after_framing_errors():
         beats = hm.DataBeats.concat(scenario.data_beats)
         position = 0
         for n, line in enumerate(lines):
-            if line.startswith("sync"):
+            if line.startswith("sync") and lines[n + 1].startswith("write"):
                 assert lines[n + 1] == "write 004 00000001 f 0" and lines[n + 2].startswith("data")
                 assert lines[n - 1] == "settle 0"
                 assert not (beats.start[position] and beats.mark[position] and beats.ppdu[position])
+            elif line.startswith("sync"):
+                assert lines[n + 1].startswith("data") and lines[n + 2] == "write 004 00000001 f 0"
             if line.startswith("data"):
                 position += int(line.split()[1])
     gaps = np.diff(np.flatnonzero(beats.start))
