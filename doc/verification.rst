@@ -128,13 +128,14 @@ These checks run in every phase.
      - a phase fails when it runs past its cycle budget or when no transfer
        happens on any port for 60,000 cycles
    * - data wait
-     - every data beat is accepted within ``W = SQR_DEPTH + 10`` cycles
-       (channel slice 2, QR input register 1, QR, pair push 1, pair buffer
-       3, written count 1, readiness 1, acceptance 1) after the later of its
+     - every data beat is accepted within ``W = D + 8`` cycles of the
+       interface chapter (*Timing at the ports*) after the later of its
        first presented cycle and the acceptance of the channel beat that
        completes the pair it needs or ends that set short. The model names
        that beat for every data beat. Cycles after an output stall do not
-       count.
+       count. Cycles with two or more pairs waiting to be written are not
+       visible at the ports and do count, so a scenario must not wait
+       behind such a backlog.
    * - registered readiness
      - in phases with ``registered``, the TVALID, TUSER and TLAST inputs of
        both slave ports and ``i_llr_tready`` are inverted in the middle of

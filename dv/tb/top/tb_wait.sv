@@ -13,11 +13,11 @@ module tb_wait
     input logic            llr_tready
 );
 
-  // channel slice, QR input register, QR, pair push, pair buffer (its own bank's read, an older pair ahead),
-  // written-count register, readiness register, acceptance
+  // register slice, QR input register, QR, pair buffer, bank port taken by earlier reads, written count
+  // register, readiness register
   localparam int SLICE_CYCLES = 2;
-  localparam int BUFFER_CYCLES = 3;
-  localparam int WAIT_BOUND = SLICE_CYCLES + 1 + SQR_DEPTH + 1 + BUFFER_CYCLES + 1 + 1 + 1;
+  localparam int PORT_CYCLES = 2;
+  localparam int WAIT_BOUND = SLICE_CYCLES + 1 + SQR_DEPTH + 1 + PORT_CYCLES + 1 + 1;
 
   string phase_name;
   bit active;
