@@ -66,7 +66,9 @@ options are columns of ``run.cfg``.
        stalled
    * - needs
      - words, or ``-``. ``registered`` applies the rules of registered port
-       readiness (see *Checks* and *Invariants*). The others name outcomes
+       readiness (see *Checks* and *Invariants*), and ``gen.py`` adds it to
+       every phase of the groups that the design must meet under those
+       rules (``top_ingress``). The others name outcomes
        that the phase must produce: the deadline outcomes ``miss``,
        ``meet``, ``edge`` (last LLR beats 1 cycle before, at and 1 cycle
        after a deadline) and ``overflow``, and the cover points

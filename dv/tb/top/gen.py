@@ -64,11 +64,10 @@ SCENARIOS = {
     "deadline": [Phase("deadline", ready="stretch", needs="miss,meet,edge,overflow"), Phase("deadline", ready="long")],
     "framing_walk": [Phase("framing_walk"), Phase("framing_walk", ready="single")],
     "framing_random": [Phase("framing_random"), Phase("framing_random", ready="random", data_gap=2)],
-    "short_sets_wait": [Phase("short_sets_wait", needs="registered,held_by_channel,released_by_cut,slice_full")],
-    "set_cut_running": [Phase("set_cut_running", needs="registered")],
-    "start_inside_fresh": [Phase("start_inside_fresh", needs="registered,held_by_channel"),
-                           Phase("start_inside_fresh", ready="random", needs="registered")],
-    "claim_meets_swap": [Phase("claim_meets_swap", needs="registered,claim_behind_swap,slice_full")],
+    "short_sets_wait": [Phase("short_sets_wait", needs="held_by_channel,released_by_cut,slice_full")],
+    "set_cut_running": [Phase("set_cut_running")],
+    "start_inside_fresh": [Phase("start_inside_fresh", needs="held_by_channel"), Phase("start_inside_fresh", ready="random")],
+    "claim_meets_swap": [Phase("claim_meets_swap", needs="claim_behind_swap,slice_full")],
 }
 
 # scenarios run by each test folder that shares this testbench
@@ -77,6 +76,9 @@ GROUPS = {
     "top_ingress": ["short_sets_wait", "set_cut_running", "start_inside_fresh", "claim_meets_swap"],
 }
 GROUPS["top"] = [name for name in SCENARIOS if not any(name in names for names in GROUPS.values())]
+
+# groups checked under registered port readiness, whose TREADYs depend on no input of the same cycle
+REGISTERED_GROUPS = {"top_ingress"}
 
 
 class Translation:
@@ -266,11 +268,14 @@ def main(argv=None):
                           f"{translation.llr_count} llr beats")
             directory = written[phase.source] or "-"
             hard = phase.hard and directory != "-"
+            needs = [word for word in phase.needs.split(",") if word != "-"]
+            if args.group in REGISTERED_GROUPS:
+                needs.append("registered")
             if hard and not (out / directory / "sent_bits.hex").exists():
                 print(f"{name}: the model wrote no sent_bits.hex for {phase.source}, so its sign check fails")
             lines.append(" ".join(str(value) for value in (
                 name, directory, phase.ready, phase.data_gap, phase.ch_gap, phase.cut, int(phase.overlap),
-                int(phase.regcheck), int(hard), int(phase.throughput), phase.needs)))
+                int(phase.regcheck), int(hard), int(phase.throughput), ",".join(needs) or "-")))
     (out / "run.cfg").write_text("\n".join(lines) + "\n")
     return 0
 
