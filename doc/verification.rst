@@ -479,10 +479,21 @@ Status
 ------
 
 ``make test`` runs the testbench in both simulators against the design and
-the model. Every phase of every scenario passes in both, 742,353 checks in
-the four-state simulator and 742,379 in Verilator (the random stall patterns
-differ). Every LLR beat matched the model, every one of about 356,750 tones
-gave a latency of 322 cycles, and 42 to 43 symbols passed at full rate in
-``4096 + L`` cycles. No scenario yet meets a swap with a channel set's first
-beat in one cycle (DR-6, covered by the chstore testbench), and none covers
-the deadline timers at the top level (covered by the egress testbench).
+the model, once for each of the three test folders. In ``top`` every phase
+passes in both, 1,247,571 checks in the four-state simulator and 1,247,565
+in Verilator (the random stall patterns differ). Every LLR beat matched the
+model, every one of about 406,000 tones gave a latency of 322 cycles, 43 to
+44 symbols passed at full rate in ``4096 + L`` cycles, and no data beat
+waited. In the deadline phases the design's counter, flags and ``o_irq``
+agreed with the testbench's timers, with last LLR beats 1 cycle before, at
+and 1 cycle after a deadline and 4 timer overflows.
+
+``top_walk`` and ``top_ingress`` fail against the current design and are
+known issues. In ``top_walk`` every LLR beat matches the model, but an
+assertion of the RU walk fires for a PPDU start two beats after one whose
+table has entry 1 at tone 0. ``top_ingress`` follows the registered port
+readiness, which the current design does not have yet: its data TREADY
+follows the same cycle's data inputs, a marked start waits 292 cycles while
+short sets arrive, and a claim that meets a swap or a cut at the channel
+slice gives other banks than the model. The meeting of a swap and a claim
+(DR-6) is covered by ``claim_meets_swap``.
