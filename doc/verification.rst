@@ -283,7 +283,10 @@ Test plan
      - A symbol trails a set in progress, which the next first beat cuts
        short, with the next data beat in the cycle of the cut (it keeps its
        record) or two cycles later, and once with a wrong TLAST. The later
-       tones have no channel.
+       tones have no channel. Then a tone waits for a pair whose odd beat
+       never comes, until the next first beat cuts the set short, and it
+       and the rest of its symbol leave without channel, each with a
+       missing-channel event.
      - channel store sections *Bank states* and *Trailing reads*
    * - start_inside_fresh (``top_ingress``)
      - A marked start inside a symbol swaps to a set of 2, 20 or 59 beats

@@ -880,6 +880,21 @@ def set_cut_running(seed):
     scenario.idle(2)
     scenario.data(hm.DataBeats.select(channel_symbol(rng, fresh, 90), slice(60, 90)))
     scenario.drain()
+    scenario.read(hm.A_STATUS)
+
+    # a tone waits for a pair whose odd beat never comes, and the next first beat releases it without channel
+    following = rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(following, 6))
+    scenario.data(channel_symbol(rng, following, 8, mark=True))
+    fresh = rayleigh(rng, 300.0)
+    scenario.channel(partial_set(fresh, 6, 0, 11))
+    symbol = channel_symbol(rng, fresh, 40, mark=True)
+    scenario.data(hm.DataBeats.select(symbol, slice(0, 10)))
+    scenario.meet(2)
+    scenario.model.hold_discard()
+    scenario.data(hm.DataBeats.select(symbol, slice(10, 40)))
+    scenario.channel(hm.ChannelBeats.channel_set(rayleigh(rng, 300.0), 6))
+    scenario.drain()
     register_checks(scenario)
     return scenario
 

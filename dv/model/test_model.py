@@ -915,6 +915,7 @@ def ingress_scenarios():
     cut = [n for n in range(len(out)) if out.tone[n] == 100 and out.symbol[n] in (1, 3)]
     assert [bool(out.no_channel[n]) for n in cut] == [False, True]
     assert all(out.no_channel[n + 1] for n in cut)
+    assert out.no_channel[-40:].tolist() == [False] * 10 + [True] * 30
     scenario = scenarios.start_inside_fresh(1)
     out = scenario.outputs()
     starts = [n for n in np.flatnonzero(out.tone == 0) if out.no_channel[n]]

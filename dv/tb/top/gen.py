@@ -65,7 +65,7 @@ SCENARIOS = {
     "framing_walk": [Phase("framing_walk"), Phase("framing_walk", ready="single")],
     "framing_random": [Phase("framing_random"), Phase("framing_random", ready="random", data_gap=2)],
     "short_sets_wait": [Phase("short_sets_wait", needs="held_by_channel,released_by_cut,slice_full")],
-    "set_cut_running": [Phase("set_cut_running")],
+    "set_cut_running": [Phase("set_cut_running", needs="held_by_channel,released_by_cut")],
     "start_inside_fresh": [Phase("start_inside_fresh", needs="held_by_channel"), Phase("start_inside_fresh", ready="random")],
     "claim_meets_swap": [Phase("claim_meets_swap", needs="claim_behind_swap,slice_full")],
 }
