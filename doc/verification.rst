@@ -17,7 +17,10 @@ writes the folder that the testbench reads::
    python3 dv/tb/top/gen.py --out build/top --scenario backpressure
    python3 dv/tb/top/gen.py --out build/top
 
-Without ``--scenario`` every scenario of the test plan is written. The
+Without ``--scenario`` every scenario of the test folder's group is written
+(``--group``, ``top`` by default). The folders ``dv/tb/top_walk`` and
+``dv/tb/top_ingress`` run the same testbench on their own groups, so that
+``make test`` reports them apart. The
 testbench takes the folder as ``+vecdir=DIR`` and runs every phase listed in
 its ``run.cfg``, or only those of one scenario with ``+scenario=NAME``. All
 phases of one run share one latency value. A scenario that the model cannot
@@ -39,9 +42,10 @@ options are columns of ``run.cfg``.
    * - ready
      - ``i_llr_tready`` pattern: ``always`` high, ``random`` (high 70 percent
        of cycles), ``single`` (one-cycle stalls 2 to 12 cycles apart),
-       ``long`` (stalls of 40 to 700 cycles) or ``boundary`` (stalls of 1 to
+       ``long`` (stalls of 40 to 700 cycles), ``boundary`` (stalls of 1 to
        40 cycles placed 1 cycle before to 4 cycles after every marked start
-       beat)
+       beat) or ``stretch`` (one stall per symbol after its tone 1,000 leaves,
+       of 199, 200, 201, 0, 1,000 and 50 cycles in turn)
    * - data_gap, ch_gap
      - a quarter of the beats get up to this many extra idle cycles
    * - cut
@@ -60,6 +64,16 @@ options are columns of ``run.cfg``.
    * - throughput
      - at least one symbol must pass at full rate with the output never
        stalled
+   * - needs
+     - words, or ``-``. ``registered`` applies the rules of registered port
+       readiness (see *Checks* and *Invariants*), and ``gen.py`` adds it to
+       every phase of the groups that the design must meet under those
+       rules (``top_ingress``). The others name outcomes
+       that the phase must produce: the deadline outcomes ``miss``,
+       ``meet``, ``edge`` (last LLR beats 1 cycle before, at and 1 cycle
+       after a deadline) and ``overflow``, and the cover points
+       ``claim_behind_swap``, ``slice_full``, ``held_by_channel`` and
+       ``released_by_cut``
 
 Stalls, gaps and cut points come from fixed seeds, so a run is repeatable.
 
@@ -94,7 +108,16 @@ These checks run in every phase.
        the model, registers complete without a wait state, and a read of the
        RU window takes exactly one
    * - interrupt
-     - ``o_irq`` equals the model's level at each point the model checks it
+     - ``o_irq`` equals the model's level, raised by the deadline flags where
+       their enables are set, at each point the model checks it
+   * - deadline
+     - the testbench runs the four deadline timers of the *Flow control*
+       chapter from the cycles in which symbol starts and LLR beats are
+       accepted, with each symbol's deadline from the model. It predicts the
+       deadline-miss counter, its LAST_COUNT copy and the deadline-miss and
+       timer-overflow flags for every read (as held in the setup phase), and
+       requires ``o_irq`` high from the second cycle in which an enabled
+       deadline flag is set
    * - meetings
      - items that the model asks to meet are presented in one cycle, and the
        data beat among them is accepted in that cycle. An item presented in
@@ -106,6 +129,22 @@ These checks run in every phase.
    * - progress
      - a phase fails when it runs past its cycle budget or when no transfer
        happens on any port for 60,000 cycles
+   * - data wait
+     - every data beat is accepted within ``W = D + 8`` cycles of the
+       interface chapter (*Timing at the ports*) after the later of its
+       first presented cycle and the acceptance of the channel beat that
+       completes the pair it needs or ends that set short. The model names
+       that beat for every data beat. Cycles after an output stall do not
+       count. Cycles with two or more pairs waiting to be written are not
+       visible at the ports and do count, so a scenario must not wait
+       behind such a backlog.
+   * - registered readiness
+     - in phases with ``registered``, the TVALID, TUSER and TLAST inputs of
+       both slave ports and ``i_llr_tready`` are inverted in the middle of
+       every cycle and restored before the edge, and ``o_ch_tready``,
+       ``o_data_tready`` and ``o_llr_tvalid`` must not move meanwhile. This
+       fails for any combinational path from those inputs to the three
+       outputs, whether or not the traffic would expose it.
 
 Test plan
 ---------
@@ -211,6 +250,62 @@ Test plan
        third PPDU, and every counter after the drain. The phase runs with the output never stalled and with
        stalls around the marked beats.
      - DR-8, interface section *Counters*
+   * - deadline
+     - A PPDU of six full symbols, each stretched by one output stall so
+       that its last LLR beat leaves 1 cycle before, at and 1 cycle after
+       its deadline, or far from it. Then short symbols ending 1 cycle
+       before, at and 1 cycle after a new deadline, and seven one-beat
+       symbols cut by the next start, which overflow the timers and end two
+       symbols with one beat. The flags are cleared and read back, and
+       ``o_irq`` is raised by the deadline flags alone. A second phase runs
+       the same traffic under long random stalls.
+     - flow control section *Deadline timers*, DEADLINE register
+   * - framing_walk (``top_walk``)
+     - Two PPDU starts two beats apart that each apply a commit, the second
+       meeting the COMMIT write with the beat before it. Two PPDU starts one
+       and two beats apart (two and three cycles), the first applying a
+       table whose entry 1 starts at tone 0 and meeting the COMMIT write
+       that the second applies. The same table with the next PPDU start 1,
+       2, 3 and 4 beats later, and ordinary and midamble starts at the same
+       spacings. Every tone must carry the fields of its own RU entry. Also
+       run with single-cycle stalls.
+     - interface sections *RU table* and *Symbol framing*
+   * - short_sets_wait (``top_ingress``)
+     - A marked start waits for pair 0 of a set of 1, 5 or 59 beats, while a
+       train of sets of 1, 3, 1, 7, 50 and 108 beats and a whole set arrives
+       at full rate. The first of them cuts the awaited set short at the
+       head of the channel slice, the mark finds nothing to swap in and
+       keeps the old channel, and the held claim follows. The next mark
+       swaps in the whole set.
+     - interface sections *Timing at the ports* and *Requests that meet*,
+       bounded data wait
+   * - set_cut_running (``top_ingress``)
+     - A symbol trails a set in progress, which the next first beat cuts
+       short, with the next data beat in the cycle of the cut (it keeps its
+       record) or two cycles later, and once with a wrong TLAST. The later
+       tones have no channel. Then a tone waits for a pair whose odd beat
+       never comes, until the next first beat cuts the set short, and it
+       and the rest of its symbol leave without channel, each with a
+       missing-channel event.
+     - channel store sections *Bank states* and *Trailing reads*
+   * - start_inside_fresh (``top_ingress``)
+     - A marked start inside a symbol swaps to a set of 2, 20 or 59 beats
+       whose pair 0 is not written. Tones 0 and 1 have no channel and count
+       missing-channel events, and the later tones trail the writer. Also
+       run with random stalls.
+     - interface section *Channel banks*, no-channel tag
+   * - claim_meets_swap (``top_ingress``)
+     - A set's first beat is accepted one cycle before a marked start,
+       three times. The mark swaps in the ready set, and the new set claims
+       the other bank one cycle later.
+     - interface section *Requests that meet*, ``c_claim_behind_swap``
+   * - framing_random (``top_walk``)
+     - Eighty seeded bursts of short symbols with random start spacing (one
+       beat apart included), cut by the next start or ended by TLAST, stray
+       beats, skipped tones, random tables and commits, many of them meeting
+       the beat before a PPDU start. Also run with random stalls and data
+       gaps.
+     - interface sections *RU table* and *Symbol framing*
 
 Invariants
 ----------
@@ -245,8 +340,17 @@ the first reset edge on.
    * - ``a_data_ready_after_stall``
      - ``o_data_tready`` is low in the cycle after an output stall
    * - ``a_ch_ready``
-     - ``o_ch_tready`` is low out of reset only in a cycle that accepts a
-       data beat with start and mark set
+     - without ``registered``, ``o_ch_tready`` is low out of reset only in a
+       cycle that accepts a data beat with start and mark set
+   * - ``a_ch_ready_slice``
+     - with ``registered``, ``o_ch_tready`` is low out of reset only if it
+       was low in the cycle before, or a channel beat was accepted in the
+       cycle before together with a marked start beat, or behind a data
+       beat refused two cycles before (a claim held by a swap or by a
+       waiting beat)
+   * - ``a_ready_after_reset``
+     - with ``registered``, both TREADYs are high in the first cycle after
+       reset
    * - ``a_apb_known``
      - PSLVERR, and the read data outside the RU window, are known when
        PREADY completes a transfer
@@ -280,8 +384,14 @@ are collected by the coverage build.
        write and refused write, unmapped read and write
    * - ``c_stall_on_accept``
      - an output stall in the cycle a data beat is accepted
-   * - ``c_swap_refuses_channel``
-     - a channel set's first beat refused by a swap in the same cycle
+   * - ``c_claim_behind_swap``
+     - a channel set's first beat accepted one cycle before a marked start
+       beat, so that its claim waits in the channel slice behind the swap
+   * - ``c_channel_slice_full``
+     - ``o_ch_tready`` low out of reset
+   * - ``c_wait_released_by_cut``
+     - a refused data beat meeting a channel set's first beat, and accepted
+       1 to 3 cycles later
    * - ``c_set_start_with_mark``
      - a channel set's first beat presented with a marked start beat
    * - ``c_stall_after_mark_1`` to ``_3``
@@ -289,7 +399,8 @@ are collected by the coverage build.
    * - ``c_single_stall``
      - a one-cycle output stall
    * - ``c_data_held_by_channel``
-     - a data beat held with no stall in the cycle before (a trailing read)
+     - a data beat refused for a second cycle with no output stall in the
+       cycle before (a wait on a channel record)
    * - ``c_midamble_while_frozen``
      - a midamble start beat presented during an output stall
    * - ``c_apb_wait_state``
@@ -337,8 +448,17 @@ file starts with six timing fields.
      - TUSER (hex), TLAST (decimal), TDATA (hex)
    * - ``apb_stim.txt``
      - operation (``W`` write, ``R`` read, ``I`` interrupt level), address,
-       write data, strobe, expected read data, read mask (all hex) and
-       expected PSLVERR
+       write data, strobe, expected read data, read mask (all hex), expected
+       PSLVERR and a flag that marks a read whose deadline bits the
+       testbench supplies. An ``I`` line holds the IRQ_ENABLE value in its
+       write data.
+   * - ``deadlines.txt``
+     - one line per symbol start, the active deadline that the symbol
+       captures (decimal), no timing
+   * - ``waits.txt``
+     - one line per data beat, the number of the channel beat in the phase
+       (from 0) that completes the pair it needs or ends that set short, or
+       -1, no timing
    * - ``llr_expected.hex``
      - TDATA, TKEEP, TUSER, TLAST and TUSER mask (hex), no timing
    * - ``sent_bits.hex``
@@ -354,7 +474,9 @@ so far, ``idle N`` adds ``N`` idle cycles, and ``sync N`` lets the first
 items of the next ``N`` commands meet in one cycle instead of waiting for
 each other. A register access waits 16 cycles after data beats or a drain,
 and 400 cycles after a channel set, so that it sees the effect of the beats
-before it.
+before it. ``settle N`` sets that wait to ``N`` cycles for the next access.
+``meet N`` is ``sync N`` without requiring the data beat to be accepted in
+the meeting cycle.
 
 Detection accuracy
 ------------------
@@ -416,10 +538,21 @@ Status
 ------
 
 ``make test`` runs the testbench in both simulators against the design and
-the model. Every phase of every scenario passes in both, 742,353 checks in
-the four-state simulator and 742,379 in Verilator (the random stall patterns
-differ). Every LLR beat matched the model, every one of about 356,750 tones
-gave a latency of 322 cycles, and 42 to 43 symbols passed at full rate in
-``4096 + L`` cycles. No scenario yet meets a swap with a channel set's first
-beat in one cycle (DR-6, covered by the chstore testbench), and none covers
-the deadline timers at the top level (covered by the egress testbench).
+the model, once for each of the three test folders. In ``top`` every phase
+passes in both, 1,247,571 checks in the four-state simulator and 1,247,565
+in Verilator (the random stall patterns differ). Every LLR beat matched the
+model, every one of about 406,000 tones gave a latency of 322 cycles, 43 to
+44 symbols passed at full rate in ``4096 + L`` cycles, and no data beat
+waited. In the deadline phases the design's counter, flags and ``o_irq``
+agreed with the testbench's timers, with last LLR beats 1 cycle before, at
+and 1 cycle after a deadline and 4 timer overflows.
+
+``top_walk`` and ``top_ingress`` fail against the current design and are
+known issues. In ``top_walk`` every LLR beat matches the model, but an
+assertion of the RU walk fires for a PPDU start two beats after one whose
+table has entry 1 at tone 0. ``top_ingress`` follows the registered port
+readiness, which the current design does not have yet: its data TREADY
+follows the same cycle's data inputs, a marked start waits 292 cycles while
+short sets arrive, and a claim that meets a swap or a cut at the channel
+slice gives other banks than the model. The meeting of a swap and a claim
+(DR-6) is covered by ``claim_meets_swap``.

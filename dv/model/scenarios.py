@@ -1,8 +1,9 @@
 import numpy as np
 
 from dv.model import float_ref
+from dv.model import qr as qr_unit
 from dv.model import hsd_model as hm
-from dv.model.pkg import N_TONE, ROT_COS, ROT_SIN
+from dv.model.pkg import LATENCY, N_TONE, ROT_COS, ROT_SIN
 from dv.model.rotate import rotation_index
 from dv.model.vectors import Scenario
 
@@ -573,6 +574,374 @@ def ppdu_boundary(seed):
     return scenario
 
 
+# the testbench's stretch pattern stalls each full symbol once, for 199, 200, 201, 0, 1000 and 50 cycles in
+# turn, so this deadline puts the last LLR beat one cycle before, at and one cycle after it
+STRETCH_MARGIN = 200
+EDGE_TONES = 9
+
+
+def timing_reads(scenario):
+    scenario.read(hm.A_IRQ_STATUS)
+    scenario.read(hm.A_COUNT + 4 * hm.C_DEADLINE)
+    scenario.read(hm.A_LAST_COUNT + 4 * hm.C_DEADLINE)
+    scenario.check_irq()
+
+
+def short_beats(rng, h, count, last=True, **flags):
+    beats = hm.DataBeats.symbol(received(rng, h[:count], random_symbols(rng, hm.MOD_QPSK, 4, count), 16.0), False, **flags)
+    beats.last[-1] = last
+    return beats
+
+
+def deadline(seed):
+    rng = np.random.default_rng(seed)
+    scenario = Scenario("deadline")
+    scenario.write(hm.A_IRQ_ENABLE, hm.TIMING_FLAGS)
+    scenario.write(hm.A_GAIN, 0x0005)
+    scenario.write(hm.A_DEADLINE, N_TONE - 1 + LATENCY + STRETCH_MARGIN)
+    scenario.write_ru(all_streams(hm.MOD_QPSK))
+    scenario.commit()
+    h = rayleigh(rng, 300.0)
+
+    # full symbols, some stretched past their deadline by output stalls
+    ppdu(scenario, rng, h, 16, 6, 16.0)
+    scenario.drain()
+    timing_reads(scenario)
+    scenario.write(hm.A_IRQ_STATUS, 1 << hm.IRQ_DEADLINE)
+    timing_reads(scenario)
+
+    # short symbols whose last LLR beat leaves one cycle before, at and one cycle after the deadline
+    scenario.write(hm.A_DEADLINE, EDGE_TONES - 1 + LATENCY)
+    scenario.write_ru(all_streams(hm.MOD_QPSK))
+    scenario.commit()
+    scenario.data(short_beats(rng, h, EDGE_TONES - 1, mark=True, ppdu=True))
+    scenario.data(short_beats(rng, h, EDGE_TONES))
+    scenario.data(short_beats(rng, h, EDGE_TONES + 1))
+    scenario.drain()
+    timing_reads(scenario)
+
+    # one-beat symbols cut by the next start keep seven in flight, and the last beat ends two symbols
+    beats = hm.DataBeats.concat([short_beats(rng, h, 1, last=False) for _ in range(6)] + [short_beats(rng, h, 1)])
+    scenario.data(beats)
+    scenario.data(short_beats(rng, h, 3))
+    scenario.drain()
+    timing_reads(scenario)
+    scenario.write(hm.A_IRQ_STATUS, 0x1F)
+    timing_reads(scenario)
+    return scenario
+
+
+def beats_of(rng, count, starts=(), marks=(), ppdus=(), lasts=(), skips=()):
+    """count beats with the flags set at the listed indices."""
+    def flags(indices):
+        vector = np.zeros(count, dtype=bool)
+        vector[list(indices)] = True
+        return vector
+
+    phase = rng.integers(0, 65536, size=count)
+    slope = rng.integers(-200, 200, size=count)
+    return hm.DataBeats(rng.integers(-400, 400, size=(count, 4, 2)), flags(skips), flags(starts), flags(marks),
+                        flags(ppdus), phase, slope, flags(lasts))
+
+
+def ppdu_start_beats(rng, count, last=True):
+    """A PPDU start followed by count - 1 tones, with or without TLAST on the last."""
+    return beats_of(rng, count, starts=[0], marks=[0], ppdus=[0], lasts=[count - 1] if last else [])
+
+
+WALK_TABLES = (
+    [
+        hm.ru_entry(0, True, False, 1, (1, 0, 0, 0), (1, 0, 0, 0)),
+        hm.ru_entry(1, True, False, 4, (2, 3, 4, 5), (2, 2, 2, 2)),
+        hm.ru_entry(3, True, False, 2, (6, 7, 0, 0), (3, 0, 0, 0)),
+        hm.ru_entry(6, True, True, 3, (8, 9, 10, 0), (1, 4, 0, 0)),
+    ],
+    [
+        hm.ru_entry(0, True, False, 2, (11, 12, 0, 0), (0, 1, 0, 0)),
+        hm.ru_entry(2, False, False, 4, (13, 14, 15, 16), (1, 1, 1, 1)),
+        hm.ru_entry(4, True, False, 4, (17, 18, 19, 20), (5, 5, 5, 5)),
+        hm.ru_entry(5, True, True, 1, (21, 0, 0, 0), (6, 0, 0, 0)),
+    ],
+    [
+        hm.ru_entry(0, True, False, 1, (22, 0, 0, 0), (1, 0, 0, 0)),
+        hm.ru_entry(0, True, False, 4, (23, 24, 25, 26), (2, 2, 2, 2)),
+        hm.ru_entry(2, True, False, 3, (27, 28, 29, 0), (0, 3, 1, 0)),
+        hm.ru_entry(3, True, True, 2, (30, 31, 0, 0), (4, 2, 0, 0)),
+    ],
+)
+
+
+def walk_setup(name, seed):
+    rng = np.random.default_rng(seed)
+    scenario = Scenario(name)
+    scenario.write(hm.A_IRQ_ENABLE, 0x1F)
+    scenario.write(hm.A_GAIN, 0x0010)
+    scenario.write_ru(WALK_TABLES[0])
+    scenario.commit()
+    scenario.channel(hm.ChannelBeats.channel_set(rayleigh(rng, 300.0), 8))
+    scenario.data(ppdu_start_beats(rng, 12))
+    return scenario, rng
+
+
+def framing_walk(seed):
+    scenario, rng = walk_setup("framing_walk", seed)
+
+    # two PPDU starts two beats apart, each applying a commit; the second commit swaps back to the first table
+    scenario.write_ru(WALK_TABLES[1])
+    scenario.commit()
+    scenario.data(ppdu_start_beats(rng, 1, last=False))
+    scenario.settle(0)
+    scenario.sync(2)
+    scenario.commit()
+    scenario.data(beats_of(rng, 10, starts=[1], marks=[1], ppdus=[1], lasts=[9]))
+    scenario.drain()
+    scenario.read(hm.A_STATUS)
+
+    # the same two cycles apart, where the first PPDU start meets the COMMIT write that the second applies, and
+    # the first applies a table whose entry 1 starts at tone 0; the model takes the data before the write
+    for length in (1, 2):
+        scenario.write_ru(WALK_TABLES[2])
+        scenario.commit()
+        scenario.sync(2)
+        scenario.data(ppdu_start_beats(rng, length, last=False))
+        scenario.commit()
+        scenario.data(ppdu_start_beats(rng, 10))
+        scenario.drain()
+
+    # entry 1 of the table starts at tone 0, and the next PPDU start follows 1, 2, 3 and 4 beats later
+    scenario.write_ru(WALK_TABLES[2])
+    scenario.commit()
+    for spacing in (3, 1, 2, 4):
+        scenario.data(ppdu_start_beats(rng, spacing, last=False))
+    scenario.data(ppdu_start_beats(rng, 8))
+
+    # the same spacings with ordinary and midamble starts, and a commit applied three beats after a PPDU start
+    scenario.data(beats_of(rng, 16, starts=[0, 3, 4, 6, 9], marks=[0, 4, 9], ppdus=[0], lasts=[15]))
+    scenario.write_ru(WALK_TABLES[1])
+    scenario.commit()
+    scenario.data(ppdu_start_beats(rng, 1, last=False))
+    scenario.settle(0)
+    scenario.sync(2)
+    scenario.commit()
+    scenario.data(beats_of(rng, 12, starts=[2], marks=[2], ppdus=[2], lasts=[11]))
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def random_table(rng):
+    count = int(rng.integers(1, 9))
+    first = np.sort(rng.integers(0, 14, size=count))
+    first[0] = int(rng.integers(0, 2))
+    entries = []
+    for n in range(count):
+        streams = int(rng.integers(1, 5))
+        entries.append(hm.ru_entry(int(first[n]), bool(rng.random() < 0.85), n == count - 1, streams,
+                                   tuple(int(v) for v in rng.integers(1, 256, size=4)),
+                                   tuple(int(v) for v in rng.integers(0, 8, size=4))))
+    return entries
+
+
+def random_burst(rng, count, first_start):
+    """Short symbols with random start spacing, cut by the next start or ended by TLAST, and stray beats."""
+    starts, marks, ppdus, lasts = [], [], [], []
+    n = 0
+    while n < count:
+        if n > 0 or first_start:
+            starts.append(n)
+            kind = rng.random()
+            if kind < 0.35:
+                marks.append(n)
+                ppdus.append(n)
+            elif kind < 0.5:
+                marks.append(n)
+            elif kind < 0.6:
+                ppdus.append(n)
+        length = int(rng.choice([1, 1, 2, 2, 3, 4, 5, 7, 10, 16]))
+        end = min(n + length, count) - 1
+        if rng.random() < 0.4:
+            lasts.append(end)
+            n = end + 1 + int(rng.choice([0, 0, 0, 1, 2]))
+        else:
+            n = end + 1
+    skips = np.flatnonzero(rng.random(count) < 0.15)
+    return beats_of(rng, count, starts, marks, ppdus, [n for n in lasts if n < count], skips)
+
+
+def framing_random(seed):
+    scenario, rng = walk_setup("framing_random", seed)
+    scenario.write_ru(random_table(rng))
+    scenario.commit()
+    scenario.data(ppdu_start_beats(rng, 4))
+
+    for step in range(80):
+        if not scenario.model.commit_pending and rng.random() < 0.5:
+            scenario.write_ru(random_table(rng))
+        if rng.random() < 0.4:
+            scenario.commit()
+            if rng.random() < 0.6:
+                # the first beat meets the COMMIT write, and it must not be a PPDU start, which would not apply it
+                scenario.settle(0)
+                scenario.sync(2)
+                scenario.commit()
+                scenario.data(random_burst(rng, int(rng.integers(2, 40)), False))
+                continue
+        scenario.data(random_burst(rng, int(rng.integers(1, 40)), True))
+        if rng.random() < 0.15:
+            scenario.drain()
+            scenario.read(hm.A_STATUS)
+    scenario.data(ppdu_start_beats(rng, 3))
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def partial_set(h, nv, start, count, first=True, last=False):
+    """Beats start to start + count - 1 of a set, with TUSER on its first beat and TLAST where asked."""
+    beats = hm.ChannelBeats(h[start:start + count], nv, False, False)
+    beats.first[0] = first and start == 0
+    beats.last[-1] = last
+    return beats
+
+
+def set_train(rng, lengths, final=True):
+    """Sets of the given lengths back to back, each cut by the next first beat, and a whole set at the end."""
+    parts = [partial_set(rayleigh(rng, 300.0, length), 6, 0, length) for length in lengths]
+    if final:
+        parts.append(hm.ChannelBeats.channel_set(rayleigh(rng, 300.0), 6))
+    return hm.ChannelBeats(np.concatenate([part.h for part in parts]), np.concatenate([part.nv for part in parts]),
+                           np.concatenate([part.first for part in parts]), np.concatenate([part.last for part in parts]))
+
+
+def channel_symbol(rng, h, count, last=True, **flags):
+    """count tones over the channel h, noise added, TLAST on the last unless asked otherwise."""
+    beats = hm.DataBeats.symbol(received(rng, h[:count], random_symbols(rng, hm.MOD_QPSK, 4, count), 12.0), False,
+                                **flags)
+    beats.last[-1] = last
+    return beats
+
+
+def ingress_setup(name, seed):
+    rng = np.random.default_rng(seed)
+    scenario = new_scenario(name, all_streams(hm.MOD_QPSK), 0x0008)
+    h = rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(h, 6))
+    scenario.data(channel_symbol(rng, h, 24, mark=True, ppdu=True))
+    return scenario, rng, h
+
+
+def short_sets_wait(seed):
+    scenario, rng, h = ingress_setup("short_sets_wait", seed)
+
+    # a marked start waits for pair 0 of a set that the next first beat cuts short, while sets of 1, a few and
+    # up to half the QR depth follow at full rate; it is taken with the old channel once the cut is at the head
+    for first_length in (1, 5, qr_unit.SQR_DEPTH // 2):
+        scenario.channel(partial_set(rayleigh(rng, 300.0, first_length), 6, 0, first_length))
+        scenario.meet(2)
+        scenario.model.hold_discard()
+        scenario.data(channel_symbol(rng, h, 16, mark=True))
+        train = set_train(rng, (1, 3, 1, 7, 50, qr_unit.SQR_DEPTH - 10))
+        scenario.channel(train)
+        scenario.data(channel_symbol(rng, h, 16))
+        scenario.drain()
+        scenario.read(hm.A_STATUS)
+        h = train.h[-N_TONE:]
+        scenario.data(channel_symbol(rng, h, 20, mark=True))
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def set_cut_running(seed):
+    scenario, rng, h = ingress_setup("set_cut_running", seed)
+
+    # a symbol swaps to a set in progress and trails it, then the next first beat cuts the set short: the tone
+    # taken in the cycle of the cut keeps its record, the later ones go without channel
+    for gap in (0, 2):
+        fresh = rayleigh(rng, 300.0)
+        scenario.channel(partial_set(fresh, 6, 0, 200))
+        scenario.data(channel_symbol(rng, fresh, 100, last=False, mark=True))
+        following = rayleigh(rng, 300.0)
+        scenario.channel(partial_set(following, 6, 0, 1), pending=gap == 0)
+        if gap:
+            scenario.idle(gap)
+        scenario.data(hm.DataBeats.select(channel_symbol(rng, fresh, 140), slice(100, 140)))
+        scenario.channel(partial_set(following, 6, 1, N_TONE - 1, last=True))
+        scenario.drain()
+        scenario.read(hm.A_STATUS)
+        scenario.data(channel_symbol(rng, following, 30, mark=True))
+        h = following
+
+    # the same with a set that ends with a wrong TLAST
+    fresh = rayleigh(rng, 300.0)
+    scenario.channel(partial_set(fresh, 6, 0, 200))
+    scenario.data(channel_symbol(rng, fresh, 60, last=False, mark=True))
+    scenario.channel(partial_set(fresh, 6, 200, 1, last=True))
+    scenario.idle(2)
+    scenario.data(hm.DataBeats.select(channel_symbol(rng, fresh, 90), slice(60, 90)))
+    scenario.drain()
+    scenario.read(hm.A_STATUS)
+
+    # a tone waits for a pair whose odd beat never comes, and the next first beat releases it without channel
+    following = rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(following, 6))
+    scenario.data(channel_symbol(rng, following, 8, mark=True))
+    fresh = rayleigh(rng, 300.0)
+    scenario.channel(partial_set(fresh, 6, 0, 11))
+    symbol = channel_symbol(rng, fresh, 40, mark=True)
+    scenario.data(hm.DataBeats.select(symbol, slice(0, 10)))
+    scenario.meet(2)
+    scenario.model.hold_discard()
+    scenario.data(hm.DataBeats.select(symbol, slice(10, 40)))
+    scenario.channel(hm.ChannelBeats.channel_set(rayleigh(rng, 300.0), 6))
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def start_inside_fresh(seed):
+    scenario, rng, h = ingress_setup("start_inside_fresh", seed)
+
+    # a marked start inside a symbol swaps to a set whose pair 0 is not written: tones 0 and 1 go without
+    # channel, and the later tones trail the writer
+    for length in (2, 20, qr_unit.SQR_DEPTH // 2):
+        fresh = rayleigh(rng, 300.0)
+        scenario.data(channel_symbol(rng, h, 40, last=False))
+        scenario.channel(partial_set(fresh, 6, 0, length))
+        scenario.data(channel_symbol(rng, fresh, length - length % 2, mark=True))
+        scenario.channel(partial_set(fresh, 6, length, N_TONE - length, last=True))
+        scenario.drain()
+        scenario.read(hm.A_STATUS)
+        scenario.data(channel_symbol(rng, fresh, 30))
+        h = fresh
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def claim_meets_swap(seed):
+    scenario, rng, h = ingress_setup("claim_meets_swap", seed)
+
+    # a set's first beat is taken one cycle before a marked start, so its claim waits in the channel slice
+    # behind the swap, and the mark takes the ready set
+    for _ in range(3):
+        ready = rayleigh(rng, 300.0)
+        scenario.channel(hm.ChannelBeats.channel_set(ready, 6))
+        scenario.data(channel_symbol(rng, h, 30, last=False))
+        scenario.sync(2)
+        closing = hm.DataBeats.select(channel_symbol(rng, h, 31), slice(30, 31))
+        scenario.data(hm.DataBeats.concat([closing, channel_symbol(rng, ready, 40, mark=True)]))
+        following = rayleigh(rng, 300.0)
+        scenario.channel(hm.ChannelBeats.channel_set(following, 6))
+        scenario.drain()
+        scenario.read(hm.A_STATUS)
+        scenario.data(channel_symbol(rng, following, 20, mark=True))
+        h = following
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
 SCENARIOS = {
     "qpsk_ppdu": qpsk_ppdu,
     "backpressure": backpressure,
@@ -592,4 +961,11 @@ SCENARIOS = {
     "idle_tables": idle_tables,
     "noise_free_all": noise_free_all,
     "ppdu_boundary": ppdu_boundary,
+    "deadline": deadline,
+    "framing_walk": framing_walk,
+    "framing_random": framing_random,
+    "short_sets_wait": short_sets_wait,
+    "set_cut_running": set_cut_running,
+    "start_inside_fresh": start_inside_fresh,
+    "claim_meets_swap": claim_meets_swap,
 }

@@ -522,9 +522,11 @@ def registers_and_errors():
     block.irq_status = 0b10101
     assert not block.irq
     block.write(hm.A_IRQ_ENABLE, 0x4)
+    assert not block.irq
+    block.write(hm.A_IRQ_ENABLE, 0x10)
     assert block.irq
-    block.write(hm.A_IRQ_STATUS, 0x4)
-    assert block.irq_status == 0b10001 and not block.irq
+    block.write(hm.A_IRQ_STATUS, 0x10)
+    assert block.irq_status == 0b00101 and not block.irq
 
 
 @test
@@ -777,8 +779,9 @@ def ppdu_boundary_events_and_counters():
 
     # the first ppdu as read during the second, the second as read during the third, the third at the end
     lines = scenario.commands
-    assert "read 140 00000001 ffffffff 0" in lines and "read 150 00000001 ffffffff 0" in lines
-    assert "read 154 00001000 ffffffff 0" in lines and "read 14c 00000000 ffffffff 0" in lines
+    assert "read 140 00000001 ffffffff 0 0" in lines and "read 150 00000001 ffffffff 0 0" in lines
+    assert "read 154 00001000 ffffffff 0 0" in lines and "read 14c 00000000 ffffffff 0 0" in lines
+    assert "read 158 00000000 00000000 0 1" in lines
     assert model.last_counters[:6] == [2, 4096 + 3000, 1, 1, 0, 0]
     assert model.counters[:6] == [2, 2 * 4096, 0, 1, 1, 1]
     assert model.last_counters[hm.C_CLIPS] == int(second.clipped.sum() + cut.clipped.sum())
@@ -786,13 +789,149 @@ def ppdu_boundary_events_and_counters():
 
 
 @test
+def deadline_bits_left_to_the_testbench():
+    rng = np.random.default_rng(24)
+    scenario = vectors.Scenario("timing")
+    scenario.write_ru([hm.ru_entry(0, True, True, 1, (1, 0, 0, 0), (1, 0, 0, 0))])
+    scenario.write(hm.A_DEADLINE, 500)
+    scenario.write(hm.A_IRQ_ENABLE, 0x1F)
+    scenario.commit()
+    scenario.data(short_symbol(rng, 3, mark=True, ppdu=True))
+    scenario.write(hm.A_DEADLINE, 0)
+    scenario.write_ru([hm.ru_entry(0, True, True, 1, (1, 0, 0, 0), (1, 0, 0, 0))])
+    scenario.commit()
+    scenario.data(short_symbol(rng, 2))
+    scenario.data(short_symbol(rng, 2, mark=True, ppdu=True))
+    assert scenario.model.symbol_deadlines == [500, 500, 0]
+    scenario.read(hm.A_IRQ_STATUS)
+    scenario.read(hm.A_IRQ_STATUS, 0x3)
+    scenario.read(hm.A_COUNT + 4 * hm.C_DEADLINE)
+    scenario.read(hm.A_COUNT + 4 * hm.C_SYMBOLS)
+    scenario.check_irq()
+    assert scenario.commands[-5:] == [
+        "read 00c 00000003 fffffff3 0 1", "read 00c 00000003 00000003 0 0", "read 118 00000000 00000000 0 1",
+        "read 100 00000001 ffffffff 0 0", "irq 1 1f"]
+    with tempfile.TemporaryDirectory() as folder:
+        path = scenario.write_files(folder)
+        assert (path / "deadlines.txt").read_text().split() == ["500", "500", "0"]
+
+
+@test
+def deadline_scenario_edges():
+    scenario = scenarios.deadline(1)
+    values = scenario.model.symbol_deadlines
+    assert values[:6] == [pkg.N_TONE - 1 + pkg.LATENCY + scenarios.STRETCH_MARGIN] * 6
+    assert values[6:] == [scenarios.EDGE_TONES - 1 + pkg.LATENCY] * 11
+    lengths = [int(line.split()[1]) for line in scenario.commands if line.startswith("data")]
+    assert lengths == [pkg.N_TONE] * 6 + [scenarios.EDGE_TONES - 1, scenarios.EDGE_TONES, scenarios.EDGE_TONES + 1, 7, 3]
+    assert sum(line.endswith(" 1") for line in scenario.commands if line.startswith("read")) == 15
+
+
+@test
+def walk_scenarios_after_framing_errors():
+    scenario = scenarios.framing_walk(1)
+    out = scenario.outputs()
+    commits = [event for event in scenario.model.events if event[0] == "commit"]
+    assert [copy for _, copy in commits] == [1, 0, 1, 0, 1, 0, 1, 0, 1, 0]
+    starts = np.flatnonzero(out.tone == 0)
+    second_table = [hm.ru_fields(value)["users"] for value in scenarios.WALK_TABLES[2]]
+    entry_one = [n for n in starts if out.users[n].tolist() == second_table[1]]
+    assert len(entry_one) >= 6 and all(out.ru_index[n] == 1 for n in entry_one)
+    assert np.diff(starts).min() == 1
+
+    for name in ("framing_walk", "framing_random"):
+        scenario = scenarios.SCENARIOS[name](1)
+        lines = scenario.commands
+        beats = hm.DataBeats.concat(scenario.data_beats)
+        position = 0
+        for n, line in enumerate(lines):
+            if line.startswith("sync") and lines[n + 1].startswith("write"):
+                assert lines[n + 1] == "write 004 00000001 f 0" and lines[n + 2].startswith("data")
+                assert lines[n - 1] == "settle 0"
+                assert not (beats.start[position] and beats.mark[position] and beats.ppdu[position])
+            elif line.startswith("sync"):
+                assert lines[n + 1].startswith("data") and lines[n + 2] == "write 004 00000001 f 0"
+            if line.startswith("data"):
+                position += int(line.split()[1])
+    gaps = np.diff(np.flatnonzero(beats.start))
+    assert (gaps == 1).sum() > 10 and len([e for e in scenario.model.events if e[0] == "commit"]) > 10
+
+
+@test
+def registered_readiness_rules():
+    rng = np.random.default_rng(25)
+    scenario = vectors.Scenario("ingress")
+    scenario.write_ru([hm.ru_entry(0, True, True, 4, (1, 2, 3, 4), (1, 1, 1, 1))])
+    scenario.commit()
+    h = scenarios.rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(h, 4))
+    model = scenario.model
+    scenario.data(short_symbol(rng, 4, mark=True, ppdu=True))
+    assert model.beat_needs == [1, 1, 3, 3]
+
+    # a start inside a symbol on a set of a few beats: tones 0 and 1 without channel, then trailing
+    open_symbol = short_symbol(rng, 6)
+    open_symbol.last[-1] = False
+    scenario.data(open_symbol)
+    fresh = scenarios.rayleigh(rng, 300.0)
+    scenario.channel(scenarios.partial_set(fresh, 4, 0, 10))
+    missing = model.counters[hm.C_MISSING]
+    out = scenario.data(short_symbol(rng, 8, mark=True))
+    assert out.no_channel.tolist() == [True, True] + [False] * 6
+    assert model.counters[hm.C_MISSING] == missing + 2 and model.status() & 0x77 in (0x40, 0x04)
+    assert model.beat_needs[-8:] == [-1, -1] + [4096 + (t | 1) for t in range(2, 8)]
+    try:
+        scenario.data(short_symbol(rng, 12))
+    except hm.ModelError:
+        pass
+    else:
+        raise AssertionError("a tone past the received beats must be refused")
+
+    # the rest of the set may follow in another call
+    model.in_symbol = False
+    scenario.channel(scenarios.partial_set(fresh, 4, 10, pkg.N_TONE - 10, last=True))
+    assert model.banks[model.active_bank].state == hm.ACTIVE and model.counters[hm.C_SETS] == 1
+
+    # a held claim: the cut counts one framing error, the mark misses, the first beat claims afterwards
+    framing = model.counters[hm.C_FRAMING]
+    scenario.channel(scenarios.partial_set(scenarios.rayleigh(rng, 300.0, 5), 4, 0, 5))
+    model.hold_discard()
+    out = scenario.data(short_symbol(rng, 4, mark=True))
+    assert not out.no_channel.any() and model.counters[hm.C_FRAMING] == framing + 2
+    assert model.beat_needs[-4] == model.channel_beats
+    first = hm.ChannelBeats(scenarios.rayleigh(rng, 300.0, 1), 4, True, True)
+    scenario.channel(first)
+    assert model.counters[hm.C_FRAMING] == framing + 2
+    assert model.banks[1 - model.active_bank].state == hm.INVALID
+
+
+@test
+def ingress_scenarios():
+    scenario = scenarios.set_cut_running(1)
+    out = scenario.outputs()
+    cut = [n for n in range(len(out)) if out.tone[n] == 100 and out.symbol[n] in (1, 3)]
+    assert [bool(out.no_channel[n]) for n in cut] == [False, True]
+    assert all(out.no_channel[n + 1] for n in cut)
+    assert out.no_channel[-40:].tolist() == [False] * 10 + [True] * 30
+    scenario = scenarios.start_inside_fresh(1)
+    out = scenario.outputs()
+    starts = [n for n in np.flatnonzero(out.tone == 0) if out.no_channel[n]]
+    assert len(starts) == 3 and all(out.no_channel[n + 1] for n in starts)
+    scenario = scenarios.short_sets_wait(1)
+    assert sum(line.startswith("meet") for line in scenario.commands) == 3
+    assert not scenario.outputs().no_channel.any()
+    scenario = scenarios.claim_meets_swap(1)
+    assert [event for event in scenario.model.events if event[0] == "missing_channel"] == []
+
+
+@test
 def control_scenarios():
     scenario = scenarios.registers(1)
     lines = scenario.commands
-    assert "read 018 00000000 ffffffff 1" in lines and "write 7fc ffffffff f 1" in lines
-    assert "read 020 00000478 ffffffff 0" in lines and "read 020 0000ef78 ffffffff 0" in lines
-    assert "write 828 11223344 7 1" in lines and "read 828 11223344 ffffffff 0" in lines
-    assert "read 004 00000001 ffffffff 0" in lines and lines[-1].startswith("irq")
+    assert "read 018 00000000 ffffffff 1 0" in lines and "write 7fc ffffffff f 1" in lines
+    assert "read 020 00000478 ffffffff 0 0" in lines and "read 020 0000ef78 ffffffff 0 0" in lines
+    assert "write 828 11223344 7 1" in lines and "read 828 11223344 ffffffff 0 0" in lines
+    assert "read 004 00000001 ffffffff 0 0" in lines and lines[-1].startswith("irq")
     scenario = scenarios.framing(1)
     model = scenario.model
     assert model.counters[:6] == [5, 13288, 1, 1, 4, 4096]

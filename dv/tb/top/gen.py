@@ -26,6 +26,7 @@ class Phase:
     regcheck: bool = False
     hard: bool = False
     throughput: bool = False
+    needs: str = "-"
 
 
 SCENARIOS = {
@@ -60,7 +61,24 @@ SCENARIOS = {
     "idle_tables": [Phase("idle_tables", ready="random")],
     "noise_free_all": [Phase("noise_free_all", hard=True, throughput=True)],
     "ppdu_boundary": [Phase("ppdu_boundary"), Phase("ppdu_boundary", ready="boundary")],
+    "deadline": [Phase("deadline", ready="stretch", needs="miss,meet,edge,overflow"), Phase("deadline", ready="long")],
+    "framing_walk": [Phase("framing_walk"), Phase("framing_walk", ready="single")],
+    "framing_random": [Phase("framing_random"), Phase("framing_random", ready="random", data_gap=2)],
+    "short_sets_wait": [Phase("short_sets_wait", needs="held_by_channel,released_by_cut,slice_full")],
+    "set_cut_running": [Phase("set_cut_running", needs="held_by_channel,released_by_cut")],
+    "start_inside_fresh": [Phase("start_inside_fresh", needs="held_by_channel"), Phase("start_inside_fresh", ready="random")],
+    "claim_meets_swap": [Phase("claim_meets_swap", needs="claim_behind_swap,slice_full")],
 }
+
+# scenarios run by each test folder that shares this testbench
+GROUPS = {
+    "top_walk": ["framing_walk", "framing_random"],
+    "top_ingress": ["short_sets_wait", "set_cut_running", "start_inside_fresh", "claim_meets_swap"],
+}
+GROUPS["top"] = [name for name in SCENARIOS if not any(name in names for names in GROUPS.values())]
+
+# groups checked under registered port readiness, whose TREADYs depend on no input of the same cycle
+REGISTERED_GROUPS = {"top", "top_walk", "top_ingress"}
 
 
 class Translation:
@@ -80,9 +98,11 @@ class Translation:
         self.drained = 0
         self.idle = 0
         self.settle = 0
+        self.settle_next = None
         self.sync_id = 0
         self.meeting = 0
         self.meeting_id = 0
+        self.meeting_sign = 1
         self.meeting_counts = {}
 
     def _lines(self, name):
@@ -95,15 +115,16 @@ class Translation:
         timing = {"gap": self.idle, "ch": 0, "data": 0, "apb": 0, "llr": self.drained, "sync": 0}
         counts = {"ch": len(self.ch_items), "data": len(self.data_items), "apb": len(self.apb_items)}
         if self.meeting:
-            timing["sync"] = self.meeting_id
+            timing["sync"] = self.meeting_sign * self.meeting_id
             counts = self.meeting_counts
             self.meeting -= 1
         for other in ("ch", "data", "apb"):
             if other != port:
                 timing[other] = counts[other]
         if port == "apb":
-            timing["gap"] += self.settle
+            timing["gap"] += self.settle if self.settle_next is None else self.settle_next
             self.settle = 0
+            self.settle_next = None
         self.idle = 0
         return timing
 
@@ -140,8 +161,8 @@ class Translation:
             self.data_items.append((timing, f"{tuser} {int(last, 16)} {tdata}"))
         self.settle = max(self.settle, SETTLE_AFTER_DATA)
 
-    def apb(self, op, address, wdata, strobe, rdata, mask, error):
-        self.apb_items.append((self._timing("apb"), f"{op} {address} {wdata} {strobe} {rdata} {mask} {error}"))
+    def apb(self, op, address, wdata, strobe, rdata, mask, error, timing="0"):
+        self.apb_items.append((self._timing("apb"), f"{op} {address} {wdata} {strobe} {rdata} {mask} {error} {timing}"))
 
     def run(self):
         for number, line in enumerate((self.folder / "apb.txt").read_text().splitlines()):
@@ -157,18 +178,21 @@ class Translation:
                 address, data, strobe, error = words[1:5]
                 self.apb("W", address, data, strobe, "0", "0", error)
             elif command == "read":
-                address, data, mask, error = words[1:5]
-                self.apb("R", address, "0", "0", data, mask, error)
+                address, data, mask, error, timing = words[1:6]
+                self.apb("R", address, "0", "0", data, mask, error, timing)
             elif command == "irq":
-                self.apb("I", "0", "0", "0", words[1], "1", "0")
+                self.apb("I", "0", words[2], "0", words[1], "1", "0")
+            elif command == "settle":
+                self.settle_next = int(words[1])
             elif command == "drain":
                 self.drained = self.emitted
                 self.settle = max(self.settle, SETTLE_AFTER_DRAIN)
             elif command == "idle":
                 self.idle += int(words[1])
-            elif command == "sync":
+            elif command in ("sync", "meet"):
                 self.meeting_id += 1
                 self.meeting = int(words[1])
+                self.meeting_sign = 1 if command == "sync" else -1
                 self.meeting_counts = {"ch": len(self.ch_items), "data": len(self.data_items),
                                        "apb": len(self.apb_items)}
             elif command == "end":
@@ -179,6 +203,11 @@ class Translation:
             raise ValueError("the command list does not use every beat of the beat files")
         if self.emitted != self.llr_count:
             raise ValueError(f"{self.emitted} data beats emit, llr_expected.hex holds {self.llr_count} beats")
+        starts = sum(1 for tuser, _, _ in self.data_lines if (int(tuser, 16) >> DU_START) & 1)
+        if len(self._lines("waits.txt")) != len(self.data_lines):
+            raise ValueError("waits.txt does not hold one line for each data beat")
+        if len(self._lines("deadlines.txt")) != starts:
+            raise ValueError(f"deadlines.txt does not hold one line for each of the {starts} symbol starts")
 
     @staticmethod
     def _write(path, items):
@@ -205,12 +234,13 @@ def model_scenarios():
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="write the top-level testbench's vectors")
-    parser.add_argument("--scenario", default="all", help="comma-separated names, or all")
+    parser.add_argument("--scenario", default="all", help="comma-separated names, or all of the group")
+    parser.add_argument("--group", default="top", choices=sorted(GROUPS))
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args(argv)
 
-    names = list(SCENARIOS) if args.scenario == "all" else args.scenario.split(",")
+    names = GROUPS[args.group] if args.scenario == "all" else args.scenario.split(",")
     unknown = [name for name in names if name not in SCENARIOS]
     if unknown:
         print(f"unknown scenarios: {', '.join(unknown)}; known: {', '.join(SCENARIOS)}")
@@ -220,7 +250,7 @@ def main(argv=None):
     (out / "model").mkdir(parents=True, exist_ok=True)
     available = model_scenarios()
     written = {}
-    lines = ["# scenario directory ready data_gap ch_gap cut overlap regcheck hard throughput"]
+    lines = ["# scenario directory ready data_gap ch_gap cut overlap regcheck hard throughput needs"]
     for name in names:
         for phase in SCENARIOS[name]:
             if phase.source not in written:
@@ -238,11 +268,14 @@ def main(argv=None):
                           f"{translation.llr_count} llr beats")
             directory = written[phase.source] or "-"
             hard = phase.hard and directory != "-"
+            needs = [word for word in phase.needs.split(",") if word != "-"]
+            if args.group in REGISTERED_GROUPS:
+                needs.append("registered")
             if hard and not (out / directory / "sent_bits.hex").exists():
                 print(f"{name}: the model wrote no sent_bits.hex for {phase.source}, so its sign check fails")
             lines.append(" ".join(str(value) for value in (
                 name, directory, phase.ready, phase.data_gap, phase.ch_gap, phase.cut, int(phase.overlap),
-                int(phase.regcheck), int(hard), int(phase.throughput))))
+                int(phase.regcheck), int(hard), int(phase.throughput), ",".join(needs) or "-")))
     (out / "run.cfg").write_text("\n".join(lines) + "\n")
     return 0
 
