@@ -6,6 +6,12 @@ and were given only the requirements and the plan. Each finding below was
 fixed in the plan. A row names its covering test once that test exists and
 passes, and says "not yet covered" until then.
 
+Rows DR-12 onward are faults found in the landed design. The change that
+registers both TREADY outputs and bounds the data wait (DR-16 and DR-17) was
+given, with the requirements and the specification, to a reviewer who had no
+part in it before its RTL was written. Its findings are DR-18 to DR-24, and
+each was fixed in the change before the RTL.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 30 22
@@ -86,13 +92,14 @@ passes, and says "not yet covered" until then.
        flip-flops and no layout size.
      - high
      - Compact child lists, unit parameters for chains and streams, and a
-       reduced layout build.
-     - not yet covered
+       reduced layout build selected by the package.
+     - ``make synth`` on the full build (flip-flops and cells by unit in the README), ``make pnr`` on the reduced build
    * - DR-11
      - A record of 53 values at 16 bits does not fit 21 macros of 39 bits.
      - low
-     - The record is 856 bits, two records per word fit 44 macros per bank.
-     - elaboration check in hsd_chstore, run by make lint and make elab
+     - The record is 792 bits, and two records per word fit 41 macros per
+       bank against a budget of 41 fixed in the package.
+     - elaboration check in hsd_chstore against the package budget, run by make lint and make elab
    * - DR-12
      - Two sets written back to back into one bank, with a mark between
        them, let a symbol use set 1 for its first tones and set 2 for the
@@ -120,3 +127,146 @@ passes, and says "not yet covered" until then.
      - Writes to the shadowed registers are refused with PSLVERR while a
        commit is pending.
      - regs testbench, top testbench scenario gain_change
+   * - DR-16
+     - The data TREADY depends in the same cycle on the data TUSER, and the
+       channel TREADY on the data TVALID and TUSER through a swap, so an
+       upstream whose TVALID follows its TREADY closes a combinational loop
+       through the block.
+     - high
+     - A two-entry register slice sits behind the channel port and every
+       channel event is decoded at its head. The data port decides its TREADY
+       one cycle ahead from the state after the current cycle's events. Both
+       TREADYs are flops ANDed with the reset.
+     - top_ingress testbench (inputs changed within a cycle must not move
+       either TREADY or the LLR TVALID), chstore testbench assertions, port-to-
+       port section of ``make synth``
+   * - DR-17
+     - A marked start waits for the set in the other bank while short channel
+       sets arrive back to back, and each new first beat claims that bank
+       again, so the data port waits as long as the sets keep coming.
+     - high
+     - A data beat refused for its record pair holds every channel claim, a set
+       cut short is discarded when the cutting first beat reaches the slice
+       head, and the wait is bounded by W = D + 8 cycles (Interface, Timing at
+       the ports).
+     - chstore testbench (short sets at full rate, every wait measured against
+       W), top_ingress scenario short_sets_wait
+   * - DR-18
+     - With readiness registered from the written count before a claim, a
+       marked start accepted in the cycle after a claim of the ready bank reads
+       pair 0 of the dropped set.
+     - high
+     - Readiness is computed from the state after the cycle's events, where a
+       claim leaves no pair written. An assertion checks that no tone is
+       accepted before its pair is written.
+     - chstore testbench (claims next to marks)
+   * - DR-19
+     - A set cut short by a first beat that claims the same bank in the same
+       cycle is discarded after the claim, which kills the new set.
+     - medium
+     - The claim wins and the new set keeps the bank, and the framing error is
+       still raised.
+     - chstore testbench (short sets cut by first beats), top_ingress scenario
+       short_sets_wait
+   * - DR-20
+     - Between symbols an unmarked start waits for pair 0 of the other bank,
+       which it never reads, so a channel source pausing after a first beat
+       holds it without bound.
+     - high
+     - From the second cycle of a wait the readiness is exact for the refused
+       beat, whose TUSER cannot change.
+     - chstore testbench (waits of every start kind), top_ingress wait check
+   * - DR-21
+     - One stall or backlog cycle during a wait clears the claim hold, so a new
+       set can claim the bank and the wait starts over.
+     - low
+     - The hold follows only from the refused beat and its pair readiness.
+     - chstore testbench
+   * - DR-22
+     - The reset gate on both TREADYs and the LLR TVALID is a path from an
+       input port to an output port.
+     - medium
+     - Kept, because no port may accept a transfer while its logic is in reset.
+       It is the only such path outside the APB interface, and the reset port
+       is not timed before placement.
+     - port-to-port section of ``make synth``
+   * - DR-23
+     - The register slice moves the channel events after the port's accepting
+       cycle, so a first beat accepted one cycle before a marked start no
+       longer claims in time, and a held one-beat set could raise two framing
+       errors.
+     - medium
+     - The specification gives every channel event in port terms, and each beat
+       raises its framing errors once.
+     - top_ingress scenario claim_meets_swap, chstore testbench
+   * - DR-24
+     - A wait bound of the QR depth plus a guessed margin can be exceeded.
+     - low
+     - W is the named sum of the stages, D + 8, and the worst wait measured is
+       D + 4 at QR depths of 41 and 301.
+     - chstore testbench
+   * - DR-25
+     - A marked start inside a symbol (a framing error) meets pair 0 of its new
+       set not yet written, and tones 0 and 1 would be detected with stale
+       records.
+     - medium
+     - Tones 0 and 1 of such a symbol are detected without channel and raise
+       the missing-channel event.
+     - top_ingress scenario start_inside_fresh, chstore testbench
+   * - DR-26
+     - Tones of a symbol cut short by a PPDU start one to three beats later,
+       with or without a commit, get another entry's user, stream and
+       constellation fields, and an assertion in the walk fires.
+     - high
+     - Entries 0 and 1 of each RU copy are kept in flip-flops beside the macro,
+       and the walk runs in the cycle after acceptance, so it finishes with a
+       table before the next commit switches it.
+     - top_walk scenarios framing_walk and framing_random, chstore testbench
+       (start spacings of 1 to 4 beats), regs testbench (head entries)
+   * - DR-27
+     - Once a deadline is set the model stops predicting the deadline counter
+       and flags, so no top-level test can fail on them.
+     - medium
+     - The testbench runs the deadline timers from the port timing and checks
+       the counter, the status and interrupt bits and ``o_irq``.
+     - top scenario deadline (misses one cycle either side of the deadline,
+       timer overflows)
+   * - DR-28
+     - The record carries 64 bits of diagonal reciprocals that nothing reads,
+       about three macros per bank.
+     - low
+     - The field is removed, and the QR and rotate units share one Newton step
+       module.
+     - sqr testbench (every record bit against the model), rotate testbench
+   * - DR-29
+     - The QR's saturating rounding wraps for sums within 2^15 of the top of
+       its input.
+     - low
+     - The sum and result are one bit wider. No tone reaches that range.
+     - sqr testbench (directed rounding cases)
+   * - DR-30
+     - Synthesis merges the equal freeze copies into one register that drives
+       about a million enables.
+     - high
+     - The copies are kept apart in synthesis.
+     - freeze section of ``make synth``
+   * - DR-31
+     - The enumerator's square of the error and its product of R and the error
+       miss the clock by 49 ps in one stage.
+     - high
+     - Partial products in one stage, summed in the next, with the enumerator
+       depth kept at 16.
+     - ``make synth SYNTH_TOP=hsd_enum SYNTH_PARAMS=LEVEL=7``, enum, tree and
+       top testbenches
+   * - DR-32
+     - One register of the LLR scale drives 144 multipliers.
+     - medium
+     - Each level has its own copy.
+     - ``make synth SYNTH_TOP=hsd_llr``, llr testbench
+   * - DR-33
+     - One merge step's placement of the moved list misses the clock by 154 ps
+       in the flat synthesis.
+     - high
+     - The comparisons of the moved list's next child are made one step early,
+       so the placement select leaves a register.
+     - ``make synth SYNTH_TOP=hsd_kbest``, kbest, tree and top testbenches

@@ -203,6 +203,7 @@ module tb;
 
   // handshake counts, updated after each edge so every waiting process sees the same values
   int ch_count;
+  int ch_settled;
   int data_count;
   int apb_count;
   int llr_count;
@@ -210,6 +211,7 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && ch_tvalid && ch_tready) ch_count <= ch_count + 1;
+    ch_settled <= ch_count;
     if (rst_n && data_tvalid && data_tready) data_count <= data_count + 1;
     if (rst_n && llr_tvalid && llr_tready) llr_count <= llr_count + 1;
     if (rst_n && ((ch_tvalid && ch_tready) || (data_tvalid && data_tready) || (llr_tvalid && llr_tready) ||
@@ -262,6 +264,7 @@ module tb;
     data_tlast = 0;
     llr_tready = 0;
     ch_count = 0;
+    ch_settled = 0;
     data_count = 0;
     apb_count = 0;
     llr_count = 0;
@@ -397,9 +400,11 @@ module tb;
 
   // counts include the handshakes of the edge just passed, so a beat can follow the one it waits for
   // without an idle cycle
-  function automatic bit turn_ready(input timing_t timing);
+  // a channel beat's events happen when it leaves the channel slice, a cycle or more after its acceptance, so
+  // the other ports wait until two cycles after it to keep the model's order of events
+  function automatic bit turn_ready(input timing_t timing, input bit channel_side = 0);
     int ch_now, data_now, llr_now;
-    ch_now   = ch_count + int'(rst_n && ch_tvalid && ch_tready);
+    ch_now   = channel_side ? ch_count + int'(rst_n && ch_tvalid && ch_tready) : ch_settled;
     data_now = data_count + int'(rst_n && data_tvalid && data_tready);
     llr_now  = llr_count + int'(rst_n && llr_tvalid && llr_tready);
     return ch_now >= timing.after_ch && data_now >= timing.after_data && apb_count >= timing.after_apb &&
@@ -409,8 +414,8 @@ module tb;
   // wait for an item's turn; returns right after a clock edge. Items of one sync id meet here, and then
   // present two cycles later (the apb setup phase one cycle later), which leaves the stall generator one
   // cycle to see sync_hold, so no output stall refuses the meeting data beat.
-  task automatic await_turn(input timing_t timing, input int extra_gap);
-    while (!turn_ready(timing) && !abort) @(posedge clk);
+  task automatic await_turn(input timing_t timing, input int extra_gap, input bit channel_side = 0);
+    while (!turn_ready(timing, channel_side) && !abort) @(posedge clk);
     repeat (timing.gap + extra_gap) begin
       if (abort) return;
       @(posedge clk);
@@ -442,10 +447,10 @@ module tb;
       item  = ch_items[i];
       extra = random_gap(phase.ch_gap);
       if (!(early && i == 0) && (item.timing.gap + extra > 0 || item.timing.sync != 0 || !turn_ready(
-              item.timing
+              item.timing, 1
           ))) begin
         ch_tvalid <= 0;
-        await_turn(item.timing, extra);
+        await_turn(item.timing, extra, 1);
         if (item.timing.sync != 0) repeat (2) @(posedge clk);
       end
       if (abort) break;
@@ -786,6 +791,7 @@ module tb;
     phase_over = 0;
     drain = 0;
     ch_count = 0;
+    ch_settled = 0;
     data_count = 0;
     apb_count = 0;
     llr_count = 0;
