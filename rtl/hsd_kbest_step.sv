@@ -44,6 +44,7 @@ module hsd_kbest_step
   // The comparisons of the next step are made here, against both lists that can lead it, so that
   // only the registered results drive the placement multiplexers there.
   if (SLOTS > 2) begin : g_ahead
+    key_t             head_key             [1:SLOTS-1];
     key_t             second_key;
     key_t             popped_key;
     key_t             advanced_key;
@@ -51,25 +52,26 @@ module hsd_kbest_step
     logic [SLOTS-1:2] before_second;
     logic [SLOTS-2:1] before_popped;
 
+    for (genvar slot = 1; slot < SLOTS; slot++) begin : g_head
+      assign head_key[slot] = order_key(
+          i_entries[slot].head.valid, i_entries[slot].head.distance, i_entries[slot].index
+      );
+    end
+
     // slot 1 leads next
     assign second_key = order_key(i_entries[1].next.valid, i_entries[1].next.distance, i_entries[1].index);
     assign popped_key = order_key(i_entries[0].next.valid, i_entries[0].next.distance, i_entries[0].index);
     assign popped_before_second = popped_key < second_key;
 
     for (genvar slot = 2; slot < SLOTS; slot++) begin : g_second
-      assign before_second[slot] = order_key(
-          i_entries[slot].head.valid, i_entries[slot].head.distance, i_entries[slot].index
-      ) < second_key;
+      assign before_second[slot] = head_key[slot] < second_key;
     end
 
     // the popped list leads next
     assign advanced_key = order_key(advanced.next.valid, advanced.next.distance, advanced.index);
 
     for (genvar slot = 1; slot < SLOTS - 1; slot++) begin : g_popped
-      key_t head_key;
-
-      assign head_key = order_key(i_entries[slot].head.valid, i_entries[slot].head.distance, i_entries[slot].index);
-      assign before_popped[slot] = head_key < advanced_key;
+      assign before_popped[slot] = head_key[slot] < advanced_key;
     end
 
     // pick by where the advanced list goes
@@ -99,11 +101,13 @@ module hsd_kbest_step
 
 `ifndef SYNTHESIS
   logic entries_sorted;
+  logic slots_monotone;
   logic ahead_exact;
   logic pop_ordered;
 
   always_comb begin
     entries_sorted = 1'b1;
+    slots_monotone = 1'b1;
     for (int slot = 1; slot < SLOTS; slot++) begin
       if (order_key(
               i_entries[slot-1].head.valid, i_entries[slot-1].head.distance, i_entries[slot-1].index
@@ -111,6 +115,7 @@ module hsd_kbest_step
               i_entries[slot].head.valid, i_entries[slot].head.distance, i_entries[slot].index
           ))
         entries_sorted = 1'b0;
+      if (i_ahead[slot] && !i_ahead[slot-1]) slots_monotone = 1'b0;
     end
   end
 
@@ -133,6 +138,7 @@ module hsd_kbest_step
 
 `ifndef FORMAL
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> entries_sorted);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> slots_monotone);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ahead_exact);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> pop_ordered);
 `endif
