@@ -1,5 +1,7 @@
 -f rtl/hsd.f
 -f dv/models.f
+dv/formal/hsd_latency_check.sv
+dv/formal/hsd_latency_bind.sv
 dv/tb/top/tb_pkg.sv
 dv/tb/top/tb_apb_master.sv
 dv/tb/top/tb_scoreboard.sv
