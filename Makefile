@@ -55,7 +55,7 @@ VECTOR_STATUS := $(TEST_DIRS:%=%/vectors.status)
 VERILATOR_STATUS := $(TEST_DIRS:%=%/verilator.status)
 FOURSTATE_STATUS := $(TEST_DIRS:%=%/fourstate.status)
 
-.PHONY: all lint test elab format format-check mutants accuracy check-tools clean FORCE test-runs
+.PHONY: all lint test elab format format-check mutants accuracy check-tools clean FORCE test-runs formal formal-runs
 
 all: lint test elab
 
@@ -110,6 +110,46 @@ mutants:
 # detection accuracy of the bit-true model against the floating-point references
 accuracy:
 	python3 -m dv.model.accuracy
+
+# proofs, each a task of a .sby file under dv/formal, run FORMAL_JOBS at a time with one solver each
+FORMAL_PROOFS := kbest:bmc enum:bmc latency:prove
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 600
+FORMAL_STATUS := $(foreach proof,$(FORMAL_PROOFS),$(BUILD)/formal/$(subst :,_,$(proof)).status)
+
+formal:
+	rm -f $(BUILD)/formal/summary.txt
+	$(MAKE) --no-print-directory -j$(FORMAL_JOBS) --output-sync=target formal-runs || echo "formal: some runs stopped early"
+	passed=0; failed=0
+	for proof in $(FORMAL_PROOFS); do
+	  name=$${proof/:/_}
+	  status=$$(cat $(BUILD)/formal/$$name.status 2>/dev/null || echo "missing")
+	  echo "$$name: $$status"
+	  if [[ $$status == pass* ]]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi
+	done
+	echo "$$passed passed, $$failed failed" | tee $(BUILD)/formal/summary.txt
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+formal-runs: $(FORMAL_STATUS)
+
+# a bounded pass names its depth, anything but PASS from sby fails
+$(FORMAL_STATUS): $(BUILD)/formal/%.status: FORCE
+	mkdir -p $(@D)
+	rm -rf $@ $(@D)/$*
+	proof=$*; file=$${proof%_*}; task=$${proof##*_}
+	mode=$$(sed -n "s/^$$task: mode //p" dv/formal/$$file.sby)
+	depth=$$(sed -n "s/^$$task: depth //p" dv/formal/$$file.sby)
+	start=$$(date +%s); rc=0
+	TMPDIR=/tmp timeout --kill-after=10 $(FORMAL_TIMEOUT) sby -f -d $(@D)/$* dv/formal/$$file.sby $$task \
+	  >$(@D)/$*.log 2>&1 </dev/null || rc=$$?
+	seconds=$$(( $$(date +%s) - start ))
+	result=$$(cat $(@D)/$*/status 2>/dev/null | cut -d' ' -f1)
+	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then status="fail (timeout after $$seconds s)"
+	elif [ "$$result" != PASS ] || [ $$rc -ne 0 ]; then status="fail ($${result:-no status}, $$seconds s)"
+	elif [ $$mode = prove ]; then status="pass (unbounded, induction depth $$depth, $$seconds s)"
+	else status="pass (bounded, depth $$depth, $$seconds s)"
+	fi
+	echo "$$status" >$@
 
 # line, branch and cover-point coverage of the Verilator runs
 .PHONY: coverage
