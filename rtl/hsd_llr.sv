@@ -436,4 +436,49 @@ module hsd_llr
   end
 `endif
 
+`ifndef SYNTHESIS
+  // llr signs follow the labels of survivor 0, carried beside the pipeline
+  logic [LLR_TKEEP_W-1:0] best_bits_nxt;
+  logic [LLR_TKEEP_W-1:0] best_bits_r   [LLR_DEPTH];
+  logic                   signs_agree;
+
+  always_comb begin
+    best_bits_nxt = '0;
+    for (int l = 0; l < N_LEVEL; l++) begin
+      int bits;
+      int index;
+      logic [BITS_AXIS_MAX-1:0] label;
+      bits  = int'(i_side.cfg[l].bits);
+      index = (int'($signed(i_survivors[0].path[l])) + (1 << bits) - 1) / 2;
+      label = GRAY_TABLE[index%PAM_MAX];
+      for (int k = 0; k < bits && k < BITS_AXIS_MAX; k++) begin
+        best_bits_nxt[int'(i_side.cfg[l].stream)*LANE_LLR+((l%2==1)?bits+k : k)] = label[bits-1-k];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      best_bits_r[0] <= best_bits_nxt;
+      for (int stage = 1; stage < LLR_DEPTH; stage++) best_bits_r[stage] <= best_bits_r[stage-1];
+    end
+  end
+
+  always_comb begin
+    signs_agree = 1'b1;
+    for (int b = 0; b < LLR_TKEEP_W; b++) begin
+      if (o_beat.keep[b] && o_beat.llr[LLR_W*b+:LLR_W] != '0 && o_beat.llr[LLR_W*b+LLR_W-1] != best_bits_r[LLR_DEPTH-1][b])
+        signs_agree = 1'b0;
+    end
+  end
+
+`ifndef FORMAL
+  a_llr_sign_best :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> signs_agree);
+`endif
+
+  // one-expression form
+  assert property (@(posedge i_clk) !i_rst_n || !o_valid || signs_agree);
+`endif
+
 endmodule

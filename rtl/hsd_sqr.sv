@@ -349,4 +349,24 @@ module hsd_sqr
   end
 `endif
 
+`ifndef SYNTHESIS
+  // the diagonal of R is real and at least 16
+  logic diagonal_positive;
+
+  always_comb begin
+    diagonal_positive = 1'b1;
+    for (int column = 0; column < N_STREAM; column++) begin
+      if (o_record.r_diag[column] < R_W'(16)) diagonal_positive = 1'b0;
+    end
+  end
+
+`ifndef FORMAL
+  a_sqr_diagonal_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> diagonal_positive);
+`endif
+
+  // one-expression form
+  assert property (@(posedge i_clk) !i_rst_n || !o_valid || diagonal_positive);
+`endif
+
 endmodule
