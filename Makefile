@@ -140,13 +140,13 @@ $(FORMAL_STATUS): $(BUILD)/formal/%.status: FORCE
 	mode=$$(sed -n "s/^$$task: mode //p" dv/formal/$$file.sby)
 	depth=$$(sed -n "s/^$$task: depth //p" dv/formal/$$file.sby)
 	start=$$(date +%s); rc=0
-	TMPDIR=/tmp timeout --kill-after=10 $(FORMAL_TIMEOUT) sby -f -d $(@D)/$* dv/formal/$$file.sby $$task \
+	(cd dv/formal && TMPDIR=/tmp timeout --kill-after=10 $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$(@D)/$* $$file.sby $$task) \
 	  >$(@D)/$*.log 2>&1 </dev/null || rc=$$?
 	seconds=$$(( $$(date +%s) - start ))
-	result=$$(cat $(@D)/$*/status 2>/dev/null | cut -d' ' -f1)
+	result=$$(cut -d' ' -f1 $(@D)/$*/status 2>/dev/null || true)
 	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then status="fail (timeout after $$seconds s)"
 	elif [ "$$result" != PASS ] || [ $$rc -ne 0 ]; then status="fail ($${result:-no status}, $$seconds s)"
-	elif [ $$mode = prove ]; then status="pass (unbounded, induction depth $$depth, $$seconds s)"
+	elif [ $$mode = prove ]; then status="pass (unbounded, $$seconds s)"
 	else status="pass (bounded, depth $$depth, $$seconds s)"
 	fi
 	echo "$$status" >$@
