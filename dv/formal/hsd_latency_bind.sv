@@ -2,7 +2,6 @@
 bind hsd_top hsd_latency_check #(
     .LATENCY(hsd_pkg::LATENCY),
     .FRONT  (hsd_pkg::INGRESS_DEPTH),
-    .DEPTH  (512),
     .ID_W   (1)
 ) u_latency_check (
     .i_clk       (i_clk),
