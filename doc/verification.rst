@@ -250,6 +250,12 @@ the first reset edge on.
    * - ``a_apb_known``
      - PSLVERR, and the read data outside the RU window, are known when
        PREADY completes a transfer
+   * - ``a_latency_exact``, ``a_latency_order``
+     - a tone whose job reaches the ingress boundary is presented at the
+       LLR port exactly while ``L`` cycles without an output stall have
+       passed since its data beat was accepted, and tones leave in the
+       order of acceptance (checker ``hsd_latency_check``, bound to
+       ``hsd_top``)
 
 The single latency value, the order of the LLR beats and the bit-true match
 with the model are checked by the scoreboard (see *Checks*).
@@ -355,6 +361,155 @@ items of the next ``N`` commands meet in one cycle instead of waiting for
 each other. A register access waits 16 cycles after data beats or a drain,
 and 400 cycles after a channel set, so that it sees the effect of the beats
 before it.
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof with SymbiYosys and prints one line per
+proof with its result, its depth or ``unbounded``, and its run time, then a
+line ``N passed, M failed``. Anything but a pass counts as a failure, which
+includes a counterexample, an undecided result, an error and a run that
+exceeds ``FORMAL_TIMEOUT`` (600 s). ``FORMAL_JOBS`` (2) proofs run at a time,
+each with one solver process. Yosys reads the sources through ``read_slang``
+with ``FORMAL`` defined, so a proof checks the one-expression form of each
+property. The concurrent form of the same property runs in simulation (see
+*Properties in simulation*). A single proof is run with, for example,
+``sby -f dv/formal/kbest.sby bmc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 20 18 20
+
+   * - proof
+     - units and configuration
+     - engine
+     - depth
+     - run time
+   * - ``kbest``
+     - ``hsd_kbest`` with ``K_BEST`` = 4 and ``LEVEL`` = 1
+     - smtbmc with Bitwuzla
+     - bounded, 23 steps
+     - 76 s
+   * - ``enum``
+     - ``hsd_enum`` with ``N_STREAM`` = 2, ``LEVEL`` = 0, ``K_BEST`` = 4 and
+       ``PAM_MAX`` = 4, walked by ``hsd_list_advance``
+     - smtbmc with Yices
+     - bounded, 19 steps
+     - 95 s
+   * - ``latency``
+     - ``hsd_timing`` and ``hsd_egress`` with the shipped freeze delay and
+       FIFO depth, segments of 2 stages (rotate, two tree levels, LLR), so
+       ``L`` = 14
+     - ABC PDR
+     - unbounded
+     - 14 s
+
+The harnesses are in ``dv/formal`` and drive the units at their ports only.
+Each starts from reset. A bounded proof ends one step after the first
+cycle in which a tone can leave the unit, because the clocked assertion is
+checked one step after the cycle it samples.
+
+K-best selection
+^^^^^^^^^^^^^^^^
+
+The checker ``hsd_kbest_check`` expands every list of a tone into its
+children, the first child and up to ``K_BEST - 1`` children of each ray
+stepped by the rule of the numerics chapter. Children are ordered by
+validity, distance, list index and position in the list (first child, then
+the toward ray, then the away ray, each in step order), which is the list
+order when every list is non-decreasing. The rank of a child is the number
+of valid children ahead of it. The proof shows that survivor ``r`` is the
+child of rank ``r`` with its distance and its path, that exactly
+``min(K_BEST, n)`` survivors are valid for ``n`` valid children, and that
+the tone leaves ``KBEST_DEPTH`` cycles after it enters. So the survivors
+are exactly the ``K_BEST`` least children in order, and none is lost or
+repeated. The proof follows one child chosen freely for the whole run,
+which covers every choice.
+
+The proof assumes that every list starts at or below the front of both
+rays, which the enumerator proof shows. Distances, increments and ``8R^2``
+are below 8 or equal to the saturation value, which keeps the solver fast
+while still covering ties, empty and exhausted lists and saturation.
+The freeze is held low and one tone is held at the input. The merge keeps
+nothing from one tone to the next, so its output depends only on the tone
+that entered ``KBEST_DEPTH`` cycles before, and the run covers that case.
+The unit testbench exercises the freeze with the concurrent form.
+
+Enumerator order
+^^^^^^^^^^^^^^^^
+
+The checker ``hsd_enum_check`` walks every child list of a tone with the
+merge's own ``hsd_list_advance``. The proof shows that the children come
+out in non-decreasing distance and that a valid list gives exactly
+``1 + n_toward + n_away`` children.
+
+The proof assumes that ``inv_r`` is within a relative ``2^-10`` of
+``1 / r_diag`` with an exponent of 4 to 22 (the numerics chapter states
+less than ``2^-11 + 2.5e-5``), or carries the no-channel code when
+``r_diag`` is 0. It limits ``r_diag`` to less than 64 and ``|z|`` to less
+than 512, which still reaches both constellation edges, the one-step
+correction and rays of every length. The level has no interference
+products. The freeze is held low and one tone is held at the input, for
+the same reason as in the merge proof. Without the ``inv_r`` assumption
+the solver finds an unsorted list in about 40 s, which shows that the
+check can fail.
+
+Latency and order
+^^^^^^^^^^^^^^^^^
+
+The harness models the ingress front as a free accept input, refused in
+reset and in the cycle after a stall, followed by three stages that never
+freeze and the boundary register on ``o_freeze_ingress``. The boundary
+drives the tag line of ``hsd_timing``, and the tag line's valid stands for
+the valid line of the datapath into ``hsd_egress``. Each tone carries a
+free mark in its tag. The checker ``hsd_latency_check`` keeps the place of
+every tone, the number of cycles without an output stall since its
+acceptance. The proof shows, for any pattern of ``i_llr_tready``, accepts
+and resets:
+
+* ``o_llr_tvalid`` is high exactly while a tone's place is ``L``, and the
+  beat carries that tone's mark, so every accepted tone leaves ``L``
+  cycles plus its stall cycles after acceptance, in order, with none lost
+  or repeated,
+* all freeze copies are equal,
+* the boundary freezes only while the slot in front of it is empty.
+
+The proof leaves out the ingress decode, readiness and channel-store read,
+the valid lines inside ``hsd_rotate``, ``hsd_tree`` and ``hsd_llr``, which
+are taken to equal the tag line's, and the deadline timers. The top-level
+testbench checks the valid lines against the tag line with
+``a_tag_aligned`` and the latency of every tone with the checker.
+
+Properties in simulation
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each checker is bound to its unit by a file in ``dv/formal`` that the
+testbench's file list includes. The concurrent forms run in Verilator and
+in the four-state simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - where
+     - test
+   * - ``a_kbest_timing``, ``a_kbest_least``
+     - ``hsd_kbest_check``, every child checked
+     - kbest
+   * - ``a_enum_children_ordered``, ``a_enum_children_complete``
+     - ``hsd_enum_check``
+     - enum
+   * - ``a_latency_exact``, ``a_latency_order``
+     - ``hsd_latency_check`` on ``hsd_top``
+     - top
+   * - ``a_llr_sign_best``: every kept, nonzero LLR is negative exactly
+       when survivor 0's label bit is 1
+     - end of ``hsd_llr``
+     - llr, top
+   * - ``a_sqr_diagonal_positive``: every ``r_diag`` of a record is at
+       least 16
+     - end of ``hsd_sqr``
+     - sqr, top
 
 Status
 ------
