@@ -112,7 +112,7 @@ accuracy:
 	python3 -m dv.model.accuracy
 
 # proofs, each a task of a .sby file under dv/formal, run FORMAL_JOBS at a time with one solver each
-FORMAL_PROOFS := kbest:bmc enum:bmc latency:prove
+FORMAL_PROOFS := kbest:bmc enum:bmc latency:prove chstore:prove
 FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 600
 FORMAL_STATUS := $(foreach proof,$(FORMAL_PROOFS),$(BUILD)/formal/$(subst :,_,$(proof)).status)

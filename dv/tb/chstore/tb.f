@@ -1,6 +1,8 @@
 rtl/hsd_pkg.sv
 rtl/hsd_ram_sp.sv
 rtl/hsd_chstore.sv
+dv/formal/hsd_chstore_check.sv
+dv/formal/hsd_chstore_bind.sv
 rtl/hsd_ru_walk.sv
 rtl/hsd_ingress_channel.sv
 rtl/hsd_ingress_data.sv
