@@ -374,7 +374,8 @@ each with one solver process. Yosys reads the sources through ``read_slang``
 with ``FORMAL`` defined, so a proof checks the one-expression form of each
 property. The concurrent form of the same property runs in simulation (see
 *Properties in simulation*). A single proof is run with, for example,
-``sby -f dv/formal/kbest.sby bmc``.
+``sby -f dv/formal/kbest.sby bmc`` in ``dv/formal``. The whole target takes
+about 95 s.
 
 .. list-table::
    :header-rows: 1
@@ -389,20 +390,25 @@ property. The concurrent form of the same property runs in simulation (see
      - ``hsd_kbest`` with ``K_BEST`` = 4 and ``LEVEL`` = 1
      - smtbmc with Bitwuzla
      - bounded, 23 steps
-     - 76 s
+     - 56 s
    * - ``enum``
      - ``hsd_enum`` with ``N_STREAM`` = 2, ``LEVEL`` = 0, ``K_BEST`` = 4 and
        ``PAM_MAX`` = 4, walked by ``hsd_list_advance``
      - smtbmc with Yices
      - bounded, 19 steps
-     - 95 s
+     - 68 s
    * - ``latency``
      - ``hsd_timing`` and ``hsd_egress`` with the shipped freeze delay and
        FIFO depth, segments of 2 stages (rotate, two tree levels, LLR), so
        ``L`` = 14
      - ABC PDR
      - unbounded
-     - 14 s
+     - 7 s
+   * - ``chstore``
+     - ``hsd_chstore`` with ``TONE_COUNT`` = 4 and ``CLAIMS_MAX`` = 2
+     - ABC PDR
+     - unbounded
+     - 30 s
 
 The harnesses are in ``dv/formal`` and drive the units at their ports only.
 Each starts from reset. A bounded proof ends one step after the first
@@ -451,7 +457,7 @@ than 512, which still reaches both constellation edges, the one-step
 correction and rays of every length. The level has no interference
 products. The freeze is held low and one tone is held at the input, for
 the same reason as in the merge proof. Without the ``inv_r`` assumption
-the solver finds an unsorted list in about 40 s, which shows that the
+the solver finds an unsorted list in under a minute, which shows that the
 check can fail.
 
 Latency and order
@@ -480,6 +486,32 @@ are taken to equal the tag line's, and the deadline timers. The top-level
 testbench checks the valid lines against the tag line with
 ``a_tag_aligned`` and the latency of every tone with the checker.
 
+Records of one set
+^^^^^^^^^^^^^^^^^^
+
+The harness drives ``hsd_chstore`` at its ports with free claims,
+discards, swap requests, reads, result takes and freezes. Records arrive as
+the QR returns them: the next tone of the set being written, or tone 0 of
+the oldest claimed set still in the QR, which also cuts the set before it
+short. Each record carries its set's claim number and its tone in two
+fields at opposite ends of the word (``r_diag[0]`` and ``inv_noise``). A
+read is one that the data port may make, of a live bank whose written count
+exceeds the pair. The proof shows that the record such a read delivers, to
+the even tone from the macro output and to the odd tone from the held half,
+is the record of that tone written by the set that owns the bank at the
+read, whole at both ends. So no tone is detected with a record of another
+set or bank, or with one pieced together from two, and the records of
+dropped or discarded sets never reach a live bank.
+
+The proof assumes what the store asserts of its surroundings: no claim in
+a swapping cycle, at most ``CLAIMS_MAX`` claims inside the QR, no read while
+two pairs wait, and no freeze in the cycle after a read. A stand-in for the
+256 x 32 macro gives a free output after every cycle without a read, as the
+simulation model gives noise. The proof does not cover the ingress, which
+decides when a read is made and which tone takes the result. Without the
+rule that drops the records of an older set, the proof fails, which shows
+that the check can fail.
+
 Properties in simulation
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -502,6 +534,10 @@ in the four-state simulator.
    * - ``a_latency_exact``, ``a_latency_order``
      - ``hsd_latency_check`` on ``hsd_top``
      - top
+   * - ``a_chstore_record_whole``
+     - ``hsd_chstore_check``, which keeps the records of each bank's set
+       by the rule of the channel store chapter
+     - chstore
    * - ``a_llr_sign_best``: every kept, nonzero LLR is negative exactly
        when survivor 0's label bit is 1
      - end of ``hsd_llr``
