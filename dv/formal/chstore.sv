@@ -3,7 +3,7 @@ module formal_chstore
 #(
     parameter  int TONE_COUNT = 4,
     parameter  int CLAIMS_MAX = 2,
-    parameter  int GEN_W      = 3,
+    parameter  int CLAIM_W    = 3,
     localparam int PAIRS      = TONE_COUNT / 2,
     localparam int PAIR_W     = $clog2(PAIRS),
     localparam int COUNT_W    = $clog2(PAIRS + 1)
@@ -23,7 +23,7 @@ module formal_chstore
     input logic              i_freeze
 );
 
-  localparam int TAG_W = GEN_W + TONE_W;
+  localparam int TAG_W = CLAIM_W + TONE_W;
 
   logic                                            started = 1'b0;
   logic                                            swap;
@@ -39,18 +39,17 @@ module formal_chstore
   record_t                                         write_record;
   record_t                                         record;
 
-  // sets in the qr, in claim order: the bank each claimed and its generation
-  logic    [               GEN_W-1:0]              claim_gen_r;
-  logic    [                     1:0][  GEN_W-1:0] owner_gen_r;
+  // sets in the qr, in claim order: the bank each claimed and its claim number
+  logic    [             CLAIM_W-1:0]              claim_count_r;
+  logic    [                     1:0][CLAIM_W-1:0] owner_claim_r;
   logic    [          CLAIMS_MAX-1:0]              queue_bank_r;
-  logic    [          CLAIMS_MAX-1:0][  GEN_W-1:0] queue_gen_r;
+  logic    [          CLAIMS_MAX-1:0][CLAIM_W-1:0] queue_claim_r;
   logic    [$clog2(CLAIMS_MAX+1)-1:0]              queue_count_r;
   logic                                            set_open_r;
   logic                                            set_bank_r;
-  logic    [               GEN_W-1:0]              set_gen_r;
+  logic    [             CLAIM_W-1:0]              set_claim_r;
   logic    [              TONE_W-1:0]              set_tone_r;
-  logic                                            write_gen_known;
-  logic    [               GEN_W-1:0]              write_gen;
+  logic    [             CLAIM_W-1:0]              write_claim;
 
   hsd_chstore #(
       .TONE_COUNT(TONE_COUNT),
@@ -83,16 +82,16 @@ module formal_chstore
   );
 
   // a record is the next tone of the open set, or tone 0 of the oldest set still waiting in the qr
-  assign write_bank = i_write_new_set ? queue_bank_r[0] : set_bank_r;
-  assign write_gen  = i_write_new_set ? queue_gen_r[0] : set_gen_r;
-  assign write_tone = i_write_new_set ? '0 : set_tone_r;
+  assign write_bank  = i_write_new_set ? queue_bank_r[0] : set_bank_r;
+  assign write_claim = i_write_new_set ? queue_claim_r[0] : set_claim_r;
+  assign write_tone  = i_write_new_set ? '0 : set_tone_r;
 
   // the record names its set and tone at both ends of the word, so a record pieced together shows
-  function automatic record_t named_record(input logic [GEN_W-1:0] gen, input logic [TONE_W-1:0] tone);
+  function automatic record_t named_record(input logic [CLAIM_W-1:0] claim, input logic [TONE_W-1:0] tone);
     record_t value;
     value = '0;
-    value.r_diag[0] = R_W'({gen, tone});
-    value.inv_noise = $bits(recip_t)'({gen, tone});
+    value.r_diag[0] = R_W'({claim, tone});
+    value.inv_noise = $bits(recip_t)'({claim, tone});
     return value;
   endfunction
 
@@ -104,34 +103,34 @@ module formal_chstore
     return value.inv_noise[TAG_W-1:0];
   endfunction
 
-  assign write_record = named_record(write_gen, write_tone);
+  assign write_record = named_record(write_claim, write_tone);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      claim_gen_r   <= '0;
+      claim_count_r   <= '0;
       queue_count_r <= '0;
       set_open_r    <= 1'b0;
     end else begin
       if (i_claim) begin
-        claim_gen_r <= claim_gen_r + 1'b1;
-        owner_gen_r[claim_bank] <= claim_gen_r;
+        claim_count_r <= claim_count_r + 1'b1;
+        owner_claim_r[claim_bank] <= claim_count_r;
       end
       if (i_write_valid && i_write_new_set) begin
         for (int slot = 0; slot < CLAIMS_MAX - 1; slot++) begin
-          queue_bank_r[slot] <= queue_bank_r[slot+1];
-          queue_gen_r[slot]  <= queue_gen_r[slot+1];
+          queue_bank_r[slot]  <= queue_bank_r[slot+1];
+          queue_claim_r[slot] <= queue_claim_r[slot+1];
         end
       end
       if (i_claim) begin
-        queue_bank_r[queue_count_r-(i_write_valid&&i_write_new_set)] <= claim_bank;
-        queue_gen_r[queue_count_r-(i_write_valid&&i_write_new_set)]  <= claim_gen_r;
+        queue_bank_r[queue_count_r-(i_write_valid&&i_write_new_set)]  <= claim_bank;
+        queue_claim_r[queue_count_r-(i_write_valid&&i_write_new_set)] <= claim_count_r;
       end
       queue_count_r <= queue_count_r + i_claim - (i_write_valid && i_write_new_set);
       if (i_write_valid) begin
-        set_open_r <= write_tone != TONE_W'(TONE_COUNT - 1);
-        set_bank_r <= write_bank;
-        set_gen_r  <= write_gen;
-        set_tone_r <= write_tone + 1'b1;
+        set_open_r  <= write_tone != TONE_W'(TONE_COUNT - 1);
+        set_bank_r  <= write_bank;
+        set_claim_r <= write_claim;
+        set_tone_r  <= write_tone + 1'b1;
       end
     end
   end
@@ -160,8 +159,8 @@ module formal_chstore
     end else begin
       read_legal_r <= read_legal;
       read_enable_r <= i_read_enable;
-      even_expected_r <= {owner_gen_r[i_read_bank], TONE_W'({i_read_pair, 1'b0})};
-      odd_expected_r <= {owner_gen_r[i_read_bank], TONE_W'({i_read_pair, 1'b1})};
+      even_expected_r <= {owner_claim_r[i_read_bank], TONE_W'({i_read_pair, 1'b0})};
+      odd_expected_r <= {owner_claim_r[i_read_bank], TONE_W'({i_read_pair, 1'b1})};
       if (read_enable_r) begin
         hold_known_r <= read_legal_r;
         hold_expected_r <= odd_expected_r;
