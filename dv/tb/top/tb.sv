@@ -400,11 +400,13 @@ module tb;
 
   // counts include the handshakes of the edge just passed, so a beat can follow the one it waits for
   // without an idle cycle
-  // a channel beat's events happen when it leaves the channel slice, a cycle or more after its acceptance, so
-  // the other ports wait until two cycles after it to keep the model's order of events
+  // a set is done when its last beat leaves the channel slice, a cycle after its acceptance, so the other
+  // ports wait until two cycles after a last beat to keep the model's order of the set count and a ppdu start
   function automatic bit turn_ready(input timing_t timing, input bit channel_side = 0);
     int ch_now, data_now, llr_now;
-    ch_now   = channel_side ? ch_count + int'(rst_n && ch_tvalid && ch_tready) : ch_settled;
+    ch_now = ch_count + int'(rst_n && ch_tvalid && ch_tready);
+    if (!channel_side && timing.after_ch > 0 && timing.after_ch <= ch_items.size())
+      if (ch_items[timing.after_ch-1].tlast) ch_now = ch_settled;
     data_now = data_count + int'(rst_n && data_tvalid && data_tready);
     llr_now  = llr_count + int'(rst_n && llr_tvalid && llr_tready);
     return ch_now >= timing.after_ch && data_now >= timing.after_data && apb_count >= timing.after_apb &&
