@@ -123,8 +123,8 @@ dropped, so only records of the set that currently owns a bank are written or
 counted there.
 
 A macro word holds the records of an even and an odd tone. Each bank is one
-RAM wrapper instance of 2,048 words of 1,712 bits, tiled onto 44 macros of
-2,048 x 39 bits, so the store uses 88 macros. Detection reads one word per
+RAM wrapper instance of 2,048 words of 1,584 bits, tiled onto 41 macros of
+2,048 x 39 bits, so the store uses 82 macros. Detection reads one word per
 pair of tones, which leaves every other cycle of a bank's single port to the
 writer. Reads take priority, and the writer holds a small buffer of
 completed pairs.

@@ -4,8 +4,8 @@ Channel store
 The channel store holds the QR records of two channel sets, one per bank,
 while detection reads one of them. Each bank is one RAM wrapper instance
 (``hsd_ram_sp``) of 2,048 words. A word holds the records of tones ``2p``
-(low half) and ``2p + 1`` (high half), 1,712 bits in all, and is tiled onto
-44 macros of 2,048 x 39 bits, so the store uses 88 macros. Elaboration fails
+(low half) and ``2p + 1`` (high half), 1,584 bits in all, and is tiled onto
+41 macros of 2,048 x 39 bits, so the store uses 82 macros. Elaboration fails
 if a pair of records no longer fits the macros that the package budgets. The
 macros have a single port, so a bank is either read or written in a cycle.
 

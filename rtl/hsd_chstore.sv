@@ -311,13 +311,14 @@ module hsd_chstore
   end
   assign o_record = result_r;
 
-  // the record pair must fit the macro tiling of the shipped build
-  if (STORE_WORD_W > STORE_MACROS_PER_BANK * MACRO_WIDTH) begin : g_tiling_check
+  // the record pair must fit the macros that the floorplan budgets
+  if (STORE_MACROS_PER_BANK > STORE_MACRO_BUDGET) begin : g_tiling_check
     $error(
-        "hsd_chstore: a word of %0d bits does not fit %0d macros of %0d bits",
+        "hsd_chstore: a word of %0d bits needs %0d macros of %0d bits per bank, the budget is %0d",
         STORE_WORD_W,
         STORE_MACROS_PER_BANK,
-        MACRO_WIDTH
+        MACRO_WIDTH,
+        STORE_MACRO_BUDGET
     );
   end
   if (TONE_COUNT % 2 != 0 || TONE_COUNT > 2 ** TONE_W || TONE_COUNT < 4) begin : g_tone_check

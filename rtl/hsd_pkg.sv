@@ -228,6 +228,8 @@ package hsd_pkg;
   localparam int STORE_DEPTH = N_TONE / 2;
   localparam int STORE_MACROS_PER_BANK =
       ((STORE_WORD_W + MACRO_WIDTH - 1) / MACRO_WIDTH) * ((STORE_DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH);
+  // floorplan budget of one bank, the record must not outgrow it
+  localparam int STORE_MACRO_BUDGET = 41;
 
   // detection fixed point, in units of the input sample lsb
   localparam int D_FRAC = 8;
