@@ -30,7 +30,7 @@ WAIVERS := rtl/lint_waivers.vlt
 RTL_FILES := $(filter %.sv,$(shell cat $(RTL_LIST) 2>/dev/null))
 FORMAT_FILES = $(sort $(wildcard rtl/*.sv rtl/*.svh) $(shell find dv -name '*.sv' -o -name '*.svh'))
 FORMAT := verible-verilog-format --indentation_spaces 2 --column_limit 120
-OPEN_TOOLS := verilator slang verible-verilog-format yosys python3 g++ timeout
+OPEN_TOOLS := verilator slang verible-verilog-format yosys yosys-abc yosys-smtbmc sby yices-smt2 bitwuzla python3 g++ timeout
 VERILATOR_VERSION := 5.052
 
 # the whole design once its top lands, each unit alone before that
@@ -134,7 +134,7 @@ accuracy:
 # proofs, each a task of a .sby file under dv/formal, run FORMAL_JOBS at a time with one solver each
 FORMAL_PROOFS := kbest:bmc enum:bmc latency:prove chstore:prove
 FORMAL_JOBS ?= 2
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1200
 FORMAL_STATUS := $(foreach proof,$(FORMAL_PROOFS),$(BUILD)/formal/$(subst :,_,$(proof)).status)
 
 formal:

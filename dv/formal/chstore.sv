@@ -28,6 +28,10 @@ module formal_chstore
   logic                                            started = 1'b0;
   logic                                            swap;
   logic                                            swap_ready;
+  logic                                            active_next;
+  logic    [                     1:0]              live_next;
+  logic    [                     1:0][COUNT_W-1:0] pairs_next;
+  logic                                            backlog_next;
   logic                                            claim_bank;
   logic                                            active_bank;
   logic    [                     1:0]              bank_live;
@@ -61,17 +65,20 @@ module formal_chstore
       .i_discard      (i_discard),
       .i_swap_request (i_swap_request),
       .o_swap         (swap),
-      .o_swap_ready   (swap_ready),
       .o_claim_bank   (claim_bank),
       .o_active_bank  (active_bank),
       .o_bank_live    (bank_live),
       .o_pairs_written(pairs_written),
       .o_bank_state   (bank_state),
+      .o_active_next  (active_next),
+      .o_live_next    (live_next),
+      .o_pairs_next   (pairs_next),
       .i_write_valid  (i_write_valid),
       .i_write_bank   (write_bank),
       .i_write_tone   (write_tone),
       .i_write_record (write_record),
       .o_write_backlog(write_backlog),
+      .o_backlog_next (backlog_next),
       .i_read_enable  (i_read_enable),
       .i_read_bank    (i_read_bank),
       .i_read_pair    (i_read_pair),
@@ -80,6 +87,9 @@ module formal_chstore
       .i_freeze       (i_freeze),
       .o_record       (record)
   );
+
+  // a marked start swaps when the other bank holds a set
+  assign swap_ready = bank_live[!active_bank];
 
   // a record is the next tone of the open set, or tone 0 of the oldest set still waiting in the qr
   assign write_bank  = i_write_new_set ? queue_bank_r[0] : set_bank_r;
