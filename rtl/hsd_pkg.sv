@@ -1,14 +1,19 @@
 package hsd_pkg;
 
-  // shipped build
+  // build sizes, the reduced set only for layout
+`ifdef HSD_REDUCED_BUILD
+  localparam int N_RX = 2;
+  localparam int N_STREAM = 2;
+  localparam int K_BEST = 4;
+  localparam int N_TONE = 256;
+  localparam int PAM_MAX = 4;
+`else
   localparam int N_RX = 4;
   localparam int N_STREAM = 4;
   localparam int K_BEST = 16;
   localparam int N_TONE = 4096;
   localparam int PAM_MAX = 64;
-
-  // reduced layout build, kept for reference by the layout config:
-  // N_RX 2, N_STREAM 2, K_BEST 4, N_TONE 256, PAM_MAX 4 (16-QAM)
+`endif
 
   localparam int N_LEVEL = 2 * N_STREAM;
   localparam int TONE_W = $clog2(N_TONE);
@@ -113,8 +118,9 @@ package hsd_pkg;
   };
 
   // per-axis gray label of PAM index i (0 = most negative symbol), b0 is the msb
-  // of the low bits_per_axis bits, which holds for every constellation
-  localparam logic [BITS_AXIS_MAX-1:0] GRAY_TABLE[PAM_MAX] = '{
+  // of the low bits_per_axis bits, which holds for every constellation. The table
+  // keeps all 64 labels at every build size, and a smaller build reads its prefix.
+  localparam logic [5:0] GRAY_TABLE[64] = '{
       6'd0,
       6'd1,
       6'd3,

@@ -1,15 +1,26 @@
 import math
+import os
 import re
 from pathlib import Path
 
 import numpy as np
 
-# shipped build
-N_RX = 4
-N_STREAM = 4
-K_BEST = 16
-N_TONE = 4096
-PAM_MAX = 64
+# build sizes, the reduced set where HSD_REDUCED_BUILD is set as in the RTL
+REDUCED_BUILD = os.environ.get("HSD_REDUCED_BUILD", "") not in ("", "0")
+if REDUCED_BUILD:
+    N_RX = 2
+    N_STREAM = 2
+    K_BEST = 4
+    N_TONE = 256
+    PAM_MAX = 4
+else:
+    N_RX = 4
+    N_STREAM = 4
+    K_BEST = 16
+    N_TONE = 4096
+    PAM_MAX = 64
+TONE_W = (N_TONE - 1).bit_length()
+BITS_AXIS_MAX = (PAM_MAX - 1).bit_length()
 N_LEVEL = 2 * N_STREAM
 N_OFFDIAG = N_STREAM * (N_STREAM - 1) // 2
 
@@ -29,7 +40,7 @@ DU_PPDU = 3
 DU_PHASE = 4
 DU_SLOPE = DU_PHASE + PHASE_W
 DATA_TUSER_W = DU_SLOPE + SLOPE_W
-LANE_LLR = 12
+LANE_LLR = 2 * BITS_AXIS_MAX
 LLR_TDATA_W = N_STREAM * LANE_LLR * LLR_W
 LLR_TKEEP_W = LLR_TDATA_W // 8
 SYMCNT_W = 16
@@ -38,13 +49,13 @@ RU_ENTRIES = 256
 
 # llr tuser fields
 LU_TONE = 0
-LU_SYMBOL = 12
-LU_USER = 28
-LU_LANE_VALID = 60
-LU_RU_IDX = 64
-LU_PPDU = 72
-LU_NO_CHANNEL = 73
-LLR_TUSER_W = 74
+LU_SYMBOL = LU_TONE + TONE_W
+LU_USER = LU_SYMBOL + SYMCNT_W
+LU_LANE_VALID = LU_USER + N_STREAM * USER_W
+LU_RU_IDX = LU_LANE_VALID + N_STREAM
+LU_PPDU = LU_RU_IDX + (RU_ENTRIES - 1).bit_length()
+LU_NO_CHANNEL = LU_PPDU + 1
+LLR_TUSER_W = LU_NO_CHANNEL + 1
 
 # record formats
 R_W = 16
@@ -108,7 +119,7 @@ def symbol_energy(modulation):
 # tables computed from their definitions, checked against the package by the self-test
 KMOD_TABLE = [int(round(2**KMOD_FRAC / math.sqrt(symbol_energy(m)))) for m in range(8)]
 IKMOD_TABLE = [int(round(2**IKMOD_FRAC * math.sqrt(symbol_energy(m)))) for m in range(8)]
-GRAY_TABLE = [i ^ (i >> 1) for i in range(PAM_MAX)]
+GRAY_TABLE = [i ^ (i >> 1) for i in range(64)]
 BITS_RE = np.array([bits_per_axis(m, False) for m in range(8)], dtype=np.int64)
 BITS_IM = np.array([bits_per_axis(m, True) for m in range(8)], dtype=np.int64)
 KMOD_NP = np.array(KMOD_TABLE, dtype=np.int64)
@@ -180,7 +191,7 @@ def repo_root():
 
 def read_package(path=None):
     path = Path(path) if path else repo_root() / "rtl" / "hsd_pkg.sv"
-    text = path.read_text()
+    text = _select_build(path.read_text())
     params = {}
     for name, expr in re.findall(r"localparam\s+int\s+(\w+)\s*=\s*([^;]+);", text):
         params[name] = expr.strip()
@@ -188,6 +199,12 @@ def read_package(path=None):
     for name, body in re.findall(r"localparam\s+logic\s*\[[^\]]*\]\s*(\w+)\s*\[[^\]]*\]\s*=\s*'\{([^}]*)\}", text):
         tables[name] = [int(v) for v in re.findall(r"\d+'d(\d+)", body)]
     return params, tables
+
+
+def _select_build(text):
+    # keep the branch of the build-size ifdef that the RTL compiles
+    pattern = re.compile(r"`ifdef\s+HSD_REDUCED_BUILD\b(.*?)`else\b(.*?)`endif", re.S)
+    return pattern.sub(lambda m: m.group(1) if REDUCED_BUILD else m.group(2), text)
 
 
 def eval_package_int(params, name, _depth=0):
