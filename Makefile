@@ -21,7 +21,7 @@ SHELL := bash
 .DELETE_ON_ERROR:
 .SILENT:
 
-include tools/tools.mk
+include tools/tools.mk $(filter-out tools/tools.mk,$(sort $(wildcard tools/*.mk)))
 
 RTL_LIST := rtl/hsd.f
 MODEL_LIST := dv/models.f
@@ -55,7 +55,7 @@ VECTOR_STATUS := $(TEST_DIRS:%=%/vectors.status)
 VERILATOR_STATUS := $(TEST_DIRS:%=%/verilator.status)
 FOURSTATE_STATUS := $(TEST_DIRS:%=%/fourstate.status)
 
-.PHONY: all lint test elab format format-check mutants accuracy check-tools clean FORCE test-runs
+.PHONY: all lint test elab format format-check mutants accuracy check-tools clean FORCE test-runs pnr
 
 all: lint test elab
 
@@ -195,6 +195,77 @@ $(FOURSTATE_STATUS): $(BUILD)/test/%/fourstate.status: $(BUILD)/test/%/vectors.s
 	rm -f $@
 	if [ "$$(cat $<)" != pass ]; then cat $< >$@; exit 0; fi
 	$(call classify_run,$(call fourstate_run,dv/tb/$*/tb.f,$(SEED)) +vecdir=$(@D),$(@D)/fourstate)
+
+# layout of the reduced build with syn/config.mk, from an empty folder, then the
+# equivalence of the routed netlist and two gate-level runs of the synthesized one
+PNR_BUILD := $(BUILD)/pnr
+PNR_STAGE_PATH := asap7/hsd_reduced/base
+PNR_RESULTS := $(PNR_BUILD)/results/$(PNR_STAGE_PATH)
+PNR_REPORTS := $(PNR_BUILD)/reports/$(PNR_STAGE_PATH)
+PNR_LOGS := $(PNR_BUILD)/logs/$(PNR_STAGE_PATH)
+PNR_OBJECTS := $(PNR_BUILD)/objects/$(PNR_STAGE_PATH)
+REDUCED_LIST := rtl/hsd_reduced.f
+GATES := $(PNR_BUILD)/gates
+GATE_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_TOP_SCENARIO := registers
+
+.PHONY: pnr pnr-layout pnr-equivalence pnr-gates
+
+pnr:
+	status=0
+	$(MAKE) --no-print-directory pnr-layout || status=1
+	$(MAKE) --no-print-directory pnr-equivalence || status=1
+	$(MAKE) --no-print-directory pnr-gates || status=1
+	exit $$status
+
+pnr-layout:
+	[ -n "$${FLOW_HOME:-}" ] || { echo "pnr: FAILED, FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_BUILD)
+	mkdir -p $(PNR_RESULTS) $(PNR_REPORTS) $(PNR_LOGS)
+	start=$$(date +%s)
+	if ! $(pnr_synthesis) >$(PNR_BUILD)/synthesis.log 2>&1; then
+	  tail -20 $(PNR_BUILD)/synthesis.log; echo "pnr: FAILED in synthesis"; exit 1
+	fi
+	grep -E '^(cells|registers|area|worst slack) ' $(PNR_BUILD)/synthesis.log | sed 's/^/synthesis /'
+	cp syn/hsd.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	if ! $(PNR_FLOW) -o $(abspath $(PNR_RESULTS))/1_2_yosys.v -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc finish \
+	  >$(PNR_BUILD)/flow.log 2>&1; then
+	  tail -20 $(PNR_BUILD)/flow.log; echo "pnr: FAILED in the layout flow"; exit 1
+	fi
+	python3 syn/pnr_report.py --reports $(PNR_REPORTS) --logs $(PNR_LOGS) --wall $$(($$(date +%s) - start)) \
+	  | tee $(PNR_BUILD)/summary.txt
+
+pnr-equivalence:
+	if [ ! -f $(PNR_RESULTS)/6_final.v ]; then echo "equivalence: FAILED, no routed netlist"; exit 1; fi
+	if verdict=$$($(pnr_equivalence)); then
+	  echo "equivalence: passed, $$verdict"
+	else
+	  echo "equivalence: FAILED, $${verdict:-no verdict}"; exit 1
+	fi
+
+# the synthesized netlist with the kit's cell models, from x, in the four-state simulator
+pnr-gates:
+	if [ ! -f $(PNR_RESULTS)/1_2_yosys.v ]; then echo "gates: FAILED, no synthesized netlist"; exit 1; fi
+	rm -rf $(GATES)
+	mkdir -p $(GATES)
+	printf '%s\n' +define+HSD_REDUCED_BUILD rtl/hsd_pkg.sv $(PNR_RESULTS)/1_2_yosys.v $(GATE_MODELS) \
+	  $$(cat $(MODEL_LIST)) >$(GATES)/netlist.f
+	{ cat $(GATES)/netlist.f; echo dv/tb/gate_reset/tb.sv; } >$(GATES)/reset.f
+	{ cat $(GATES)/netlist.f; grep -v -e '^-f ' dv/tb/top/tb.f; } >$(GATES)/top.f
+	failed=0
+	$(call classify_run,$(call gate_run,$(GATES)/reset.f,$(SEED)),$(GATES)/reset)
+	echo "gates reset from x: $$(cat $(GATES)/reset.status)"
+	[ "$$(cat $(GATES)/reset.status)" = pass ] || failed=1
+	if HSD_REDUCED_BUILD=1 python3 dv/tb/top/gen.py --scenario $(GATE_TOP_SCENARIO) --out $(GATES)/top \
+	  >$(GATES)/top.vectors.log 2>&1; then
+	  $(call classify_run,$(call gate_run,$(GATES)/top.f,$(SEED)) +vecdir=$(GATES)/top,$(GATES)/top)
+	else
+	  echo vectors-error >$(GATES)/top.status
+	fi
+	echo "gates top-level $(GATE_TOP_SCENARIO): $$(cat $(GATES)/top.status)"
+	[ "$$(cat $(GATES)/top.status)" = pass ] || failed=1
+	exit $$failed
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,39 @@
+HSD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export DESIGN_NAME = hsd_top
+export DESIGN_NICKNAME = hsd_reduced
+export PLATFORM = asap7
+
+# reduced build of the same rtl
+export VERILOG_FILES = $(addprefix $(HSD_ROOT)/,$(filter %.sv,$(shell cat $(HSD_ROOT)/rtl/hsd.f)))
+export VERILOG_DEFINES = -D HSD_REDUCED_BUILD
+export SDC_FILE = $(HSD_ROOT)/syn/hsd.sdc
+
+# The derotation and reciprocal square root tables (30,720 and 4,608 bits) are
+# constants built in logic, so the limit is raised above them. Every RAM goes to
+# macros through the wrapper.
+export SYNTH_MEMORY_MAX_BITS = 32768
+
+# channel store and ru table macros
+HSD_MACROS = fakeram7_256x32 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(HSD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(HSD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
+
+# timing repair
+export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 0
+
+# per-corner signoff figures for the report reader
+export POST_FINAL_REPORT_TCL = $(HSD_ROOT)/syn/pnr_signoff.tcl

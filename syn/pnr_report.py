@@ -1,0 +1,101 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+
+def parse_signoff(path):
+    slacks = {}
+    figures = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 6 and words[0] in ("setup", "hold") and words[2] == "worst" and words[4] == "total":
+            slacks[(words[0], words[1])] = (float(words[3]), float(words[5]))
+        elif len(words) == 5 and words[:2] == ["nets", "routed"] and words[3] == "unrouted":
+            figures["routed"] = int(words[2])
+            figures["unrouted"] = int(words[4])
+        elif len(words) == 7 and words[0] == "cells" and words[2] == "area" and words[4] == "die":
+            figures["cells"] = int(words[1])
+            figures["area"] = float(words[3])
+            figures["die"] = (float(words[5]), float(words[6]))
+        elif line.strip():
+            raise ValueError(f"{path}: unparsed line: {line}")
+    return slacks, figures
+
+
+def count_drc(path):
+    # the router writes one "violation type" header per marker
+    return len(re.findall(r"^\s*violation type:", path.read_text(), re.M))
+
+
+def elapsed_seconds(log_dir):
+    total = 0.0
+    pattern = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
+    for log in sorted(log_dir.glob("*.log")):
+        for match in pattern.finditer(log.read_text(errors="replace")):
+            hours, minutes, seconds = match.groups()
+            total += int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
+    return total
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--reports", type=Path, required=True)
+    parser.add_argument("--logs", type=Path, required=True)
+    parser.add_argument("--wall", type=float, help="wall time of the whole run in seconds")
+    args = parser.parse_args()
+
+    failures = []
+    signoff = args.reports / "6_signoff.rpt"
+    drc = args.reports / "5_route_drc.rpt"
+    for path in (signoff, drc):
+        if not path.is_file():
+            print(f"pnr: FAILED, {path} is missing")
+            return 1
+    try:
+        slacks, figures = parse_signoff(signoff)
+    except ValueError as error:
+        print(f"pnr: FAILED, {error}")
+        return 1
+    for key in ("routed", "unrouted", "cells", "area"):
+        if key not in figures:
+            failures.append(f"{signoff.name} has no {key} figure")
+
+    print(f"{'check':<7}{'corner':<8}{'worst (ps)':>12}{'total (ps)':>14}")
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            if (check, corner) not in slacks:
+                failures.append(f"no {check} slack at {corner}")
+                continue
+            worst, total = slacks[(check, corner)]
+            print(f"{check:<7}{corner:<8}{worst:>12.2f}{total:>14.2f}")
+            if worst < 0 or total < 0:
+                failures.append(f"negative {check} slack at {corner}")
+
+    violations = count_drc(drc)
+    print(f"router DRC violations: {violations}")
+    if violations:
+        failures.append(f"{violations} router DRC violations")
+    if figures.get("routed", 0) == 0:
+        failures.append("no routed net")
+    if figures.get("unrouted", 1):
+        failures.append(f"{figures.get('unrouted', 'unknown')} unrouted nets")
+    if "cells" in figures:
+        width, height = figures["die"]
+        print(f"cells: {figures['cells']}, cell area: {figures['area']:.1f} um2, die: {width:.1f} x {height:.1f} um")
+    print(f"nets routed: {figures.get('routed')}, unrouted: {figures.get('unrouted')}")
+    print(f"layout steps: {elapsed_seconds(args.logs) / 60:.1f} min" + (f", whole run: {args.wall / 60:.1f} min" if args.wall else ""))
+
+    if failures:
+        for failure in failures:
+            print(f"pnr: FAILED, {failure}")
+        return 1
+    print("pnr: passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
