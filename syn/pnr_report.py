@@ -28,7 +28,11 @@ def parse_signoff(path):
 
 def count_drc(path):
     # the router writes one "violation type" header per marker
-    return len(re.findall(r"^\s*violation type:", path.read_text(), re.M))
+    text = path.read_text()
+    markers = len(re.findall(r"^\s*violation type:", text, re.M))
+    if markers == 0 and text.strip():
+        raise ValueError(f"{path}: no marker found in a report that is not empty")
+    return markers
 
 
 def elapsed_seconds(log_dir):
@@ -75,7 +79,11 @@ def main():
             if worst < 0 or total < 0:
                 failures.append(f"negative {check} slack at {corner}")
 
-    violations = count_drc(drc)
+    try:
+        violations = count_drc(drc)
+    except ValueError as error:
+        print(f"pnr: FAILED, {error}")
+        return 1
     print(f"router DRC violations: {violations}")
     if violations:
         failures.append(f"{violations} router DRC violations")
@@ -85,7 +93,7 @@ def main():
         failures.append(f"{figures.get('unrouted', 'unknown')} unrouted nets")
     if "cells" in figures:
         width, height = figures["die"]
-        print(f"cells: {figures['cells']}, cell area: {figures['area']:.1f} um2, die: {width:.1f} x {height:.1f} um")
+        print(f"cells without fill and taps: {figures['cells']}, cell area: {figures['area']:.1f} um2, die: {width:.1f} x {height:.1f} um")
     print(f"nets routed: {figures.get('routed')}, unrouted: {figures.get('unrouted')}")
     print(f"layout steps: {elapsed_seconds(args.logs) / 60:.1f} min" + (f", whole run: {args.wall / 60:.1f} min" if args.wall else ""))
 
