@@ -34,6 +34,8 @@ gatesyn ref --top "$DESIGN_NAME" --ignore-assertions "${libs[@]}" --findings "$w
   echo "hints: ['$(realpath "$stages")']"
   echo "threads: ${NUM_CORES:-2}"
   echo "budget_wall_s: 3600"
+  # a shared machine: end with no answer rather than be killed for memory
+  echo "budget_rss_gb: ${EQCHECK_RSS_GB:-10}"
   echo "report_json: report.json"
   echo "log_file: eqcheck.log"
 } >"$work/job.yaml"
