@@ -31,6 +31,9 @@ gatesyn ref --top "$DESIGN_NAME" --ignore-assertions "${libs[@]}" --findings "$w
   echo "golden_x: dont_care"
   echo "coarse_cells: true"
   echo "clock: ['i_clk']"
+  # registers that the reset sets pair only from the reset on
+  echo "reset: {i_rst_n: 0}"
+  echo "reset_cycles: 2"
   echo "hints: ['$(realpath "$stages")']"
   echo "threads: ${NUM_CORES:-2}"
   echo "budget_wall_s: 3600"
