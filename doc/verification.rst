@@ -475,7 +475,9 @@ file starts with six timing fields.
 The command list is replayed in order. A command's first item waits until
 every item of the earlier commands on the other ports has completed, so the
 model's order of events is kept, while the beats of one command follow each
-other at full rate. ``drain`` makes later commands wait for every LLR beat
+other at full rate. An item that waits for the last beat of a channel set
+starts two cycles after that beat is accepted, because the set is done only
+when the beat leaves the channel register slice. ``drain`` makes later commands wait for every LLR beat
 so far, ``idle N`` adds ``N`` idle cycles, and ``sync N`` lets the first
 items of the next ``N`` commands meet in one cycle instead of waiting for
 each other. A register access waits 16 cycles after data beats or a drain,
@@ -547,7 +549,7 @@ Formal proofs
 proof with its result, its depth or ``unbounded``, and its run time, then a
 line ``N passed, M failed``. Anything but a pass counts as a failure, which
 includes a counterexample, an undecided result, an error and a run that
-exceeds ``FORMAL_TIMEOUT`` (600 s). ``FORMAL_JOBS`` (2) proofs run at a time,
+exceeds ``FORMAL_TIMEOUT`` (1,200 s). ``FORMAL_JOBS`` (2) proofs run at a time,
 each with one solver process. Yosys reads the sources through ``read_slang``
 with ``FORMAL`` defined, so a proof checks the one-expression form of each
 property. The concurrent form of the same property runs in simulation (see
