@@ -62,8 +62,8 @@ report_cell_usage > $out_dir/cells.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_checks -path_count 20 > $out_dir/paths.rpt
 
-# Ports are split into the APB group and the rest. The reset port has no
-# input delay, so it starts no timed path and appears in neither group.
+# Ports are split into the APB group and the rest. The reset port is left
+# out: its gate on the stream outputs, PREADY and the interrupt is by design.
 set apb_inputs [list]
 set other_inputs [list]
 foreach port [all_inputs] {

@@ -404,7 +404,7 @@ def main():
     # port to port
     out.append("")
     out.append("paths from an input port to an output port:")
-    out.append(f"  not timed: {' '.join(untimed) or 'none'} (no input delay, so their paths are not listed)")
+    out.append(f"  left out: {' '.join(untimed) or 'none'} (the reset port, which gates the stream outputs by design)")
     port_paths = [(item, False) for item in other_ports] + [(item, True) for item in apb_ports]
     if not port_paths:
         out.append("  none")
