@@ -11,7 +11,12 @@ PACKAGE = os.environ.get("HSD_PKG", os.path.join(HERE, "..", "..", "..", "rtl", 
 
 def package_value(name):
     with open(PACKAGE) as handle:
-        match = re.search(r"localparam int %s = (\d+);" % name, handle.read())
+        text = handle.read()
+    # the shipped sizes, unless the reduced build is asked for as in the model
+    reduced = os.environ.get("HSD_REDUCED_BUILD", "") not in ("", "0")
+    text = re.sub(r"`ifdef\s+HSD_REDUCED_BUILD\b(.*?)`else\b(.*?)`endif",
+                  lambda m: m.group(1) if reduced else m.group(2), text, flags=re.S)
+    match = re.search(r"localparam int %s = (\d+);" % name, text)
     if not match:
         raise SystemExit(f"{name} not found in {PACKAGE}")
     return int(match.group(1))

@@ -8,8 +8,8 @@ four streams, with one fixed latency of 322 cycles.
 
 ```
  channel port -> hsd_ingress -> hsd_sqr -> hsd_chstore (bank written)
-                                               |
- data port ---> hsd_ingress -------------> (bank read)
+ (register slice)                              |
+ data port ---> hsd_ingress -------------> hsd_chstore (bank read)
                      |                         |
                      |                    hsd_rotate
                      |                         |
@@ -21,12 +21,12 @@ four streams, with one fixed latency of 322 cycles.
 
 ## Features
 
-- AXI4-Stream channel-estimate, data and LLR ports, APB4 registers, one
-  interrupt
+- AXI4-Stream channel-estimate, data and LLR ports whose TREADY and TVALID
+  outputs come from registers, APB4 registers, one interrupt
 - sorted MMSE QR by complex Givens rotations, one tone per clock, 118 cycles
   deep
 - ping-pong channel store in single-port macros, two records per word, with
-  detection trailing the QR's writes after a swap
+  detection trailing the QR's writes after a swap and a bounded data wait
 - K-best search with Schnorr-Euchner child lists in compact form and a
   pipelined 16-step merge per level
 - max-log LLRs scaled by the noise variance and a gain register, 802.11
@@ -36,35 +36,45 @@ four streams, with one fixed latency of 322 cycles.
 
 The specification is in `doc/` (reStructuredText). `doc/interface.rst` gives
 the ports and registers, `doc/numerics.rst` the arithmetic, and
-`doc/verification.rst` the test plan. The register header is
-`sw/hsd_regs.h`.
+`doc/verification.rst` the test plan and the formal proofs. The register
+header is `sw/hsd_regs.h`.
 
 ## Layout
 
 | folder | content |
 | --- | --- |
-| `rtl/` | SystemVerilog RTL, file list `rtl/hsd.f` |
+| `rtl/` | SystemVerilog RTL, file lists `rtl/hsd.f` (shipped build) and `rtl/hsd_reduced.f` (layout build) |
 | `dv/tb/` | unit and top-level testbenches |
+| `dv/formal/` | proof harnesses and their SymbiYosys files |
 | `dv/model/` | bit-true NumPy reference model and floating-point references |
 | `dv/models/` | simulation models of the SRAM macros |
 | `dv/mutants/` | mutant table and scripts |
 | `dv/gen/` | generators of the constant tables in `rtl/` |
 | `doc/` | specification |
+| `syn/` | timing constraints and the layout settings |
 | `sw/` | register header |
-| `tools/` | tool-specific make include, see `tools/README.rst` |
+| `tools/` | tool-specific make include and scripts, see `tools/README.rst` |
 
 ## Running
 
 The test command is
 
-    make lint test elab coverage mutants
+    make lint test elab coverage formal mutants
 
-It needs Verilator, slang, Verible, Python 3 with NumPy, and the simulator
-and synthesis tools listed in `tools/README.rst`. `.ci/run` installs the
-Python packages and runs the same command. `make mutants` plants each row
-of `dv/mutants/table.tsv` (deliberate test bugs) in a copy of `rtl/` and runs
-the named test against it. `make accuracy` runs the detection accuracy
-measurement on the reference model.
+It needs Verilator, slang, Verible, SymbiYosys with its solvers, Python 3
+with NumPy, and the simulator and synthesis tools listed in
+`tools/README.rst`. `.ci/run` installs the Python packages and runs the same
+command. `make mutants` plants each row of `dv/mutants/table.tsv` (deliberate
+test bugs) in a copy of `rtl/` and runs the named test against it.
+
+Three targets run outside CI. `make accuracy` runs 20,000 tones per
+constellation through the RTL in Verilator and compares every LLR beat with
+the model bit for bit (about 15 minutes, most of it the model's SNR search).
+`make synth` synthesizes the shipped build, or one unit with
+`SYNTH_TOP=NAME`. `make pnr` places and routes the reduced build (2 receive
+chains, 2 streams, K = 4, 256 tones, up to 16-QAM), which the package selects
+with `HSD_REDUCED_BUILD`, because the shipped build is far above the size the
+layout flow takes in one piece.
 
 ## Measured results
 
@@ -74,45 +84,88 @@ measurement on the reference model.
 | 4,096-tone 4x4 symbols with TREADY high | 4,096 + 322 cycles | 4,096 + L | `test` (top) |
 | QR depth, every tone | 118 cycles | at most 300 | `test` (sqr) |
 | QR accuracy, R against NumPy on the same column order, 1,018 channels with condition number up to 100 | worst -74.4 dB, mean -82.7 dB | below -50 dB | `test` (sqr) |
-| data stall after a swap to a set in progress, behind a 300-cycle QR | 303 cycles | about the QR depth | `test` (chstore) |
-| 16-QAM BER at 21.92 dB, where exhaustive max-log gives 9.91e-4 | 1.18e-3 | at most 1.6e-3 | `accuracy` |
-| 64-QAM BER at 28.96 dB against float K-best 9.96e-4 | 1.00e-3 | within 10 percent | `accuracy` |
-| 1024-QAM BER at 42.37 dB against float K-best 9.86e-4 | 9.73e-4 | within 10 percent | `accuracy` |
+| data wait behind a channel set, QR depth D | worst D + 4 at D = 41 and 301, bound W = D + 8 | about the QR depth | `test` (chstore) |
+| 16-QAM BER at 21.92 dB, where exhaustive max-log gives 9.91e-4 | RTL 1.178e-3 (model 1.178e-3) | at most 1.6e-3 | `accuracy` |
+| 64-QAM BER at 28.96 dB against float K-best 9.96e-4 | RTL 1.004e-3 (model 1.004e-3) | within 10 percent | `accuracy` |
+| 1024-QAM BER at 42.37 dB against float K-best 9.86e-4 | RTL 9.725e-4 (model 9.725e-4) | within 10 percent | `accuracy` |
+| full build at the ASAP7 slow corner, 1,876 ps | worst setup slack +76 ps by the synthesis layout estimate | 533 MHz | `synth` |
+| full build size | 5.53 million cells, 1.16 million flip-flops, 1.08 mm2 with 82 + 4 macros | about 1.2 million flip-flops planned | `synth` |
+| paths from an input port to an output port | APB only (PADDR to PSLVERR, PENABLE to PREADY), besides the reset gate | stream outputs from registers | `synth` |
+| layout of the reduced build at 533 MHz, slow and fast corners | setup +32.0 and +635.8 ps, hold +39.1 and +14.6 ps, no router DRC violation, no unrouted net, 454,828 cells on 455 x 455 um | no negative slack, no violation | `pnr` (layout step, see known issues) |
 
-The accuracy figures come from the bit-true model over 20,000 tones each. The
-RTL matches the model bit for bit on every top-level scenario, but the
-20,000-tone accuracy runs have not been made through the RTL.
+The accuracy figures come from the RTL run over 20,000 tones each, with the
+model's beside them, and every LLR beat of those runs matched the model.
 
-Of the 30 mutants, 28 are caught by their tests and two survive as waived,
-each with its reason in the table (`mutants`). Line and branch coverage of
-the RTL over all Verilator runs is 99.9 and 98.7 percent after the exclusions
-in `dv/coverage/exclusions.txt`, and 97.1 and 97.5 percent before them
-(`coverage`).
+Flip-flops of the full build by unit (`synth`):
+
+| unit | flip-flops |
+| --- | --- |
+| hsd_tree (8 levels of hsd_enum and hsd_kbest, and the level delay lines) | 913,443 |
+| hsd_sqr | 171,281 |
+| hsd_timing | 24,229 |
+| hsd_llr | 19,953 |
+| hsd_rotate | 18,519 |
+| hsd_chstore | 8,814 |
+| hsd_egress | 3,072 |
+| hsd_ingress | 2,382 |
+| hsd_regs | 919 |
+
+@@COVERAGE_MUTANTS@@
+
+`make formal` proves four properties with SymbiYosys, each also written as a
+concurrent assertion that the simulations run (see *Verification*, *Formal
+proofs*):
+
+| proof | configuration | depth | run time |
+| --- | --- | --- | --- |
+| K-selection returns exactly the K least children, in order | hsd_kbest, K = 4 | bounded, 23 cycles | 56 s |
+| every child list comes out complete and in non-decreasing distance | hsd_enum with hsd_list_advance, 2 streams, K = 4, PAM 4 | bounded, 19 cycles | 68 s |
+| every accepted tone leaves exactly L non-stall cycles later, in order, under any stall pattern | hsd_timing and hsd_egress, shipped freeze delay and FIFO, segments of 2 stages | unbounded | 7 s |
+| a tone gets the whole record of its bank's current set | hsd_chstore, 4 tones | unbounded | 29 s |
 
 ## Known issues
 
-- Synthesis of the full build (`make synth`), layout of the reduced build
-  (`make pnr`), the formal proofs and their SVA runs, and the netlist checks
-  are not built yet.
-- No test reaches the saturation branches of the QR's roundings
-  (`hsd_sqr_round`, `hsd_sqr_merge`), the distance clamps of the enumerator
-  or the positive saturation of the derotated sample, and none shows them
-  unreachable. Two cover points of the top-level testbench (a swap refusing a
-  channel beat, a data beat held by the channel port) and two RTL cover
-  properties (a one-beat channel set, the walk reaching entry 255) are not
-  hit.
-- The RU walk can give wrong RU fields to the tones of a symbol cut short by
-  framing errors when two PPDU starts that both apply a commit arrive within
-  two beats, or when a table whose entry 1 starts at tone 0 is followed by
-  another PPDU start within about three beats. An assertion in the walk fires
-  in the second case.
-- A marked symbol waits for the set in the other bank, and each new first
-  beat of a channel set replaces that set, so channel sets shorter than the
-  QR depth sent back to back can hold the data port indefinitely.
-- The path from the data port's TUSER through the data TREADY to the channel
-  TREADY is combinational, as the specification requires, and has not been
-  timed.
-- The tree holds about 0.77 million flip-flops at the earlier widths by the
-  designers' synthesis estimate, more than the 0.5 million planned.
-- The reciprocal square root in the rotate unit repeats the QR's unit with a
-  freeze enable added.
+- The equivalence check of the routed reduced netlist has given no answer
+  (one run ended undecided after 33 minutes, a second was stopped), so
+  `make pnr` fails, and release 1.0 is not stated.
+- The layout figures were measured on the reduced build before the record
+  change, the registered port readiness and the RU walk change were merged;
+  `make pnr` has not been rerun on this version.
+- The reference model supports the shipped sizes only (26 of its 37
+  self-tests fail with `HSD_REDUCED_BUILD=1`), so the synthesized reduced
+  netlist runs only the register scenario and the reset check, and no
+  detection test.
+- At the reduced sizes, `hsd_rotate_setup` indexes the per-stream
+  modulation with the 2-bit permutation width, which can point past the two
+  streams, and Verilator reports two width warnings in `hsd_llr` (reduced
+  build only).
+- The channel store's macro enables and addresses are each driven by one
+  register (41 macros a bank). Synthesis meets the clock by its layout
+  estimate, which buffers them, but with ideal wires the path misses by
+  2,673 ps, and the full build has no layout. Register copies per group of
+  macros would remove the risk.
+- The tree holds 0.91 million flip-flops against the 0.5 million planned
+  (the QR holds 0.17 million against 0.5 million, and the total of 1.16
+  million is within the 1.2 million planned).
+- The K-selection and enumerator proofs are bounded (23 and 19 cycles) over
+  narrowed value ranges, the latency proof runs on two-stage segments (L = 14)
+  with the valid lines inside the rotate, tree and LLR units taken equal to the
+  tag line, and the channel-store proof covers the store's ports only, at 4
+  tones. The data wait bound W is measured, not proved.
+- The top-level wait check cannot exclude cycles in which two record pairs
+  wait to be written, since they are not visible at the ports. A channel
+  source that pauses inside a set delays the data beats that need that set,
+  so W holds while the set arrives at one beat per cycle.
+- `make accuracy` takes about 15 minutes and does not run in CI.
+- Verilator 5.052 never counts the taken side of an `if` whose body is a
+  `return`, so both clamps of the enumerator's distance saturation are
+  reached by the enum testbench but excluded from branch coverage with that
+  reason. The saturation of the derotated sample is unreachable for any tone
+  and excluded with its bound.
+- The enumerator's interference sum adds four products in one stage (one
+  carry chain after carry-save reduction) before the stage that adds the two
+  halves, which meets the clock but reads the rule of one wide add per stage
+  loosely.
+- The merge step meets the clock alone only when synthesis keeps margin (the
+  synthesis target builds for 92 percent of the period). Its list advance
+  (a 41-bit add and the placement) is now the limiting path of a merge step.
