@@ -555,7 +555,7 @@ with ``FORMAL`` defined, so a proof checks the one-expression form of each
 property. The concurrent form of the same property runs in simulation (see
 *Properties in simulation*). A single proof is run with, for example,
 ``sby -f dv/formal/kbest.sby bmc`` in ``dv/formal``. The whole target takes
-about 95 s.
+about 9 minutes, most of it the enumerator proof.
 
 .. list-table::
    :header-rows: 1
@@ -570,25 +570,25 @@ about 95 s.
      - ``hsd_kbest`` with ``K_BEST`` = 4 and ``LEVEL`` = 1
      - smtbmc with Bitwuzla
      - bounded, 23 steps
-     - 56 s
+     - 37 s
    * - ``enum``
      - ``hsd_enum`` with ``N_STREAM`` = 2, ``LEVEL`` = 0, ``K_BEST`` = 4 and
        ``PAM_MAX`` = 4, walked by ``hsd_list_advance``
      - smtbmc with Yices
      - bounded, 19 steps
-     - 68 s
+     - 510 s
    * - ``latency``
      - ``hsd_timing`` and ``hsd_egress`` with the shipped freeze delay and
        FIFO depth, segments of 2 stages (rotate, two tree levels, LLR), so
        ``L`` = 14
      - ABC PDR
      - unbounded
-     - 7 s
+     - 8 s
    * - ``chstore``
      - ``hsd_chstore`` with ``TONE_COUNT`` = 4 and ``CLAIMS_MAX`` = 2
      - ABC PDR
      - unbounded
-     - 30 s
+     - 18 s
 
 The harnesses are in ``dv/formal`` and drive the units at their ports only.
 Each starts from reset. A bounded proof ends one step after the first

@@ -110,7 +110,14 @@ Flip-flops of the full build by unit (`synth`):
 | hsd_ingress | 2,382 |
 | hsd_regs | 919 |
 
-@@COVERAGE_MUTANTS@@
+Line and branch coverage of the RTL over all Verilator runs is 99.5 and
+100.0 percent after the exclusions in `dv/coverage/exclusions.txt`, each with
+its reason, and 92.5 and 97.5 percent per instance before them. Every cover
+point of the testbenches (63) and of the RTL (21) is hit (`coverage`).
+Of the 30 mutants in `dv/mutants/table.tsv` (deliberate test bugs), 28 are
+caught by their tests and two survive as waived, each with its reason in the
+table. Six rows whose lines were rewritten left the table, and six more were
+drawn in their place (`mutants`).
 
 `make formal` proves four properties with SymbiYosys, each also written as a
 concurrent assertion that the simulations run (see *Verification*, *Formal
@@ -118,10 +125,10 @@ proofs*):
 
 | proof | configuration | depth | run time |
 | --- | --- | --- | --- |
-| K-selection returns exactly the K least children, in order | hsd_kbest, K = 4 | bounded, 23 cycles | 56 s |
-| every child list comes out complete and in non-decreasing distance | hsd_enum with hsd_list_advance, 2 streams, K = 4, PAM 4 | bounded, 19 cycles | 68 s |
-| every accepted tone leaves exactly L non-stall cycles later, in order, under any stall pattern | hsd_timing and hsd_egress, shipped freeze delay and FIFO, segments of 2 stages | unbounded | 7 s |
-| a tone gets the whole record of its bank's current set | hsd_chstore, 4 tones | unbounded | 29 s |
+| K-selection returns exactly the K least children, in order | hsd_kbest, K = 4 | bounded, 23 cycles | 37 s |
+| every child list comes out complete and in non-decreasing distance | hsd_enum with hsd_list_advance, 2 streams, K = 4, PAM 4 | bounded, 19 cycles | 510 s |
+| every accepted tone leaves exactly L non-stall cycles later, in order, under any stall pattern | hsd_timing and hsd_egress, shipped freeze delay and FIFO, segments of 2 stages | unbounded | 8 s |
+| a tone gets the whole record of its bank's current set | hsd_chstore, 4 tones | unbounded | 18 s |
 
 ## Known issues
 
