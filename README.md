@@ -164,6 +164,8 @@ proofs*):
   source that pauses inside a set delays the data beats that need that set,
   so W holds while the set arrives at one beat per cycle.
 - `make accuracy` takes about 15 minutes and does not run in CI.
+- `.ci/run` took 42 minutes on this machine, above the half-hour aim, most
+  of it the coverage rebuild of every testbench and the enumerator proof.
 - Verilator 5.052 never counts the taken side of an `if` whose body is a
   `return`, so both clamps of the enumerator's distance saturation are
   reached by the enum testbench but excluded from branch coverage with that
