@@ -1,9 +1,10 @@
 # tests run by make test, each a folder under dv/tb (TESTS += NAME adds one)
-TESTS := sqr rotate llr egress chstore regs enum kbest tree top top_walk top_ingress
+TESTS := sqr rotate llr egress chstore regs enum kbest tree top top_walk top_ingress top_reduced
 
 # reference model self-tests, each a command
-MODEL_TESTS := model
+MODEL_TESTS := model model_reduced
 model_command := python3 dv/model/test_model.py
+model_reduced_command := HSD_REDUCED_BUILD=1 python3 dv/model/test_model.py
 
 # failing tests that stay in the suite, each listed with its reason in the README's known issues
 KNOWN_ISSUES :=
@@ -295,7 +296,7 @@ REDUCED_LIST := rtl/hsd_reduced.f
 GATES := $(PNR_BUILD)/gates
 GATE_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_TOP_SCENARIO := registers
+GATE_TOP_SCENARIO := reduced_ppdu
 
 .PHONY: pnr pnr-layout pnr-equivalence pnr-gates
 

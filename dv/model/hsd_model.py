@@ -20,9 +20,11 @@ from dv.model.pkg import (
     LU_SYMBOL,
     LU_TONE,
     LU_USER,
+    BITS_AXIS_MAX,
     N_RX,
     N_STREAM,
     N_TONE,
+    PAM_MAX,
     RU_ENTRIES,
     SYMCNT_W,
 )
@@ -71,12 +73,17 @@ class ModelError(Exception):
 
 
 # ru entries
-def ru_entry(first_tone, active=True, last=False, streams=4, users=(0, 0, 0, 0), modulation=(1, 1, 1, 1)):
+def ru_entry(first_tone, active=True, last=False, streams=N_STREAM, users=(0,) * N_STREAM, modulation=(1,) * N_STREAM):
     value = (first_tone & 0xFFF) | (int(active) << 12) | (int(last) << 13) | (((streams - 1) & 3) << 14)
     for t in range(N_STREAM):
         value |= (users[t] & 0xFF) << (16 + 8 * t)
         value |= (modulation[t] & 7) << (48 + 3 * t)
     return value
+
+
+def build_modulations():
+    """Constellation codes whose axes fit PAM_MAX of the build."""
+    return [code for code in range(8) if bits_per_axis(code, False) <= BITS_AXIS_MAX]
 
 
 def ru_fields(value):
@@ -117,8 +124,8 @@ class ChannelBeats:
         for r in range(N_RX):
             for c in range(N_STREAM):
                 re, im = (int(v) & 0xFFF for v in self.h[index, r, c])
-                value |= (re | (im << 12)) << (24 * (4 * r + c))
-        return value | ((int(self.nv[index]) & 0xFFFF) << 384)
+                value |= (re | (im << 12)) << (24 * (N_STREAM * r + c))
+        return value | ((int(self.nv[index]) & 0xFFFF) << (24 * N_RX * N_STREAM))
 
     def tuser(self, index):
         return int(self.first[index])
@@ -511,7 +518,12 @@ class Block:
         high = self.ru_ram[self.active_ru][2 * n + 1]
         if low is None or high is None:
             raise ModelError(f"the RU walk reads entry {n}, which was never written")
-        return ru_fields(low | (high << 32))
+        fields = ru_fields(low | (high << 32))
+        if fields["active"] and max(fields["modulation"]) not in build_modulations():
+            raise ModelError(f"RU entry {n} names constellation {max(fields['modulation'])}, beyond PAM_MAX = {PAM_MAX} of the build")
+        if fields["active"] and fields["streams"] > N_STREAM:
+            raise ModelError(f"RU entry {n} names {fields['streams']} streams, the build has {N_STREAM}")
+        return fields
 
     def data(self, beats):
         """Accepts data beats and returns the LLR beats they produce, in order."""

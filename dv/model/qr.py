@@ -2,11 +2,16 @@ import math
 
 import numpy as np
 
-from dv.model.pkg import N_RX, N_STREAM, bl, rnd, sat, vbl, vrnd, vsat
+from dv.model.pkg import N_OFFDIAG, N_RX, N_STREAM, bl, rnd, sat, vbl, vrnd, vsat
 from dv.model.record import Records, offdiag_index
 
 ELEMENT_W = 18
 SQR_DEPTH = 118
+
+# two receive chains take G1a and then G3 with n01 in place of n03
+if N_RX not in (2, 4):
+    raise ImportError(f"the QR schedule is defined for 2 or 4 receive chains, not {N_RX}")
+FOUR_ROWS = N_RX == 4
 
 
 def _seed(i):
@@ -54,7 +59,7 @@ def inv_noise_recip(y_nv, t_nv):
 
 # one tone on python ints, written for clarity
 def qr_tone(h, nv):
-    """h: 4x4 nested list of (re, im) ints, h[r][c]. Returns the record fields and the overflow flag."""
+    """h: N_RX x N_STREAM nested list of (re, im) ints, h[r][c]. Returns the record fields and the overflow flag."""
     overflow = False
     nv_eff = max(int(nv), 1)
     y_nv, s_nv, t_nv = rsqrt(nv_eff, 18)
@@ -75,7 +80,7 @@ def qr_tone(h, nv):
             out.append(clamped)
         return (out[0], out[1]), (out[2], out[3])
 
-    # row: 4 matrix positions then 4 qh columns, each (re, im)
+    # row: matrix positions then qh columns, each (re, im)
     stored = []
     for r in range(N_RX):
         row = [(16 * h[r][c][0], 16 * h[r][c][1]) for c in range(N_STREAM)]
@@ -102,12 +107,16 @@ def qr_tone(h, nv):
 
         a = [row[k] for row in stored]
         m = [x[0] ** 2 + x[1] ** 2 for x in a]
-        n01, n23 = m[0] + m[1], m[2] + m[3]
-        n03 = n01 + n23
-        n04 = n03 + noise
+        n01 = m[0] + m[1]
         y01, s01, t01 = rsqrt(n01, 38)
-        y23, s23, t23 = rsqrt(n23, 38)
-        y03, s03, t03 = rsqrt(n03, 38)
+        if FOUR_ROWS:
+            n23 = m[2] + m[3]
+            n03 = n01 + n23
+            y23, s23, t23 = rsqrt(n23, 38)
+            y03, s03, t03 = rsqrt(n03, 38)
+        else:
+            n03, s03, t03 = n01, s01, t01
+        n04 = n03 + noise
         y04, s04, t04 = rsqrt(n04, 38)
 
         identity = ((65536, 0), (0, 0))
@@ -115,11 +124,11 @@ def qr_tone(h, nv):
             g1a = (tuple(rnd(v * y01, 20 - t01) for v in a[0]), tuple(rnd(v * y01, 20 - t01) for v in a[1]))
         else:
             g1a = identity
-        if n23:
+        if FOUR_ROWS and n23:
             g1b = (tuple(rnd(v * y23, 20 - t23) for v in a[2]), tuple(rnd(v * y23, 20 - t23) for v in a[3]))
         else:
             g1b = identity
-        if n03:
+        if FOUR_ROWS and n03:
             g2 = ((rnd(s01 * y03, 19 + t01 - t03), 0), (rnd(s23 * y03, 19 + t23 - t03), 0))
         else:
             g2 = identity
@@ -130,9 +139,11 @@ def qr_tone(h, nv):
         columns = [c for c in range(N_STREAM + N_RX) if c != k]
         for column in columns:
             rows[0][column], rows[1][column] = rotate(*g1a, rows[0][column], rows[1][column])
-            rows[2][column], rows[3][column] = rotate(*g1b, rows[2][column], rows[3][column])
-        for column in columns:
-            rows[0][column], rows[2][column] = rotate(*g2, rows[0][column], rows[2][column])
+            if FOUR_ROWS:
+                rows[2][column], rows[3][column] = rotate(*g1b, rows[2][column], rows[3][column])
+        if FOUR_ROWS:
+            for column in columns:
+                rows[0][column], rows[2][column] = rotate(*g2, rows[0][column], rows[2][column])
         for column in columns:
             rows[0][column], noise_row[column] = rotate(*g3, rows[0][column], noise_row[column])
         for row in rows[1:] + [noise_row]:
@@ -155,7 +166,7 @@ def qr_tone(h, nv):
         overflow |= clamped != rounded
         return clamped
 
-    r_off = [[0, 0] for _ in range(6)]
+    r_off = [[0, 0] for _ in range(N_OFFDIAG)]
     for i in range(N_STREAM):
         for j in range(i + 1, N_STREAM):
             r_off[offdiag_index(i, j)] = [narrow(finished[i][j][0]), narrow(finished[i][j][1])]
@@ -171,7 +182,7 @@ def qr_tone(h, nv):
 
 
 def qr_tones(h, nv):
-    """Scalar QR over T tones. h: (T, 4, 4, 2) ints, nv: (T,). Returns Records and overflow flags."""
+    """Scalar QR over T tones. h: (T, N_RX, N_STREAM, 2) ints, nv: (T,). Returns Records and overflow flags."""
     h = np.asarray(h, dtype=np.int64)
     out = [qr_tone(h[t].tolist(), int(nv[t])) for t in range(h.shape[0])]
     records = Records(*(np.array([o[name] for o in out]) for name in Records.FIELDS))
@@ -200,7 +211,7 @@ def _vrotate(c, s, x, y):
 
 
 def qr(h, nv):
-    """Sorted MMSE QR of T tones. h: (T, 4, 4, 2) ints h[t, r, c], nv: (T,). Returns Records and overflow."""
+    """Sorted MMSE QR of T tones. h: (T, N_RX, N_STREAM, 2) ints h[t, r, c], nv: (T,). Returns Records and overflow."""
     h = np.asarray(h, dtype=np.int64)
     tones = h.shape[0]
     nv_eff = np.maximum(np.asarray(nv, dtype=np.int64), 1)
@@ -239,12 +250,15 @@ def qr(h, nv):
         a = stored[:, :, k, :]
         m = (a * a).sum(axis=2)
         n01 = m[:, 0] + m[:, 1]
-        n23 = m[:, 2] + m[:, 3]
-        n03 = n01 + n23
-        n04 = n03 + noise
         y01, s01, t01 = vrsqrt(n01, 38)
-        y23, s23, t23 = vrsqrt(n23, 38)
-        y03, s03, t03 = vrsqrt(n03, 38)
+        if FOUR_ROWS:
+            n23 = m[:, 2] + m[:, 3]
+            n03 = n01 + n23
+            y23, s23, t23 = vrsqrt(n23, 38)
+            y03, s03, t03 = vrsqrt(n03, 38)
+        else:
+            n03, s03, t03 = n01, s01, t01
+        n04 = n03 + noise
         y04, s04, t04 = vrsqrt(n04, 38)
 
         def coefficient(element, y, t):
@@ -255,10 +269,6 @@ def qr(h, nv):
 
         g1a_c = np.where((n01 > 0)[:, None], coefficient(a[:, 0], y01, t01), identity)
         g1a_s = np.where((n01 > 0)[:, None], coefficient(a[:, 1], y01, t01), zero)
-        g1b_c = np.where((n23 > 0)[:, None], coefficient(a[:, 2], y23, t23), identity)
-        g1b_s = np.where((n23 > 0)[:, None], coefficient(a[:, 3], y23, t23), zero)
-        g2_c = np.where((n03 > 0)[:, None], real(vrnd(s01 * y03, 19 + t01 - t03)), identity)
-        g2_s = np.where((n03 > 0)[:, None], real(vrnd(s23 * y03, 19 + t23 - t03)), zero)
         g3_c = real(vrnd(s03 * y04, 19 + t03 - t04))
         g3_s = real(vrnd(s_nv * y04, 23 + t_nv - t04))
 
@@ -267,13 +277,20 @@ def qr(h, nv):
         noise_row = np.zeros((tones, width, 2), dtype=np.int64)
         x, y, f1 = _vrotate(g1a_c, g1a_s, rows[:, 0, columns], rows[:, 1, columns])
         rows[:, 0, columns], rows[:, 1, columns] = x, y
-        x, y, f2 = _vrotate(g1b_c, g1b_s, rows[:, 2, columns], rows[:, 3, columns])
-        rows[:, 2, columns], rows[:, 3, columns] = x, y
-        x, y, f3 = _vrotate(g2_c, g2_s, rows[:, 0, columns], rows[:, 2, columns])
-        rows[:, 0, columns], rows[:, 2, columns] = x, y
+        overflow |= f1
+        if FOUR_ROWS:
+            g1b_c = np.where((n23 > 0)[:, None], coefficient(a[:, 2], y23, t23), identity)
+            g1b_s = np.where((n23 > 0)[:, None], coefficient(a[:, 3], y23, t23), zero)
+            g2_c = np.where((n03 > 0)[:, None], real(vrnd(s01 * y03, 19 + t01 - t03)), identity)
+            g2_s = np.where((n03 > 0)[:, None], real(vrnd(s23 * y03, 19 + t23 - t03)), zero)
+            x, y, f2 = _vrotate(g1b_c, g1b_s, rows[:, 2, columns], rows[:, 3, columns])
+            rows[:, 2, columns], rows[:, 3, columns] = x, y
+            x, y, f3 = _vrotate(g2_c, g2_s, rows[:, 0, columns], rows[:, 2, columns])
+            rows[:, 0, columns], rows[:, 2, columns] = x, y
+            overflow |= f2 | f3
         x, y, f4 = _vrotate(g3_c, g3_s, rows[:, 0, columns], noise_row[:, columns])
         rows[:, 0, columns], noise_row[:, columns] = x, y
-        overflow |= f1 | f2 | f3 | f4
+        overflow |= f4
         rows[:, :, k] = 0
         noise_row[:, k] = 0
 
@@ -289,7 +306,7 @@ def qr(h, nv):
         clamped, flag = vsat(vrnd(value, 2), 16)
         return clamped, flag.reshape(tones, -1).any(axis=1)
 
-    r_off = np.zeros((tones, 6, 2), dtype=np.int64)
+    r_off = np.zeros((tones, N_OFFDIAG, 2), dtype=np.int64)
     for i in range(N_STREAM):
         for j in range(i + 1, N_STREAM):
             value, flag = narrow(finished[:, i, j])

@@ -3,14 +3,14 @@ import numpy as np
 from dv.model import float_ref
 from dv.model import qr as qr_unit
 from dv.model import hsd_model as hm
-from dv.model.pkg import LATENCY, N_TONE, ROT_COS, ROT_SIN
+from dv.model.pkg import LANE_LLR, LATENCY, N_RX, N_STREAM, N_TONE, ROT_COS, ROT_SIN
 from dv.model.rotate import rotation_index
 from dv.model.vectors import Scenario
 
 SKIPPED = np.zeros(N_TONE, dtype=bool)
 SKIPPED[:6] = True
 SKIPPED[-5:] = True
-SKIPPED[2047:2050] = True
+SKIPPED[N_TONE // 2 - 1 : N_TONE // 2 + 2] = True
 SKIPPED[np.arange(100, N_TONE, 256)] = True
 
 # tone 0 carries LLRs, so output-side events can land on a PPDU-start tone
@@ -25,7 +25,8 @@ def to_ints(values):
 
 
 def rayleigh(rng, scale, tones=N_TONE):
-    h = (rng.standard_normal((tones, 4, 4)) + 1j * rng.standard_normal((tones, 4, 4))) * scale / np.sqrt(2)
+    shape = (tones, N_RX, N_STREAM)
+    h = (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) * scale / np.sqrt(2)
     return to_ints(h)
 
 
@@ -34,18 +35,19 @@ def complex_of(ints):
 
 
 def transmit(rng, modulation, streams, tones=N_TONE):
-    """Normalized transmit vectors (T, 4), zero on streams a tone does not use, and their label bits (T, 4, 12)."""
-    modulation = np.broadcast_to(np.asarray(modulation), (tones, 4))
+    """Normalized transmit vectors (T, N_STREAM), zero on streams a tone does not use, and their label bits
+    (T, N_STREAM, LANE_LLR)."""
+    modulation = np.broadcast_to(np.asarray(modulation), (tones, N_STREAM))
     streams = np.broadcast_to(np.asarray(streams), (tones,))
-    x = np.zeros((tones, 4), dtype=complex)
-    bits = np.zeros((tones, 4, 12), dtype=np.int64)
+    x = np.zeros((tones, N_STREAM), dtype=complex)
+    bits = np.zeros((tones, N_STREAM, LANE_LLR), dtype=np.int64)
     for code in np.unique(modulation):
         points, labels = float_ref.stream_points(int(code))
-        index = rng.integers(0, len(points), size=(tones, 4))
+        index = rng.integers(0, len(points), size=(tones, N_STREAM))
         here = modulation == code
         x = np.where(here, points[index], x)
         bits[..., : labels.shape[1]] = np.where(here[..., None], labels[index], bits[..., : labels.shape[1]])
-    used = np.arange(4)[None, :] < streams[:, None]
+    used = np.arange(N_STREAM)[None, :] < streams[:, None]
     return np.where(used, x, 0), np.where(used[..., None], bits, 0)
 
 
@@ -67,7 +69,7 @@ def received(rng, h, x, noise_std=0.0, phase=0, slope=0):
 def tone_config(scenario, ppdu_start=False, tones=N_TONE):
     """Per-tone modulation and stream count of the RU copy that the next symbol will use."""
     model = scenario.model
-    modulation = np.zeros((tones, 4), dtype=np.int64)
+    modulation = np.zeros((tones, N_STREAM), dtype=np.int64)
     streams = np.ones(tones, dtype=np.int64)
     pointer = 0
     copy = 1 - model.active_ru if model.commit_pending and ppdu_start else model.active_ru
@@ -97,16 +99,16 @@ def register_checks(scenario):
 
 def clean_channel(rng, gain=1100.0, tones=N_TONE):
     """One coefficient per row and column with a random phase, so noise-free decoding is exact at every size."""
-    h = np.zeros((tones, 4, 4), dtype=complex)
-    order = np.argsort(rng.random((tones, 4)), axis=1)
-    phase = np.exp(2j * np.pi * rng.random((tones, 4)))
-    h[np.arange(tones)[:, None], np.arange(4)[None, :], order] = gain * phase
+    h = np.zeros((tones, N_RX, N_STREAM), dtype=complex)
+    order = np.argsort(rng.random((tones, N_RX)), axis=1)
+    phase = np.exp(2j * np.pi * rng.random((tones, N_RX)))
+    h[np.arange(tones)[:, None], np.arange(N_RX)[None, :], order] = gain * phase
     return to_ints(h)
 
 
 def unitary_channel(rng, low, high, tones=N_TONE):
     """A scaled random unitary matrix per tone: every stream mixed into every chain, condition number 1."""
-    draws = rng.standard_normal((tones, 4, 4)) + 1j * rng.standard_normal((tones, 4, 4))
+    draws = rng.standard_normal((tones, N_RX, N_STREAM)) + 1j * rng.standard_normal((tones, N_RX, N_STREAM))
     q, _ = np.linalg.qr(draws)
     return to_ints(q * rng.uniform(low, high, size=(tones, 1, 1)))
 
@@ -136,7 +138,7 @@ def ppdu(scenario, rng, h, nv, symbols, noise, phases=None, first_mark=True):
 
 
 def all_streams(code, users=(1, 2, 3, 4)):
-    return [hm.ru_entry(0, True, True, 4, users, (code,) * 4)]
+    return [hm.ru_entry(0, True, True, N_STREAM, users[:N_STREAM], (code,) * N_STREAM)]
 
 
 # scenarios of the test plan
@@ -942,6 +944,36 @@ def claim_meets_swap(seed):
     return scenario
 
 
+# two streams of QPSK and 16-QAM over RUs of a 256-tone symbol, the layout build's top-level check
+def reduced_ppdu(seed):
+    rng = np.random.default_rng(seed)
+    scenario = Scenario("reduced_ppdu")
+    for address in (hm.A_ID, hm.A_LATENCY, hm.A_STATUS):
+        scenario.read(address)
+    entries = [
+        hm.ru_entry(0, True, False, 2, (1, 2), (hm.MOD_QAM16, hm.MOD_QAM16)),
+        hm.ru_entry(40, True, False, 1, (3, 0), (hm.MOD_QPSK, hm.MOD_QPSK)),
+        hm.ru_entry(90, False, False, 2, (0, 0), (hm.MOD_QPSK, hm.MOD_QPSK)),
+        hm.ru_entry(110, True, False, 2, (4, 5), (hm.MOD_QPSK, hm.MOD_QAM16)),
+        hm.ru_entry(180, True, False, 2, (6, 7), (hm.MOD_QPSK, hm.MOD_QPSK)),
+        hm.ru_entry(230, True, True, 2, (8, 9), (hm.MOD_QAM16, hm.MOD_QPSK)),
+    ]
+    scenario.write(hm.A_IRQ_ENABLE, 0x1F)
+    scenario.write(hm.A_GAIN, 0x0008)
+    scenario.write_ru(entries)
+    scenario.commit()
+    skip = np.zeros(N_TONE, dtype=bool)
+    skip[[0, 1, N_TONE // 2, N_TONE - 1]] = True
+    h = rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(h, 16))
+    phases = [(0, 0), (0x3000, 20), (0xC000, -12)]
+    for number, (phase, slope) in enumerate(phases):
+        send_symbol(scenario, rng, h, 16.0, skip, mark=number == 0, ppdu=number == 0, phase=phase, slope=slope)
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
 SCENARIOS = {
     "qpsk_ppdu": qpsk_ppdu,
     "backpressure": backpressure,
@@ -968,4 +1000,5 @@ SCENARIOS = {
     "set_cut_running": set_cut_running,
     "start_inside_fresh": start_inside_fresh,
     "claim_meets_swap": claim_meets_swap,
+    "reduced_ppdu": reduced_ppdu,
 }

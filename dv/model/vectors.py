@@ -9,7 +9,9 @@ import numpy as np
 
 from dv.model import hsd_model as hm
 from dv.model import qr as qr_unit
-from dv.model.pkg import CH_TDATA_W, DATA_TDATA_W, DATA_TUSER_W, LLR_TUSER_W
+from dv.model.pkg import CH_TDATA_W, DATA_TDATA_W, DATA_TUSER_W, LANE_LLR, LLR_TUSER_W, N_STREAM, TONE_W
+
+LLR_BYTES = N_STREAM * LANE_LLR
 
 
 # idle cycles after which every record of the channel beats before them is written
@@ -67,7 +69,7 @@ class Scenario:
         self.commands.append(f"channel {len(beats)}")
 
     def data(self, beats, sent=None):
-        """sent: transmitted label bits (beats, 4, 12) of a symbol whose beats all leave as LLR beats."""
+        """sent: transmitted label bits (beats, N_STREAM, LANE_LLR) of a symbol whose beats all leave as LLR beats."""
         if self.pending_channel is not None:
             head = self.model.data(hm.DataBeats.select(beats, slice(0, 1)))
             self.model.channel(self.pending_channel)
@@ -123,9 +125,9 @@ class Scenario:
                     stream.write(f"{beats.tuser(n):0{hex_width(DATA_TUSER_W)}x} {int(beats.last[n]):x} {beats.tdata(n):0{data_width}x}\n")
         with open(folder / "llr_expected.hex", "w") as stream:
             for beats in self.llr_beats:
-                # byte 12t + j of tdata is llr[t, j], so the hex text is the byte row reversed
-                data = (beats.llr.reshape(len(beats), 48) & 0xFF).astype(np.uint8)[:, ::-1]
-                keep = np.packbits(beats.keep.reshape(len(beats), 48)[:, ::-1], axis=1)
+                # byte LANE_LLR * t + j of tdata is llr[t, j], so the hex text is the byte row reversed
+                data = (beats.llr.reshape(len(beats), LLR_BYTES) & 0xFF).astype(np.uint8)[:, ::-1]
+                keep = np.packbits(beats.keep.reshape(len(beats), LLR_BYTES)[:, ::-1], axis=1)
                 for n in range(len(beats)):
                     stream.write(
                         f"{data[n].tobytes().hex()} {keep[n].tobytes().hex()} "
@@ -138,9 +140,9 @@ class Scenario:
         if self.sent_bits and all(bits is not None for bits in self.sent_bits):
             with open(folder / "sent_bits.hex", "w") as stream:
                 for bits in self.sent_bits:
-                    weights = np.left_shift(np.int64(1), np.arange(48, dtype=np.int64)).astype(object)
-                    for row in bits.reshape(len(bits), 48).astype(object):
-                        stream.write(f"{int((row * weights).sum()):012x}\n")
+                    weights = np.left_shift(np.int64(1), np.arange(LLR_BYTES, dtype=np.int64)).astype(object)
+                    for row in bits.reshape(len(bits), LLR_BYTES).astype(object):
+                        stream.write(f"{int((row * weights).sum()):0{hex_width(LLR_BYTES)}x}\n")
         return folder
 
 
@@ -156,10 +158,10 @@ def read_llr_file(path):
 
 
 def unpack_llr(tdata):
-    values = np.zeros((4, 12), dtype=np.int64)
-    for t in range(4):
-        for j in range(12):
-            byte = (tdata >> (8 * (12 * t + j))) & 0xFF
+    values = np.zeros((N_STREAM, LANE_LLR), dtype=np.int64)
+    for t in range(N_STREAM):
+        for j in range(LANE_LLR):
+            byte = (tdata >> (8 * (LANE_LLR * t + j))) & 0xFF
             values[t, j] = byte - 256 if byte >= 128 else byte
     return values
 
@@ -174,7 +176,7 @@ def compare_files(expected_path, actual_path, limit=10):
     for n, (want, got) in enumerate(zip(expected, actual)):
         tdata, tkeep, tuser, tlast, mask = (int(v, 16) for v in want)
         if (tdata, tkeep, tuser & mask, tlast) != (got[0], got[1], got[2] & mask, got[3]):
-            cases.append(f"beat {n}: tone {tuser & 0xFFF}, tdata/tkeep/tuser/tlast differ")
+            cases.append(f"beat {n}: tone {tuser & ((1 << TONE_W) - 1)}, tdata/tkeep/tuser/tlast differ")
             if len(cases) >= limit:
                 break
     return cases

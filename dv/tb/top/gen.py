@@ -6,7 +6,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
-from dv.model.pkg import DU_START, N_TONE  # noqa: E402
+from dv.model.pkg import DU_START, N_TONE, REDUCED_BUILD  # noqa: E402
 
 # cycles between a stream command and the next register access, so that the access sees the stream's
 # events; after a channel set this covers the QR depth as well
@@ -68,17 +68,22 @@ SCENARIOS = {
     "set_cut_running": [Phase("set_cut_running", needs="held_by_channel,released_by_cut")],
     "start_inside_fresh": [Phase("start_inside_fresh", needs="held_by_channel"), Phase("start_inside_fresh", ready="random")],
     "claim_meets_swap": [Phase("claim_meets_swap", needs="claim_behind_swap,slice_full")],
+    "reduced_ppdu": [Phase("reduced_ppdu", ready="random", data_gap=1, regcheck=True)],
 }
 
 # scenarios run by each test folder that shares this testbench
 GROUPS = {
     "top_walk": ["framing_walk", "framing_random"],
     "top_ingress": ["short_sets_wait", "set_cut_running", "start_inside_fresh", "claim_meets_swap"],
+    "top_reduced": ["reduced_ppdu"],
 }
+
+# groups whose vectors come from the model at the reduced build sizes
+REDUCED_GROUPS = {"top_reduced"}
 GROUPS["top"] = [name for name in SCENARIOS if not any(name in names for names in GROUPS.values())]
 
 # groups checked under registered port readiness, whose TREADYs depend on no input of the same cycle
-REGISTERED_GROUPS = {"top", "top_walk", "top_ingress"}
+REGISTERED_GROUPS = {"top", "top_walk", "top_ingress", "top_reduced"}
 
 
 class Translation:
@@ -239,6 +244,10 @@ def main(argv=None):
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args(argv)
+
+    if (args.group in REDUCED_GROUPS) != REDUCED_BUILD:
+        print(f"group {args.group} needs HSD_REDUCED_BUILD={int(args.group in REDUCED_GROUPS)} in the environment")
+        return 2
 
     names = GROUPS[args.group] if args.scenario == "all" else args.scenario.split(",")
     unknown = [name for name in names if name not in SCENARIOS]
