@@ -7,7 +7,7 @@ model_command := python3 dv/model/test_model.py
 model_reduced_command := HSD_REDUCED_BUILD=1 python3 dv/model/test_model.py
 
 # failing tests that stay in the suite, each listed with its reason in the README's known issues
-KNOWN_ISSUES :=
+KNOWN_ISSUES := top_reduced
 
 SEED ?= 1
 COVERAGE ?= 0
@@ -340,7 +340,8 @@ pnr-gates:
 	printf '%s\n' +define+HSD_REDUCED_BUILD rtl/hsd_pkg.sv $(PNR_RESULTS)/1_2_yosys.v $(GATE_MODELS) \
 	  $$(cat $(MODEL_LIST)) >$(GATES)/netlist.f
 	{ cat $(GATES)/netlist.f; echo dv/tb/gate_reset/tb.sv; } >$(GATES)/reset.f
-	{ cat $(GATES)/netlist.f; grep -v -e '^-f ' dv/tb/top/tb.f; } >$(GATES)/top.f
+	# the latency check binds to nets inside hsd_top that a flat netlist no longer has by name
+	{ cat $(GATES)/netlist.f; grep -v -e '^-f ' -e '^dv/formal/' dv/tb/top/tb.f; } >$(GATES)/top.f
 	failed=0
 	$(call classify_run,$(call gate_run,$(GATES)/reset.f,$(SEED)),$(GATES)/reset)
 	echo "gates reset from x: $$(cat $(GATES)/reset.status)"

@@ -245,8 +245,8 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args(argv)
 
-    if (args.group in REDUCED_GROUPS) != REDUCED_BUILD:
-        print(f"group {args.group} needs HSD_REDUCED_BUILD={int(args.group in REDUCED_GROUPS)} in the environment")
+    if args.group in REDUCED_GROUPS and not REDUCED_BUILD:
+        print(f"group {args.group} needs HSD_REDUCED_BUILD=1 in the environment")
         return 2
 
     names = GROUPS[args.group] if args.scenario == "all" else args.scenario.split(",")
