@@ -75,8 +75,10 @@ class ModelError(Exception):
 # ru entries
 def ru_entry(first_tone, active=True, last=False, streams=N_STREAM, users=(0,) * N_STREAM, modulation=(1,) * N_STREAM):
     value = (first_tone & 0xFFF) | (int(active) << 12) | (int(last) << 13) | (((streams - 1) & 3) << 14)
-    for t in range(N_STREAM):
+    # streams past the given tuples take user 0 and BPSK
+    for t in range(min(N_STREAM, len(users))):
         value |= (users[t] & 0xFF) << (16 + 8 * t)
+    for t in range(min(N_STREAM, len(modulation))):
         value |= (modulation[t] & 7) << (48 + 3 * t)
     return value
 

@@ -3,9 +3,14 @@ import numpy as np
 from dv.model import float_ref
 from dv.model import qr as qr_unit
 from dv.model import hsd_model as hm
-from dv.model.pkg import LANE_LLR, LATENCY, N_RX, N_STREAM, N_TONE, ROT_COS, ROT_SIN
+from dv.model.pkg import LANE_LLR, LATENCY, N_RX, N_STREAM, N_TONE, REDUCED_BUILD, ROT_COS, ROT_SIN
 from dv.model.rotate import rotation_index
 from dv.model.vectors import Scenario
+
+# tone positions of the shipped scenarios, scaled to the build's symbol
+def tones_of(shipped):
+    return shipped * N_TONE // 4096
+
 
 SKIPPED = np.zeros(N_TONE, dtype=bool)
 SKIPPED[:6] = True
@@ -183,9 +188,9 @@ def qam64(seed):
     return qam_pair("qam64", seed, hm.MOD_QAM64, 350.0, 8, (0x0001, 0x0020))
 
 
-def qam4096(seed):
+def qam4096(seed, code=hm.MOD_QAM4K, name="qam4096"):
     rng = np.random.default_rng(seed)
-    scenario = new_scenario("qam4096", all_streams(hm.MOD_QAM4K), 0x0020)
+    scenario = new_scenario(name, all_streams(code), 0x0020)
     ppdu(scenario, rng, clean_channel(rng), 0, 3, 0.0, [(0, 0), (0x1000, 3), (0xF000, -3)])
     scenario.drain()
     register_checks(scenario)
@@ -222,7 +227,7 @@ def far_point(seed):
     scenario.channel(hm.ChannelBeats.channel_set(h, 2))
 
     # full-scale samples, then points six times outside the constellation
-    signs = rng.choice([-1, 1], size=(N_TONE, 4, 2))
+    signs = rng.choice([-1, 1], size=(N_TONE, N_RX, 2))
     y = np.where(signs > 0, 2047, -2048)
     scenario.data(hm.DataBeats.symbol(y, False, mark=True, ppdu=True))
     modulation, streams = tone_config(scenario)
@@ -309,7 +314,7 @@ def reset(seed):
     h = rayleigh(rng, 300.0)
 
     # the first marked beat meets the first channel beat right after reset: nothing to swap yet, no RU table
-    x, _ = transmit(rng, hm.MOD_QPSK, 4)
+    x, _ = transmit(rng, hm.MOD_QPSK, N_STREAM)
     scenario.sync(2)
     scenario.data(hm.DataBeats.symbol(received(rng, h, x, 16.0), SKIPPED, mark=True, ppdu=True))
     scenario.channel(hm.ChannelBeats.channel_set(h, 16))
@@ -424,6 +429,10 @@ def registers(seed):
     return scenario
 
 
+CUT_TONES = tones_of(700)
+EARLY_TONES = tones_of(300)
+
+
 def framing(seed):
     rng = np.random.default_rng(seed)
     scenario = Scenario("framing")
@@ -433,7 +442,7 @@ def framing(seed):
     scenario.commit()
 
     # detection before any channel set
-    y = rng.integers(-500, 500, size=(N_TONE, 4, 2))
+    y = rng.integers(-500, 500, size=(N_TONE, N_RX, 2))
     scenario.data(hm.DataBeats.symbol(y, SKIPPED, mark=True, ppdu=True))
     scenario.drain()
     scenario.read(hm.A_IRQ_STATUS)
@@ -452,10 +461,10 @@ def framing(seed):
     modulation, streams = tone_config(scenario)
     x, _ = transmit(rng, modulation, streams)
     good = received(rng, h, x, 8.0)
-    cut = hm.DataBeats.symbol(good[:700], False, mark=True)
+    cut = hm.DataBeats.symbol(good[:CUT_TONES], False, mark=True)
     cut.last[-1] = False
     scenario.data(cut)
-    scenario.data(hm.DataBeats.symbol(good[:300], False))
+    scenario.data(hm.DataBeats.symbol(good[:EARLY_TONES], False))
     missing = hm.DataBeats.symbol(good, SKIPPED)
     missing.last[-1] = False
     scenario.data(missing)
@@ -475,7 +484,7 @@ def idle_tables(seed):
     h = rayleigh(rng, 300.0)
 
     # no commit and no channel yet: every tone inactive, without a bank, symbol count from 0
-    y = rng.integers(-400, 400, size=(N_TONE, 4, 2))
+    y = rng.integers(-400, 400, size=(N_TONE, N_RX, 2))
     scenario.data(hm.DataBeats.symbol(y, SKIPPED, mark=True))
     scenario.drain()
     register_checks(scenario)
@@ -508,6 +517,15 @@ def noise_free_all(seed):
         hm.ru_entry(3500, True, False, 3, (32, 33, 34, 0), (6, 5, 1, 0)),
         hm.ru_entry(3800, True, True, 4, (35, 36, 37, 38), (0, 2, 4, 6)),
     ]
+    if REDUCED_BUILD:
+        entries = [
+            hm.ru_entry(0, True, False, 1, (1, 0), (0, 0)),
+            hm.ru_entry(40, True, False, 2, (2, 3), (0, 0)),
+            hm.ru_entry(80, True, False, 2, (4, 5), (1, 1)),
+            hm.ru_entry(130, True, False, 2, (6, 7), (2, 2)),
+            hm.ru_entry(180, True, False, 1, (8, 0), (2, 0)),
+            hm.ru_entry(220, True, True, 2, (9, 10), (0, 2)),
+        ]
     scenario = new_scenario("noise_free_all", entries, 0x0010)
 
     # the largest 4096-QAM vector has norm 3.41, so a gain below 598 keeps every sample inside 12 bits
@@ -535,6 +553,9 @@ def boundary_symbol(scenario, rng, h, tones=N_TONE, last=True, **flags):
     return beats, bits[:tones]
 
 
+BOUNDARY_CUT = tones_of(3000)
+
+
 def ppdu_boundary(seed):
     rng = np.random.default_rng(seed)
     first_table = [
@@ -545,6 +566,15 @@ def ppdu_boundary(seed):
         hm.ru_entry(0, True, False, 3, (7, 8, 9, 0), (5, 5, 5, 0)),
         hm.ru_entry(1500, True, True, 4, (10, 11, 12, 13), (2, 2, 2, 2)),
     ]
+    if REDUCED_BUILD:
+        first_table = [
+            hm.ru_entry(0, True, False, 2, (1, 2), (2, 2)),
+            hm.ru_entry(128, True, True, 2, (5, 6), (1, 1)),
+        ]
+        second_table = [
+            hm.ru_entry(0, True, False, 1, (7, 0), (2, 0)),
+            hm.ru_entry(94, True, True, 2, (10, 11), (2, 2)),
+        ]
     # a gain of 64 saturates nearly every LLR, so the boundary tones carry saturation events
     scenario = new_scenario("ppdu_boundary", first_table, 0x4000)
     first, second = rayleigh(rng, 300.0), rayleigh(rng, 300.0)
@@ -564,7 +594,7 @@ def ppdu_boundary(seed):
     scenario.commit()
     scenario.read(hm.A_CTRL)
     scenario.channel(hm.ChannelBeats.channel_set(second, 16))
-    scenario.data(*boundary_symbol(scenario, rng, first, 3000, last=False))
+    scenario.data(*boundary_symbol(scenario, rng, first, BOUNDARY_CUT, last=False))
 
     # third ppdu starts inside the cut symbol, with a swap and the commit
     scenario.data(*boundary_symbol(scenario, rng, second, mark=True, ppdu=True))
@@ -590,7 +620,7 @@ def timing_reads(scenario):
 
 
 def short_beats(rng, h, count, last=True, **flags):
-    beats = hm.DataBeats.symbol(received(rng, h[:count], random_symbols(rng, hm.MOD_QPSK, 4, count), 16.0), False, **flags)
+    beats = hm.DataBeats.symbol(received(rng, h[:count], random_symbols(rng, hm.MOD_QPSK, N_STREAM, count), 16.0), False, **flags)
     beats.last[-1] = last
     return beats
 
@@ -642,7 +672,7 @@ def beats_of(rng, count, starts=(), marks=(), ppdus=(), lasts=(), skips=()):
 
     phase = rng.integers(0, 65536, size=count)
     slope = rng.integers(-200, 200, size=count)
-    return hm.DataBeats(rng.integers(-400, 400, size=(count, 4, 2)), flags(skips), flags(starts), flags(marks),
+    return hm.DataBeats(rng.integers(-400, 400, size=(count, N_RX, 2)), flags(skips), flags(starts), flags(marks),
                         flags(ppdus), phase, slope, flags(lasts))
 
 
@@ -671,6 +701,29 @@ WALK_TABLES = (
         hm.ru_entry(3, True, True, 2, (30, 31, 0, 0), (4, 2, 0, 0)),
     ],
 )
+
+
+if REDUCED_BUILD:
+    WALK_TABLES = (
+        [
+            hm.ru_entry(0, True, False, 1, (1, 0), (1, 0)),
+            hm.ru_entry(1, True, False, 2, (2, 3), (2, 2)),
+            hm.ru_entry(3, True, False, 2, (6, 7), (0, 1)),
+            hm.ru_entry(6, True, True, 1, (8, 0), (2, 0)),
+        ],
+        [
+            hm.ru_entry(0, True, False, 2, (11, 12), (0, 1)),
+            hm.ru_entry(2, False, False, 2, (13, 14), (1, 1)),
+            hm.ru_entry(4, True, False, 2, (17, 18), (2, 1)),
+            hm.ru_entry(5, True, True, 1, (21, 0), (2, 0)),
+        ],
+        [
+            hm.ru_entry(0, True, False, 1, (22, 0), (1, 0)),
+            hm.ru_entry(0, True, False, 2, (23, 24), (2, 2)),
+            hm.ru_entry(2, True, False, 2, (27, 28), (0, 2)),
+            hm.ru_entry(3, True, True, 2, (30, 31), (1, 2)),
+        ],
+    )
 
 
 def walk_setup(name, seed):
@@ -732,15 +785,16 @@ def framing_walk(seed):
 
 
 def random_table(rng):
+    codes = hm.build_modulations()
     count = int(rng.integers(1, 9))
     first = np.sort(rng.integers(0, 14, size=count))
     first[0] = int(rng.integers(0, 2))
     entries = []
     for n in range(count):
-        streams = int(rng.integers(1, 5))
+        streams = int(rng.integers(1, N_STREAM + 1))
         entries.append(hm.ru_entry(int(first[n]), bool(rng.random() < 0.85), n == count - 1, streams,
                                    tuple(int(v) for v in rng.integers(1, 256, size=4)),
-                                   tuple(int(v) for v in rng.integers(0, 8, size=4))))
+                                   tuple(codes[v] for v in rng.integers(0, len(codes), size=4))))
     return entries
 
 
@@ -817,7 +871,7 @@ def set_train(rng, lengths, final=True):
 
 def channel_symbol(rng, h, count, last=True, **flags):
     """count tones over the channel h, noise added, TLAST on the last unless asked otherwise."""
-    beats = hm.DataBeats.symbol(received(rng, h[:count], random_symbols(rng, hm.MOD_QPSK, 4, count), 12.0), False,
+    beats = hm.DataBeats.symbol(received(rng, h[:count], random_symbols(rng, hm.MOD_QPSK, N_STREAM, count), 12.0), False,
                                 **flags)
     beats.last[-1] = last
     return beats

@@ -14,6 +14,10 @@ from dv.model import hsd_model as hm
 from dv.model.record import REC_W, Records
 
 TESTS = []
+N_RX, N_STREAM, K_BEST, N_TONE, LANE_LLR = pkg.N_RX, pkg.N_STREAM, pkg.K_BEST, pkg.N_TONE, pkg.LANE_LLR
+
+# constellations of the build, the reserved code only where 4096-QAM exists
+MODS = hm.build_modulations()
 
 
 def test(function):
@@ -23,22 +27,23 @@ def test(function):
 
 def random_channels(rng, count, low=20.0, high=600.0):
     scale = rng.uniform(low, high, size=(count, 1, 1))
-    hc = (rng.standard_normal((count, 4, 4)) + 1j * rng.standard_normal((count, 4, 4))) * scale
+    shape = (count, N_RX, N_STREAM)
+    hc = (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) * scale
     return scenarios.to_ints(hc)
 
 
 def clean_channel(rng, count, gain=1100.0):
     """One nonzero coefficient per row and column, with a random phase: noise-free decoding is exact."""
-    h = np.zeros((count, 4, 4), dtype=complex)
+    h = np.zeros((count, N_RX, N_STREAM), dtype=complex)
     for t in range(count):
-        order = rng.permutation(4)
-        h[t, np.arange(4), order] = gain * np.exp(2j * np.pi * rng.random(4))
+        order = rng.permutation(N_STREAM)
+        h[t, np.arange(N_RX), order] = gain * np.exp(2j * np.pi * rng.random(N_RX))
     return scenarios.to_ints(h)
 
 
-def symbol_job(records, y, modulation, streams=4, gain=0x100, clip=127):
+def symbol_job(records, y, modulation, streams=N_STREAM, gain=0x100, clip=127):
     count = len(records)
-    return detect.ToneJob(records, y, 0, 0, np.arange(count) % pkg.N_TONE, modulation, streams, gain, clip, np.ones((count, 4), dtype=bool))
+    return detect.ToneJob(records, y, 0, 0, np.arange(count) % N_TONE, modulation, streams, gain, clip, np.ones((count, N_STREAM), dtype=bool))
 
 
 # package and conventions
@@ -107,8 +112,8 @@ def qr_vector_matches_scalar():
     h[1] = -2048
     h[2, :, :, :] = 2047
     h[3, :, 1] = h[3, :, 0]
-    h[4, :, 2] = 0
-    h[5] = rng.choice([-2048, 2047], size=(4, 4, 2))
+    h[4, :, min(2, N_STREAM - 1)] = 0
+    h[5] = rng.choice([-2048, 2047], size=(N_RX, N_STREAM, 2))
     nv = rng.integers(0, 1 << 16, size=200)
     nv[:6] = [0, 1, 0xFFFF, 0, 1, 0]
     a, flag_a = qr.qr_tones(h, nv)
@@ -122,9 +127,9 @@ def qr_against_numpy():
     rng = np.random.default_rng(3)
     channels = []
     while len(channels) < 1000:
-        hc = rng.standard_normal((4, 4)) + 1j * rng.standard_normal((4, 4))
+        hc = rng.standard_normal((N_RX, N_STREAM)) + 1j * rng.standard_normal((N_RX, N_STREAM))
         u, _, vh = np.linalg.svd(hc)
-        singular = np.geomspace(1, 1 / 10 ** rng.uniform(0, 2), 4)
+        singular = np.geomspace(1, 1 / 10 ** rng.uniform(0, 2), N_STREAM)
         hc = u @ np.diag(singular) @ vh
         channels.append(hc / np.abs(np.concatenate([hc.real, hc.imag])).max() * rng.uniform(200, 2047))
     h = scenarios.to_ints(np.array(channels))
@@ -142,7 +147,7 @@ def qr_against_numpy():
 @test
 def qr_noise_recip():
     nv = np.arange(0, 1 << 16)
-    records, _ = qr.qr(np.zeros((len(nv), 4, 4, 2), dtype=np.int64), nv)
+    records, _ = qr.qr(np.zeros((len(nv), N_RX, N_STREAM, 2), dtype=np.int64), nv)
     mantissa, exponent = records.inv_noise[:, 0], records.inv_noise[:, 1]
     assert tuple(records.inv_noise[0]) == (4095, 0) and tuple(records.inv_noise[1]) == (4095, 0)
     assert mantissa.min() >= 2048 and mantissa.max() <= 4095 and exponent.min() >= 0 and exponent.max() <= 15
@@ -154,7 +159,8 @@ def qr_noise_recip():
 
 @test
 def record_pack_roundtrip():
-    assert REC_W == 792
+    # record_t of the package: 792 bits shipped, 212 at two chains and two streams
+    assert REC_W == (212 if pkg.REDUCED_BUILD else 792)
     rng = np.random.default_rng(4)
     records, _ = qr.qr(random_channels(rng, 20), rng.integers(0, 1000, size=20))
     values = [records.pack(t) for t in range(20)]
@@ -186,34 +192,41 @@ def derotation_cases():
 def z_and_scaling():
     rng = np.random.default_rng(6)
     records = Records.empty(32)
-    records.qh[:, np.arange(4), np.arange(4), 0] = 16384
-    y = rng.integers(-30000, 30000, size=(32, 4, 2))
+    records.qh[:, np.arange(N_STREAM), np.arange(N_RX), 0] = 16384
+    y = rng.integers(-30000, 30000, size=(32, N_RX, 2))
     z, flag = rotate.compute_z(records.qh, y)
     assert np.array_equal(z, 16 * y) and not flag.any()
     records.qh[:, :, :, :] = 32767
-    big, flag = rotate.compute_z(records.qh, np.full((32, 4, 2), 46000))
+    big, flag = rotate.compute_z(records.qh, np.full((32, N_RX, 2), 46000 * 4 // N_RX))
     assert flag.all() and (np.abs(big) <= 1 << 23).all() and (big[..., 1] == (1 << 23) - 1).all()
 
     one = Records.empty(1)
-    one.r_diag[0] = [123, 16, 1000, 65535]
-    one.r_off[0, 0] = [-32768, 32767]
-    r_diag, r_off = rotate.scale_r(one, [[6, 6, 0, 1]])
     kmod = pkg.KMOD_TABLE
-    assert kmod[6] == 2509 and kmod[0] == 131072 and kmod[1] == 92682
-    assert list(r_diag[0]) == [pkg.rnd(123 * 2509, 11), 20, 1000 * 64, pkg.rnd(65535 * 92682, 11)]
-    assert list(r_off[0, 0]) == [pkg.rnd(-32768 * 2509, 11), pkg.rnd(32767 * 2509, 11)]
+    assert kmod[6] == 2509 and kmod[2] == 41449 and kmod[0] == 131072 and kmod[1] == 92682
+    one.r_off[0, 0] = [-32768, 32767]
+    if N_STREAM == 4:
+        one.r_diag[0] = [123, 16, 1000, 65535]
+        r_diag, r_off = rotate.scale_r(one, [[6, 6, 0, 1]])
+        assert list(r_diag[0]) == [pkg.rnd(123 * 2509, 11), 20, 1000 * 64, pkg.rnd(65535 * 92682, 11)]
+        assert list(r_off[0, 0]) == [pkg.rnd(-32768 * 2509, 11), pkg.rnd(32767 * 2509, 11)]
+    else:
+        one.r_diag[0] = [123, 16]
+        r_diag, r_off = rotate.scale_r(one, [[0, 2]])
+        assert list(r_diag[0]) == [123 * 64, 324]
+        assert list(r_off[0, 0]) == [pkg.rnd(-32768 * 41449, 11), pkg.rnd(32767 * 41449, 11)]
 
     # reciprocal of the rounded diagonal, one case on python ints
     mantissa, exponent = rotate.inv_r_eff(r_diag)
-    for column in range(4):
+    for column in range(N_STREAM):
         value = int(r_diag[0, column])
         y_value, _, t = qr.rsqrt(value * value, 48)
         assert (mantissa[0, column], exponent[0, column]) == (y_value >> 6, 23 - t)
-    assert exponent[0, 1] == 23 - (48 - pkg.bl(400)) // 2
+    if N_STREAM == 4:
+        assert exponent[0, 1] == 23 - (48 - pkg.bl(400)) // 2
 
     # a tone without a channel
-    mantissa, exponent = rotate.inv_r_eff(np.array([[0, 20, 0, 1]]))
-    assert mantissa[0].tolist()[::2] == [0, 0] and exponent[0].tolist()[::2] == [31, 31]
+    mantissa, exponent = rotate.inv_r_eff(np.array([[0, 20, 0, 1][:N_STREAM]]))
+    assert mantissa[0].tolist()[::2] == [0] * (N_STREAM // 2) and exponent[0].tolist()[::2] == [31] * (N_STREAM // 2)
     assert exponent.max() < 1 << pkg.INVR_EXP_W
 
 
@@ -268,7 +281,7 @@ def llr_scale_cases():
 @test
 def child_lists_follow_schnorr_euchner():
     # exact reciprocals: every center at every small PAM gives sorted, complete lists
-    for bits in (1, 2, 3, 4):
+    for bits in range(1, min(4, pkg.BITS_AXIS_MAX) + 1):
         pam = 1 << bits
         for r_diag in (1, 3, 7, 40, 1000):
             fitting = [(m, e) for e in range(32) for m in [int(round(2 ** (e + 12) / r_diag))] if 2048 <= m <= 4095]
@@ -277,13 +290,14 @@ def child_lists_follow_schnorr_euchner():
             lists = search.child_lists(np.zeros_like(b), b, r_diag, mantissa, exponent, bits)
             distance, symbol, position, valid, unsorted = search.expand(lists)
             assert not unsorted.any(), (bits, r_diag)
-            assert (valid.sum(axis=-1) == min(pam, pkg.K_BEST)).all()
+            kept = min(pam, K_BEST)
+            assert (valid.sum(axis=-1) == kept).all()
             order = np.argsort(np.where(valid, position, 99), axis=-1)
             ranked = np.take_along_axis(np.where(valid, distance, pkg.PD_SAT + 1), order, axis=-1)
-            assert (np.diff(ranked[:, :, : min(pam, 16)], axis=-1) >= 0).all()
-            ranked_symbols = np.take_along_axis(symbol, order, axis=-1)[:, 0, : min(pam, 16)]
-            exact = np.sort(np.abs(b - r_diag * np.arange(-(pam - 1), pam, 2)[None, :]), axis=1)[:, : min(pam, 16)] ** 2
-            got = np.take_along_axis(distance, order, axis=-1)[:, 0, : min(pam, 16)]
+            assert (np.diff(ranked[:, :, :kept], axis=-1) >= 0).all()
+            ranked_symbols = np.take_along_axis(symbol, order, axis=-1)[:, 0, :kept]
+            exact = np.sort(np.abs(b - r_diag * np.arange(-(pam - 1), pam, 2)[None, :]), axis=1)[:, :kept] ** 2
+            got = np.take_along_axis(distance, order, axis=-1)[:, 0, :kept]
             assert np.array_equal(got, exact), (bits, r_diag)
             assert (np.abs(ranked_symbols) <= pam - 1).all()
 
@@ -300,12 +314,14 @@ def single_symbol_levels():
     assert lists["distance"].tolist() == [[5 + ((1 << 20) - 1) ** 2, pkg.PD_SAT, pkg.PD_SAT]]
     assert pkg.PD_SAT == (1 << 40) - 1
 
-    # far outside at PAM 64: a clamped slice, an empty toward ray and a saturated away ray
+    # far outside the largest PAM: a clamped slice, an empty toward ray and a saturated away ray
     r_diag = 1 << 15
+    top = pkg.PAM_MAX - 1
     mantissa, exponent = rotate.inv_r_eff(np.array([r_diag]))
-    lists = search.child_lists(np.array([[0]]), np.array([[(1 << 25) - 1]]), r_diag, mantissa[0], exponent[0], 6)
-    assert lists["symbol"][0, 0] == 63 and lists["toward_count"][0, 0] == 0 and lists["away_count"][0, 0] == 15
-    literal_e0 = (1 << 25) - 1 - 63 * r_diag
+    lists = search.child_lists(np.array([[0]]), np.array([[(1 << 25) - 1]]), r_diag, mantissa[0], exponent[0], pkg.BITS_AXIS_MAX)
+    assert lists["symbol"][0, 0] == top and lists["toward_count"][0, 0] == 0
+    assert lists["away_count"][0, 0] == min(top, K_BEST - 1)
+    literal_e0 = (1 << 25) - 1 - top * r_diag
     assert lists["error"][0, 0] == literal_e0 and lists["away_distance"][0, 0] == pkg.PD_SAT
     assert lists["distance"][0, 0] == min(min(abs(literal_e0), 1 << 20) ** 2, pkg.PD_SAT)
 
@@ -314,17 +330,17 @@ def single_symbol_levels():
 def kbest_matches_literal_merge():
     rng = np.random.default_rng(8)
     count = 150
-    for modulation in range(8):
+    for modulation in MODS:
         h = random_channels(rng, count)
         nv = rng.integers(0, 300, size=count)
         records, _ = qr.qr(h, nv)
-        x = scenarios.random_symbols(rng, modulation, 4, count)
+        x = scenarios.random_symbols(rng, modulation, N_STREAM, count)
         y = scenarios.received(rng, h, x, 30.0)
-        y[: count // 3] = rng.integers(-2048, 2048, size=(count // 3, 4, 2))
-        streams = rng.integers(1, 5, size=count)
-        mods = np.full((count, 4), modulation)
-        mods[count // 2 :] = rng.integers(0, 8, size=(count - count // 2, 4))
-        job = detect.ToneJob(records, y, 0, 0, np.arange(count), mods, streams, 256, 127, np.ones((count, 4), dtype=bool))
+        y[: count // 3] = rng.integers(-2048, 2048, size=(count // 3, N_RX, 2))
+        streams = rng.integers(1, N_STREAM + 1, size=count)
+        mods = np.full((count, N_STREAM), modulation)
+        mods[count // 2 :] = np.array(MODS)[rng.integers(0, len(MODS), size=(count - count // 2, N_STREAM))]
+        job = detect.ToneJob(records, y, 0, 0, np.arange(count), mods, streams, 256, 127, np.ones((count, N_STREAM), dtype=bool))
         setup = detect.front(job)
         tree = search.run_tree(setup["z"], setup["r_diag"], setup["r_off"], setup["inv_mantissa"], setup["inv_exponent"], setup["bits"])
         assert not tree.unsorted.any(), (modulation, int(tree.unsorted.sum()))
@@ -345,10 +361,10 @@ def enumerator_order_holds_at_every_constellation():
     rng = np.random.default_rng(9)
     count = 4096
     failures = []
-    for modulation in range(1, 7):
+    for modulation in [code for code in MODS if 1 <= code <= 6]:
         h = random_channels(rng, count, 20.0, 300.0)
         records, _ = qr.qr(h, np.zeros(count, dtype=np.int64))
-        x = scenarios.random_symbols(rng, modulation, 4, count)
+        x = scenarios.random_symbols(rng, modulation, N_STREAM, count)
         y = scenarios.received(rng, h, x)
         result = detect.detect(symbol_job(records, y, modulation))
         if result.unsorted.any():
@@ -361,15 +377,15 @@ def enumerator_order_holds_at_every_constellation():
 def llr_rules():
     rng = np.random.default_rng(10)
     count = 2000
-    for modulation in (0, 1, 2, 3, 6):
+    for modulation in [code for code in (0, 1, 2, 3, 6) if code in MODS]:
         h = random_channels(rng, count)
         nv = rng.integers(0, 2000, size=count)
         records, _ = qr.qr(h, nv)
-        y = scenarios.received(rng, h, scenarios.random_symbols(rng, modulation, 4, count), 40.0)
-        streams = rng.integers(1, 5, size=count)
+        y = scenarios.received(rng, h, scenarios.random_symbols(rng, modulation, N_STREAM, count), 40.0)
+        streams = rng.integers(1, N_STREAM + 1, size=count)
         gain = rng.integers(0, 1 << 16, size=count)
         clip = rng.integers(0, 128, size=count)
-        job = detect.ToneJob(records, y, 0, 0, np.arange(count), modulation, streams, gain, clip, np.ones((count, 4), dtype=bool))
+        job = detect.ToneJob(records, y, 0, 0, np.arange(count), modulation, streams, gain, clip, np.ones((count, N_STREAM), dtype=bool))
         setup = detect.front(job)
         tree = search.run_tree(setup["z"], setup["r_diag"], setup["r_off"], setup["inv_mantissa"], setup["inv_exponent"], setup["bits"])
         out = llr.generate(tree, records.perm, setup["bits"], setup["scale_mantissa"], setup["scale_exponent"], clip, job.lane_valid)
@@ -377,11 +393,11 @@ def llr_rules():
         assert (kept != 0).all() and (kept >= -127).all() and (kept <= 127).all()
         assert (out.llr[~out.keep] == 0).all()
         width = pkg.BITS_RE[modulation] + pkg.BITS_IM[modulation]
-        expected_keep = (np.arange(12)[None, None, :] < width) & (np.arange(4)[None, :, None] < streams[:, None, None])
+        expected_keep = (np.arange(LANE_LLR)[None, None, :] < width) & (np.arange(N_STREAM)[None, :, None] < streams[:, None, None])
         assert np.array_equal(out.keep, expected_keep)
 
         # sign follows the best candidate's label bit
-        for level in range(8):
+        for level in range(pkg.N_LEVEL):
             column = search.level_column(level)
             stream = records.perm[:, column]
             bits = setup["bits"][:, level]
@@ -395,19 +411,21 @@ def llr_rules():
 
 @test
 def llr_magnitude_and_clip():
+    # the real axis of sorted column 0, which is original stream 0, with 16-QAM
+    level = pkg.N_LEVEL - 2
     tree = search.TreeResult(
-        np.array([[100, 150, 5000, 0] + [0] * 12]),
-        np.array([[True, True, True, False] + [False] * 12]),
-        np.zeros((1, 16, 8), dtype=np.int64),
+        np.array([[100, 150, 5000, 0] + [0] * (K_BEST - 4)]),
+        np.array([[True, True, True, False] + [False] * (K_BEST - 4)]),
+        np.zeros((1, K_BEST, pkg.N_LEVEL), dtype=np.int64),
         np.zeros(1, dtype=bool),
         np.zeros(1, dtype=bool),
     )
-    tree.paths[0, :3, 6] = [-1, 1, 3]
-    bits = np.zeros((1, 8), dtype=np.int64)
-    bits[0, 6] = 2
-    perm = np.array([[0, 1, 2, 3]])
+    tree.paths[0, :3, level] = [-1, 1, 3]
+    bits = np.zeros((1, pkg.N_LEVEL), dtype=np.int64)
+    bits[0, level] = 2
+    perm = np.arange(N_STREAM)[None, :]
     mantissa, exponent = np.array([1 << 15]), np.array([0])
-    lanes = np.ones((1, 4), dtype=bool)
+    lanes = np.ones((1, N_STREAM), dtype=bool)
 
     # b0 of -1 (gray 01) is 0 and of 1 (gray 11) is 1, so survivor 1 is the counter-hypothesis
     out = llr.generate(tree, perm, bits, mantissa, exponent, np.array([0]), lanes)
@@ -440,10 +458,10 @@ def gray_labels():
 def noise_free_decoding_every_constellation():
     rng = np.random.default_rng(12)
     count = 1024
-    for modulation in range(8):
+    for modulation in MODS:
         h = clean_channel(rng, count)
         points, labels = float_ref.stream_points(modulation)
-        index = rng.integers(0, len(points), size=(count, 4))
+        index = rng.integers(0, len(points), size=(count, N_STREAM))
         y = scenarios.received(rng, h, points[index])
         records, _ = qr.qr(h, np.ones(count, dtype=np.int64))
         result = detect.detect(symbol_job(records, y, modulation))
@@ -457,10 +475,10 @@ def noise_free_decoding_every_constellation():
 def model_agrees_with_float_kbest():
     rng = np.random.default_rng(13)
     count = 3000
-    for modulation, noise in ((1, 60.0), (2, 25.0), (3, 10.0)):
+    for modulation, noise in [(code, noise) for code, noise in ((1, 60.0), (2, 25.0), (3, 10.0)) if code in MODS]:
         h = scenarios.rayleigh(rng, 256.0, count)
         points, labels = float_ref.stream_points(modulation)
-        index = rng.integers(0, len(points), size=(count, 4))
+        index = rng.integers(0, len(points), size=(count, N_STREAM))
         y = scenarios.received(rng, h, points[index], noise)
         nv = np.full(count, max(int(round(noise**2 / 16)), 1))
         records, _ = qr.qr(h, nv)
@@ -502,8 +520,43 @@ def channel_for(rng, nv=4):
 
 
 def short_symbol(rng, count, **flags):
-    beats = hm.DataBeats.symbol(rng.integers(-300, 300, size=(count, 4, 2)), **flags)
+    beats = hm.DataBeats.symbol(rng.integers(-300, 300, size=(count, N_RX, 2)), **flags)
     return beats
+
+
+@test
+def entries_beyond_the_build_are_refused():
+    rng = np.random.default_rng(26)
+    beyond = [code for code in range(8) if code not in MODS]
+    assert MODS == (list(range(3)) if pkg.REDUCED_BUILD else list(range(8))), MODS
+    cases = [(N_STREAM, code) for code in beyond] + [(streams, hm.MOD_QPSK) for streams in range(N_STREAM + 1, 5)]
+    for streams, code in cases + [(N_STREAM, MODS[-1])]:
+        block = hm.Block()
+        small_table(block, [hm.ru_entry(0, True, True, streams, (1, 2, 3, 4), (code,) * 4)])
+        block.write(hm.A_CTRL, 1)
+        block.channel(channel_for(rng))
+        try:
+            block.data(short_symbol(rng, 4, mark=True, ppdu=True))
+        except hm.ModelError:
+            assert (streams, code) in cases, (streams, code)
+        else:
+            assert (streams, code) not in cases, (streams, code)
+
+    # an inactive entry carries no LLRs, so its fields are never read
+    block = hm.Block()
+    small_table(block, [hm.ru_entry(0, False, True, 4, (1, 2, 3, 4), (6, 6, 6, 6))])
+    block.write(hm.A_CTRL, 1)
+    block.channel(channel_for(rng))
+    assert not block.data(short_symbol(rng, 4, mark=True, ppdu=True)).keep.any()
+    for name in ("qam64", "qam4096", "far_point") if pkg.REDUCED_BUILD else ():
+        try:
+            scenarios.SCENARIOS[name](1)
+        except hm.ModelError:
+            pass
+        else:
+            raise AssertionError(f"scenario {name} names entries beyond the build and must be refused")
+    if beyond:
+        print(f"    refused: {', '.join(pkg.MOD_NAMES[code] for code in beyond)}, {N_STREAM + 1} to 4 streams")
 
 
 @test
@@ -550,7 +603,7 @@ def banks_swaps_and_missing_channel():
     assert block.active_bank == 1 and block.counters[hm.C_MISSING] == 11 and not out.no_channel.any()
 
     framing = block.counters[hm.C_FRAMING]
-    block.channel(hm.ChannelBeats.channel_set(scenarios.rayleigh(rng, 300.0)[:4095], 1))
+    block.channel(hm.ChannelBeats.channel_set(scenarios.rayleigh(rng, 300.0)[: N_TONE - 1], 1))
     assert block.banks[0].state == hm.INVALID and block.counters[hm.C_FRAMING] == framing + 1
     h = scenarios.rayleigh(rng, 300.0)
     beats = hm.ChannelBeats(np.concatenate([h[:50], h]), 4, False, False)
@@ -616,7 +669,7 @@ def symbol_count_and_tags_after_reset():
 
     block.write(hm.A_CTRL, 1)
     out = block.data(short_symbol(rng, 3, mark=True, ppdu=True))
-    assert out.symbol.tolist() == [0] * 3 and out.users[0].tolist() == [7, 8, 0, 0]
+    assert out.symbol.tolist() == [0] * 3 and out.users[0].tolist() == [7, 8, 0, 0][:N_STREAM]
     assert block.banks[0].state == hm.INVALID and block.counters[hm.C_MISSING] == 1
     block.reset()
     out = block.data(short_symbol(rng, 2))
@@ -631,7 +684,7 @@ def qr_saturation_counts():
 
     def forced(h, nv):
         records, overflow = real_qr(h, nv)
-        overflow[[3, 9, 4000]] = True
+        overflow[[3, 9, N_TONE - 96]] = True
         return records, overflow
 
     hm.qr_unit.qr = forced
@@ -646,10 +699,10 @@ def qr_saturation_counts():
 def data_framing_cases():
     rng = np.random.default_rng(16)
     block = hm.Block()
-    small_table(block, [hm.ru_entry(0, True, True, 4, (1, 2, 3, 4), (1, 1, 1, 1))])
+    small_table(block, [hm.ru_entry(0, True, True, N_STREAM, (1, 2, 3, 4), (1, 1, 1, 1))])
     block.write(hm.A_CTRL, 1)
     block.channel(channel_for(rng))
-    stray = hm.DataBeats(rng.integers(-9, 9, size=(3, 4, 2)), False, False, False, False, 0, 0, [False, True, False])
+    stray = hm.DataBeats(rng.integers(-9, 9, size=(3, N_RX, 2)), False, False, False, False, 0, 0, [False, True, False])
     assert len(block.data(stray)) == 0 and block.irq_status == 0
     first = short_symbol(rng, 20, mark=True, ppdu=True)
     first.last[-1] = False
@@ -658,7 +711,7 @@ def data_framing_cases():
     out = block.data(short_symbol(rng, 5))
     assert block.counters[hm.C_FRAMING] == 2 and out.last.tolist() == [False] * 4 + [True]
     assert out.tone.tolist() == list(range(5)) and out.symbol.tolist() == [1] * 5
-    full = hm.DataBeats.symbol(rng.integers(-300, 300, size=(pkg.N_TONE + 2, 4, 2)))
+    full = hm.DataBeats.symbol(rng.integers(-300, 300, size=(N_TONE + 2, N_RX, 2)))
     full.last[:] = False
     out = block.data(full)
     assert len(out) == pkg.N_TONE and out.last[-1] and block.counters[hm.C_FRAMING] == 3
@@ -671,7 +724,7 @@ def data_framing_cases():
 def ppdu_restart_and_commit():
     rng = np.random.default_rng(17)
     block = hm.Block()
-    small_table(block, [hm.ru_entry(0, True, True, 4, (1, 2, 3, 4), (1, 1, 1, 1))])
+    small_table(block, [hm.ru_entry(0, True, True, N_STREAM, (1, 2, 3, 4), (1, 1, 1, 1))])
     block.write(hm.A_CTRL, 1)
     block.channel(channel_for(rng))
     block.data(short_symbol(rng, 8, mark=True, ppdu=True))
@@ -684,7 +737,8 @@ def ppdu_restart_and_commit():
     assert block.commit_pending and block.active["gain"] == 0x400
     out = block.data(short_symbol(rng, 8, mark=True, ppdu=True))
     assert not block.commit_pending and block.active["gain"] == 0x80
-    assert out.users[0].tolist() == [5, 6, 0, 0] and out.lane_valid[0].tolist() == [True, True, False, False]
+    assert out.users[0].tolist() == [5, 6, 0, 0][:N_STREAM]
+    assert out.lane_valid[0].tolist() == [True, True, False, False][:N_STREAM]
     assert block.last_counters[hm.C_SYMBOLS] == 3 and block.counters[hm.C_SYMBOLS] == 1
     assert block.last_counters[hm.C_TONES] == 24 and block.counters[hm.C_TONES] == 8
     assert block.last_counters[hm.C_MISSING] == 1 and block.counters[hm.C_MISSING] == 1
@@ -695,29 +749,42 @@ def ppdu_restart_and_commit():
 def ru_walk():
     rng = np.random.default_rng(18)
     block = hm.Block()
-    small_table(block, [
-        hm.ru_entry(0, True, False, 1, (1, 0, 0, 0), (1, 0, 0, 0)),
-        hm.ru_entry(2, True, False, 4, (2, 3, 4, 5), (2, 2, 2, 2)),
-        hm.ru_entry(3, False, False, 4, (6, 7, 8, 9), (1, 1, 1, 1)),
-        hm.ru_entry(3, True, False, 2, (10, 11, 0, 0), (0, 3, 0, 0)),
-        hm.ru_entry(9, True, True, 3, (12, 13, 14, 0), (6, 5, 4, 0)),
-        hm.ru_entry(0, True, False, 1, (99, 0, 0, 0), (1, 0, 0, 0)),
-    ])
+    if N_STREAM == 4:
+        table = [
+            hm.ru_entry(0, True, False, 1, (1, 0, 0, 0), (1, 0, 0, 0)),
+            hm.ru_entry(2, True, False, 4, (2, 3, 4, 5), (2, 2, 2, 2)),
+            hm.ru_entry(3, False, False, 4, (6, 7, 8, 9), (1, 1, 1, 1)),
+            hm.ru_entry(3, True, False, 2, (10, 11, 0, 0), (0, 3, 0, 0)),
+            hm.ru_entry(9, True, True, 3, (12, 13, 14, 0), (6, 5, 4, 0)),
+            hm.ru_entry(0, True, False, 1, (99, 0, 0, 0), (1, 0, 0, 0)),
+        ]
+        kept = {0: [2, 0, 0, 0], 2: [4, 4, 4, 4], 3: [0, 0, 0, 0], 4: [1, 6, 0, 0], 9: [12, 10, 8, 0]}
+    else:
+        table = [
+            hm.ru_entry(0, True, False, 1, (1, 0), (1, 0)),
+            hm.ru_entry(2, True, False, 2, (2, 3), (2, 2)),
+            hm.ru_entry(3, False, False, 2, (6, 7), (1, 1)),
+            hm.ru_entry(3, True, False, 2, (10, 11), (0, 2)),
+            hm.ru_entry(9, True, True, 2, (12, 13), (2, 1)),
+            hm.ru_entry(0, True, False, 1, (99, 0), (1, 0)),
+        ]
+        kept = {0: [2, 0], 2: [4, 4], 3: [0, 0], 4: [1, 4], 9: [4, 2]}
+    small_table(block, table)
     block.write(hm.A_CTRL, 1)
     block.channel(channel_for(rng))
     out = block.data(short_symbol(rng, 20, mark=True, ppdu=True))
     assert out.ru_index.tolist() == [0, 0, 1, 2, 3, 3, 3, 3, 3, 4] + [4] * 10
     keep = out.keep.sum(axis=2)
-    assert keep[0].tolist() == [2, 0, 0, 0] and keep[2].tolist() == [4, 4, 4, 4] and keep[3].tolist() == [0, 0, 0, 0]
-    assert keep[4].tolist() == [1, 6, 0, 0] and keep[9].tolist() == [12, 10, 8, 0]
-    assert out.lane_valid[3].tolist() == [False] * 4 and out.users[3].tolist() == [6, 7, 8, 9]
+    for tone, counts in kept.items():
+        assert keep[tone].tolist() == counts, (tone, keep[tone].tolist())
+    assert out.lane_valid[3].tolist() == [False] * N_STREAM and out.users[3].tolist() == [6, 7, 8, 9][:N_STREAM]
 
 
 @test
 def vector_files_roundtrip():
     rng = np.random.default_rng(19)
     scenario = vectors.Scenario("roundtrip")
-    scenario.write_ru([hm.ru_entry(0, True, True, 4, (1, 2, 3, 4), (2, 2, 2, 2))])
+    scenario.write_ru([hm.ru_entry(0, True, True, N_STREAM, (1, 2, 3, 4), (2, 2, 2, 2))])
     scenario.commit()
     scenario.channel(channel_for(rng))
     scenario.data(short_symbol(rng, 40, mark=True, ppdu=True, phase=0x1234, slope=-5))
@@ -731,21 +798,23 @@ def vector_files_roundtrip():
         out = scenario.outputs()
         for n in (0, 7, 39):
             assert np.array_equal(vectors.unpack_llr(rows[n][0]), out.llr[n])
-            assert rows[n][2] & 0xFFF == n and (rows[n][2] >> pkg.LU_PPDU) & 1 == (n == 0)
+            assert rows[n][2] & (N_TONE - 1) == n and (rows[n][2] >> pkg.LU_PPDU) & 1 == (n == 0)
         data = (path / "data_beats.hex").read_text().split("\n")[0].split()
         assert int(data[0], 16) == 0x1234 << 4 | (0x10000 - 5) << 20 | 0b1110
         ch = (path / "ch_beats.hex").read_text().split("\n")[0].split()
-        assert ch[0] == "1" and len(ch[2]) == 100
+        assert ch[0] == "1" and len(ch[2]) == (28 if pkg.REDUCED_BUILD else 100)
         assert (path / "apb.txt").read_text().split("\n")[-2] == "end"
 
 
 @test
 def noise_free_scenario_decodes():
-    scenario = scenarios.qam4096(3)
+    # the qam4096 scenario at the largest constellation of the build
+    largest = max(code for code in MODS if code <= hm.MOD_QAM4K)
+    scenario = scenarios.qam4096(3, largest, "noise_free_largest")
     assert all(bits is not None for bits in scenario.sent_bits)
     for out, sent in zip(scenario.llr_beats, scenario.sent_bits):
         kept = out.keep & ~out.no_channel[:, None, None]
-        assert kept.sum() == 4 * 12 * int((~scenarios.SKIPPED).sum())
+        assert kept.sum() == N_STREAM * 2 * pkg.BITS_AXIS_MAX * int((~scenarios.SKIPPED).sum())
         assert np.array_equal((out.llr < 0)[kept], (sent == 1)[kept])
 
 
@@ -763,7 +832,7 @@ def noise_free_all_decodes_every_constellation():
         active = ~beats.skip
         codes |= set(np.unique(modulation[active][out.lane_valid[active]]).tolist())
         streams |= set(counts[active].tolist())
-    assert codes == set(range(7)) and streams == {1, 2, 3, 4}
+    assert codes == {code for code in MODS if code <= hm.MOD_QAM4K} and streams == set(range(1, N_STREAM + 1))
 
 
 @test
@@ -780,10 +849,10 @@ def ppdu_boundary_events_and_counters():
     # the first ppdu as read during the second, the second as read during the third, the third at the end
     lines = scenario.commands
     assert "read 140 00000001 ffffffff 0 0" in lines and "read 150 00000001 ffffffff 0 0" in lines
-    assert "read 154 00001000 ffffffff 0 0" in lines and "read 14c 00000000 ffffffff 0 0" in lines
+    assert f"read 154 {N_TONE:08x} ffffffff 0 0" in lines and "read 14c 00000000 ffffffff 0 0" in lines
     assert "read 158 00000000 00000000 0 1" in lines
-    assert model.last_counters[:6] == [2, 4096 + 3000, 1, 1, 0, 0]
-    assert model.counters[:6] == [2, 2 * 4096, 0, 1, 1, 1]
+    assert model.last_counters[:6] == [2, N_TONE + scenarios.BOUNDARY_CUT, 1, 1, 0, 0]
+    assert model.counters[:6] == [2, 2 * N_TONE, 0, 1, 1, 1]
     assert model.last_counters[hm.C_CLIPS] == int(second.clipped.sum() + cut.clipped.sum())
     assert model.counters[hm.C_SATURATIONS] == int(third.saturated.sum() + fourth.saturated.sum())
 
@@ -861,7 +930,7 @@ def walk_scenarios_after_framing_errors():
 def registered_readiness_rules():
     rng = np.random.default_rng(25)
     scenario = vectors.Scenario("ingress")
-    scenario.write_ru([hm.ru_entry(0, True, True, 4, (1, 2, 3, 4), (1, 1, 1, 1))])
+    scenario.write_ru([hm.ru_entry(0, True, True, N_STREAM, (1, 2, 3, 4), (1, 1, 1, 1))])
     scenario.commit()
     h = scenarios.rayleigh(rng, 300.0)
     scenario.channel(hm.ChannelBeats.channel_set(h, 4))
@@ -879,7 +948,7 @@ def registered_readiness_rules():
     out = scenario.data(short_symbol(rng, 8, mark=True))
     assert out.no_channel.tolist() == [True, True] + [False] * 6
     assert model.counters[hm.C_MISSING] == missing + 2 and model.status() & 0x77 in (0x40, 0x04)
-    assert model.beat_needs[-8:] == [-1, -1] + [4096 + (t | 1) for t in range(2, 8)]
+    assert model.beat_needs[-8:] == [-1, -1] + [N_TONE + (t | 1) for t in range(2, 8)]
     try:
         scenario.data(short_symbol(rng, 12))
     except hm.ModelError:
@@ -889,7 +958,7 @@ def registered_readiness_rules():
 
     # the rest of the set may follow in another call
     model.in_symbol = False
-    scenario.channel(scenarios.partial_set(fresh, 4, 10, pkg.N_TONE - 10, last=True))
+    scenario.channel(scenarios.partial_set(fresh, 4, 10, N_TONE - 10, last=True))
     assert model.banks[model.active_bank].state == hm.ACTIVE and model.counters[hm.C_SETS] == 1
 
     # a held claim: the cut counts one framing error, the mark misses, the first beat claims afterwards
@@ -934,26 +1003,29 @@ def control_scenarios():
     assert "read 004 00000001 ffffffff 0 0" in lines and lines[-1].startswith("irq")
     scenario = scenarios.framing(1)
     model = scenario.model
-    assert model.counters[:6] == [5, 13288, 1, 1, 4, 4096]
-    assert model.irq_status == 0b10001
+    tones = 3 * N_TONE + scenarios.CUT_TONES + scenarios.EARLY_TONES
+    assert tones == (13288 if N_TONE == 4096 else tones)
+    assert model.counters[:6] == [5, tones, 1, 1, 4, N_TONE]
+    # saturated LLRs at 4x4 and gain 1, none at 2x2 where K = 4 leaves many bits without a counter-hypothesis
+    assert model.irq_status == (0b00001 if pkg.REDUCED_BUILD else 0b10001)
     out = scenario.outputs()
-    assert out.last.sum() == 4 and len(out) == 13288
+    assert out.last.sum() == 4 and len(out) == tones
 
 
 @test
 def speed_of_a_full_qpsk_symbol():
     rng = np.random.default_rng(20)
     block = hm.Block()
-    small_table(block, [hm.ru_entry(0, True, True, 4, (1, 2, 3, 4), (1, 1, 1, 1))])
+    small_table(block, [hm.ru_entry(0, True, True, N_STREAM, (1, 2, 3, 4), (1, 1, 1, 1))])
     block.write(hm.A_CTRL, 1)
     h = scenarios.rayleigh(rng, 300.0)
     block.channel(hm.ChannelBeats.channel_set(h, 16))
-    x = scenarios.random_symbols(rng, 1, 4)
+    x = scenarios.random_symbols(rng, 1, N_STREAM)
     y = scenarios.received(rng, h, x, 16.0, 0x2345, 77)
     start = time.time()
     out = block.data(hm.DataBeats.symbol(y, mark=True, ppdu=True, phase=0x2345, slope=77))
     elapsed = time.time() - start
-    print(f"    4,096-tone 4x4 QPSK symbol: {elapsed:.2f} s")
+    print(f"    {N_TONE:,}-tone {N_RX}x{N_STREAM} QPSK symbol: {elapsed:.2f} s")
     assert elapsed < 30.0
     decided = (out.llr[:, :, :2] < 0).astype(int)
     points, labels = float_ref.stream_points(1)
