@@ -4,7 +4,7 @@ TESTS := sqr rotate llr egress chstore regs enum kbest tree top top_walk top_ing
 # reference model self-tests, each a command
 MODEL_TESTS := model model_reduced
 model_command := python3 dv/model/test_model.py
-model_reduced_command := HSD_REDUCED_BUILD=1 python3 dv/model/test_model.py
+model_reduced_command := env HSD_REDUCED_BUILD=1 python3 dv/model/test_model.py
 
 # failing tests that stay in the suite, each listed with its reason in the README's known issues
 KNOWN_ISSUES := top_reduced
