@@ -20,7 +20,10 @@ writes the folder that the testbench reads::
 Without ``--scenario`` every scenario of the test folder's group is written
 (``--group``, ``top`` by default). The folders ``dv/tb/top_walk`` and
 ``dv/tb/top_ingress`` run the same testbench on their own groups, so that
-``make test`` reports them apart. The
+``make test`` reports them apart. ``dv/tb/top_reduced`` compiles it on the
+reduced build (``+define+HSD_REDUCED_BUILD``) with vectors that the model
+writes at the reduced sizes (``HSD_REDUCED_BUILD=1`` in the environment). The
+model's self-tests run at both sizes (``model`` and ``model_reduced``). The
 testbench takes the folder as ``+vecdir=DIR`` and runs every phase listed in
 its ``run.cfg``, or only those of one scenario with ``+scenario=NAME``. All
 phases of one run share one latency value. A scenario that the model cannot
@@ -306,6 +309,15 @@ Test plan
        the beat before a PPDU start. Also run with random stalls and data
        gaps.
      - interface sections *RU table* and *Symbol framing*
+   * - reduced_ppdu (``top_reduced``)
+     - On the reduced build, a PPDU of three symbols of 256 tones after one
+       channel set, over six RUs: two streams of 16-QAM, one stream of
+       QPSK, an inactive RU, QPSK with 16-QAM, two streams of QPSK and
+       16-QAM with QPSK. Four tones are skipped, the second and third
+       symbols carry a phase and a slope, and the output is stalled at
+       random. The same scenario runs on the synthesized netlist of the
+       reduced build (``make pnr-gates``).
+     - the reduced build against the model, the two-chain QR
 
 Invariants
 ----------
@@ -749,3 +761,14 @@ follows the same cycle's data inputs, a marked start waits 292 cycles while
 short sets arrive, and a claim that meets a swap or a cut at the channel
 slice gives other banks than the model. The meeting of a swap and a claim
 (DR-6) is covered by ``claim_meets_swap``.
+
+``top_reduced`` fails and is a known issue, for two points on which this
+specification describes only the shipped build. The reduced design reads an
+RU entry at the bit positions of its own packed ``ru_entry_t`` (first tone
+7:0, active 8) where *Interface*, *RU table* gives first tone 11:0 and
+active 12, and it derotates with ``slope * (t - 128)`` where *Numerics*,
+*Derotation* gives ``t - 2048``. The model follows the text, so every beat
+of ``reduced_ppdu`` differs and an assertion of the rotate unit stops the
+Verilator run. With the model changed on both points, the RTL and the
+synthesized netlist in ``make pnr-gates`` both passed all 2,667 checks of
+the scenario.
