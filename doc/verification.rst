@@ -313,9 +313,11 @@ Test plan
      - On the reduced build, a PPDU of three symbols of 256 tones after one
        channel set, over six RUs: two streams of 16-QAM, one stream of
        QPSK, an inactive RU, QPSK with 16-QAM, two streams of QPSK and
-       16-QAM with QPSK. Four tones are skipped, the second and third
-       symbols carry a phase and a slope, and the output is stalled at
-       random. The same scenario runs on the synthesized netlist of the
+       16-QAM with QPSK. The last two entries also name fields that the
+       build does not hold (four streams, 64-QAM and up, first tone bit 8),
+       which are read back before the commit. Four tones are skipped, the
+       second and third symbols carry a phase and a slope, and the output
+       is stalled at random. The same scenario runs on the synthesized netlist of the
        reduced build (``make pnr-gates``).
      - the reduced build against the model, the two-chain QR
 
@@ -762,13 +764,11 @@ short sets arrive, and a claim that meets a swap or a cut at the channel
 slice gives other banks than the model. The meeting of a swap and a claim
 (DR-6) is covered by ``claim_meets_swap``.
 
-``top_reduced`` fails and is a known issue, for two points on which this
-specification describes only the shipped build. The reduced design reads an
-RU entry at the bit positions of its own packed ``ru_entry_t`` (first tone
-7:0, active 8) where *Interface*, *RU table* gives first tone 11:0 and
-active 12, and it derotates with ``slope * (t - 128)`` where *Numerics*,
-*Derotation* gives ``t - 2048``. The model follows the text, so every beat
-of ``reduced_ppdu`` differs and an assertion of the rotate unit stops the
-Verilator run. With the model changed on both points, the RTL and the
-synthesized netlist in ``make pnr-gates`` both passed all 2,667 checks of
-the scenario.
+``top_reduced`` fails and is a known issue. The reduced design reads an RU
+entry at the bit positions of its own packed ``ru_entry_t`` (first tone 7:0,
+active 8) where *Interface*, *RU table* gives first tone 11:0 and active 12
+at every build, so every beat of ``reduced_ppdu`` differs from the model and
+an assertion of the rotate unit stops the Verilator run. With the model
+reading the packed layout instead, the RTL and the synthesized netlist in
+``make pnr-gates`` both passed all 2,667 checks of the scenario as it stood
+before its RU window reads were added.

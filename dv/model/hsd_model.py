@@ -24,7 +24,6 @@ from dv.model.pkg import (
     N_RX,
     N_STREAM,
     N_TONE,
-    PAM_MAX,
     RU_ENTRIES,
     SYMCNT_W,
 )
@@ -75,10 +74,10 @@ class ModelError(Exception):
 # ru entries
 def ru_entry(first_tone, active=True, last=False, streams=N_STREAM, users=(0,) * N_STREAM, modulation=(1,) * N_STREAM):
     value = (first_tone & 0xFFF) | (int(active) << 12) | (int(last) << 13) | (((streams - 1) & 3) << 14)
-    # streams past the given tuples take user 0 and BPSK
-    for t in range(min(N_STREAM, len(users))):
+    # the window has four stream slots at every build, and slots past the given tuples take user 0 and BPSK
+    for t in range(min(4, len(users))):
         value |= (users[t] & 0xFF) << (16 + 8 * t)
-    for t in range(min(N_STREAM, len(modulation))):
+    for t in range(min(4, len(modulation))):
         value |= (modulation[t] & 7) << (48 + 3 * t)
     return value
 
@@ -86,6 +85,21 @@ def ru_entry(first_tone, active=True, last=False, streams=N_STREAM, users=(0,) *
 def build_modulations():
     """Constellation codes whose axes fit PAM_MAX of the build."""
     return [code for code in range(8) if bits_per_axis(code, False) <= BITS_AXIS_MAX]
+
+
+def ru_held(value):
+    """A 64-bit entry as the table holds it. First tone bits from TONE_W up and the user and constellation
+    of streams past N_STREAM read 0, and the stream count and each constellation saturate at the build's
+    largest, which changes nothing at the shipped build."""
+    largest = max(build_modulations())
+    held = value & ~0x0FFF_FFFF_FFFF_FFFF
+    held |= value & (N_TONE - 1)
+    held |= value & (3 << 12)
+    held |= min((value >> 14) & 3, N_STREAM - 1) << 14
+    for t in range(N_STREAM):
+        held |= value & (0xFF << (16 + 8 * t))
+        held |= min((value >> (48 + 3 * t)) & 7, largest) << (48 + 3 * t)
+    return held
 
 
 def ru_fields(value):
@@ -359,7 +373,9 @@ class Block:
             if strobe != 0xF or self.commit_pending:
                 return True
             shadow = 1 - self.active_ru
-            self.ru_ram[shadow][(address - A_RU_WINDOW) >> 2] = data
+            word = (address - A_RU_WINDOW) >> 2
+            shift = 32 * (word & 1)
+            self.ru_ram[shadow][word] = ru_held(data << shift) >> shift
             return False
         if address == A_CTRL:
             if data & mask & 1:
@@ -520,12 +536,7 @@ class Block:
         high = self.ru_ram[self.active_ru][2 * n + 1]
         if low is None or high is None:
             raise ModelError(f"the RU walk reads entry {n}, which was never written")
-        fields = ru_fields(low | (high << 32))
-        if fields["active"] and max(fields["modulation"]) not in build_modulations():
-            raise ModelError(f"RU entry {n} names constellation {max(fields['modulation'])}, beyond PAM_MAX = {PAM_MAX} of the build")
-        if fields["active"] and fields["streams"] > N_STREAM:
-            raise ModelError(f"RU entry {n} names {fields['streams']} streams, the build has {N_STREAM}")
-        return fields
+        return ru_fields(low | (high << 32))
 
     def data(self, beats):
         """Accepts data beats and returns the LLR beats they produce, in order."""

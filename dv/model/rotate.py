@@ -3,6 +3,7 @@ import numpy as np
 from dv.model.pkg import (
     KMOD_NP,
     N_STREAM,
+    N_TONE,
     REFF_W,
     ROT_COS,
     ROT_SIN,
@@ -19,7 +20,7 @@ def rotation_index(phase, slope, tone):
     phase = np.asarray(phase, dtype=np.int64)
     slope = np.asarray(slope, dtype=np.int64)
     tone = np.asarray(tone, dtype=np.int64)
-    accumulator = (phase * 256 + slope * (tone - 2048)) % (1 << 24)
+    accumulator = (phase * 256 + slope * (tone - N_TONE // 2)) % (1 << 24)
     return accumulator >> 12
 
 

@@ -703,29 +703,6 @@ WALK_TABLES = (
 )
 
 
-if REDUCED_BUILD:
-    WALK_TABLES = (
-        [
-            hm.ru_entry(0, True, False, 1, (1, 0), (1, 0)),
-            hm.ru_entry(1, True, False, 2, (2, 3), (2, 2)),
-            hm.ru_entry(3, True, False, 2, (6, 7), (0, 1)),
-            hm.ru_entry(6, True, True, 1, (8, 0), (2, 0)),
-        ],
-        [
-            hm.ru_entry(0, True, False, 2, (11, 12), (0, 1)),
-            hm.ru_entry(2, False, False, 2, (13, 14), (1, 1)),
-            hm.ru_entry(4, True, False, 2, (17, 18), (2, 1)),
-            hm.ru_entry(5, True, True, 1, (21, 0), (2, 0)),
-        ],
-        [
-            hm.ru_entry(0, True, False, 1, (22, 0), (1, 0)),
-            hm.ru_entry(0, True, False, 2, (23, 24), (2, 2)),
-            hm.ru_entry(2, True, False, 2, (27, 28), (0, 2)),
-            hm.ru_entry(3, True, True, 2, (30, 31), (1, 2)),
-        ],
-    )
-
-
 def walk_setup(name, seed):
     rng = np.random.default_rng(seed)
     scenario = Scenario(name)
@@ -785,16 +762,15 @@ def framing_walk(seed):
 
 
 def random_table(rng):
-    codes = hm.build_modulations()
     count = int(rng.integers(1, 9))
     first = np.sort(rng.integers(0, 14, size=count))
     first[0] = int(rng.integers(0, 2))
     entries = []
     for n in range(count):
-        streams = int(rng.integers(1, N_STREAM + 1))
+        streams = int(rng.integers(1, 5))
         entries.append(hm.ru_entry(int(first[n]), bool(rng.random() < 0.85), n == count - 1, streams,
                                    tuple(int(v) for v in rng.integers(1, 256, size=4)),
-                                   tuple(codes[v] for v in rng.integers(0, len(codes), size=4))))
+                                   tuple(int(v) for v in rng.integers(0, 8, size=4))))
     return entries
 
 
@@ -1009,12 +985,16 @@ def reduced_ppdu(seed):
         hm.ru_entry(40, True, False, 1, (3, 0), (hm.MOD_QPSK, hm.MOD_QPSK)),
         hm.ru_entry(90, False, False, 2, (0, 0), (hm.MOD_QPSK, hm.MOD_QPSK)),
         hm.ru_entry(110, True, False, 2, (4, 5), (hm.MOD_QPSK, hm.MOD_QAM16)),
-        hm.ru_entry(180, True, False, 2, (6, 7), (hm.MOD_QPSK, hm.MOD_QPSK)),
-        hm.ru_entry(230, True, True, 2, (8, 9), (hm.MOD_QAM16, hm.MOD_QPSK)),
+        hm.ru_entry(0x100 | 180, True, False, 4, (6, 7, 0x55, 0x66), (hm.MOD_QPSK, hm.MOD_QPSK, hm.MOD_QAM64, hm.MOD_QAM4K)),
+        hm.ru_entry(230, True, True, 2, (8, 9), (hm.MOD_QAM256, hm.MOD_QPSK)),
     ]
     scenario.write(hm.A_IRQ_ENABLE, 0x1F)
     scenario.write(hm.A_GAIN, 0x0008)
     scenario.write_ru(entries)
+
+    # the last two entries name fields beyond the reduced build, which the table drops or saturates
+    for word in range(8, 12):
+        scenario.read(hm.A_RU_WINDOW + 4 * word)
     scenario.commit()
     skip = np.zeros(N_TONE, dtype=bool)
     skip[[0, 1, N_TONE // 2, N_TONE - 1]] = True

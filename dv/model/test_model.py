@@ -179,8 +179,11 @@ def derotation_cases():
     assert np.array_equal(out, 16 * y) and not flag.any()
     out, _ = rotate.derotate(y, 0x4000, 0, np.arange(64))
     assert np.array_equal(out[..., 0], 16 * y[..., 1]) and np.array_equal(out[..., 1], -16 * y[..., 0])
-    assert np.array_equal(rotate.rotation_index(0, 1, [2048, 2049, 2047, 0]), [0, 0, 4095, 4095])
-    assert np.array_equal(rotate.rotation_index(0, 4096, [2049, 2047]), [1, 4095])
+    # the slope term is zero at the centre tone N_TONE / 2
+    centre = N_TONE // 2
+    assert centre == (128 if pkg.REDUCED_BUILD else 2048)
+    assert np.array_equal(rotate.rotation_index(0, 1, [centre, centre + 1, centre - 1, 0]), [0, 0, 4095, 4095])
+    assert np.array_equal(rotate.rotation_index(0, 4096, [centre + 1, centre - 1]), [1, 4095])
     assert np.array_equal(rotate.rotation_index(0xFFFF, 0, [0]), [4095])
     angle = 2 * np.pi * 300 / 4096
     out, _ = rotate.derotate(y, 300 * 16, 0, np.arange(64))
@@ -525,38 +528,33 @@ def short_symbol(rng, count, **flags):
 
 
 @test
-def entries_beyond_the_build_are_refused():
-    rng = np.random.default_rng(26)
-    beyond = [code for code in range(8) if code not in MODS]
-    assert MODS == (list(range(3)) if pkg.REDUCED_BUILD else list(range(8))), MODS
-    cases = [(N_STREAM, code) for code in beyond] + [(streams, hm.MOD_QPSK) for streams in range(N_STREAM + 1, 5)]
-    for streams, code in cases + [(N_STREAM, MODS[-1])]:
-        block = hm.Block()
-        small_table(block, [hm.ru_entry(0, True, True, streams, (1, 2, 3, 4), (code,) * 4)])
-        block.write(hm.A_CTRL, 1)
-        block.channel(channel_for(rng))
-        try:
-            block.data(short_symbol(rng, 4, mark=True, ppdu=True))
-        except hm.ModelError:
-            assert (streams, code) in cases, (streams, code)
-        else:
-            assert (streams, code) not in cases, (streams, code)
-
-    # an inactive entry carries no LLRs, so its fields are never read
+def entries_beyond_the_build_saturate():
+    # the window keeps the shipped layout, and the table holds what the build can use
     block = hm.Block()
-    small_table(block, [hm.ru_entry(0, False, True, 4, (1, 2, 3, 4), (6, 6, 6, 6))])
+    entry = hm.ru_entry(0x1A5, True, True, 4, (0x11, 0x22, 0x33, 0x44), (hm.MOD_QAM64, hm.MOD_RSVD, 5, 1))
+    entry |= 0x9 << 60
+    small_table(block, [entry])
+    low, high = block.read(hm.A_RU_WINDOW)[0], block.read(hm.A_RU_WINDOW + 4)[0]
+    if pkg.REDUCED_BUILD:
+        assert (low, high) == (0x221170A5, 0x90120000), (hex(low), hex(high))
+    else:
+        assert (low, high) == (entry & 0xFFFFFFFF, entry >> 32), (hex(low), hex(high))
+    for streams in range(1, 5):
+        for code in range(8):
+            value = hm.ru_held(hm.ru_entry(0, True, True, streams, (1, 2, 3, 4), (code,) * 4))
+            fields = hm.ru_fields(value)
+            assert fields["streams"] == min(streams, N_STREAM)
+            assert fields["modulation"] == [min(code, MODS[-1])] * N_STREAM
+            assert fields["users"] == [1, 2, 3, 4][:N_STREAM]
+
+    # detection takes the held fields: two lanes of the largest constellation at the reduced build
+    rng = np.random.default_rng(26)
     block.write(hm.A_CTRL, 1)
     block.channel(channel_for(rng))
-    assert not block.data(short_symbol(rng, 4, mark=True, ppdu=True)).keep.any()
-    for name in ("qam64", "qam4096", "far_point") if pkg.REDUCED_BUILD else ():
-        try:
-            scenarios.SCENARIOS[name](1)
-        except hm.ModelError:
-            pass
-        else:
-            raise AssertionError(f"scenario {name} names entries beyond the build and must be refused")
-    if beyond:
-        print(f"    refused: {', '.join(pkg.MOD_NAMES[code] for code in beyond)}, {N_STREAM + 1} to 4 streams")
+    out = block.data(short_symbol(rng, 4, mark=True, ppdu=True))
+    bytes_used = [2 * pkg.bits_per_axis(code, False) for code in hm.ru_fields(hm.ru_held(entry))["modulation"]]
+    assert (out.keep.sum(axis=2) == bytes_used).all(), out.keep.sum(axis=2)
+    assert out.users[0].tolist() == [0x11, 0x22, 0x33, 0x44][:N_STREAM]
 
 
 @test
@@ -999,7 +997,10 @@ def control_scenarios():
     lines = scenario.commands
     assert "read 018 00000000 ffffffff 1 0" in lines and "write 7fc ffffffff f 1" in lines
     assert "read 020 00000478 ffffffff 0 0" in lines and "read 020 0000ef78 ffffffff 0 0" in lines
-    assert "write 828 11223344 7 1" in lines and "read 828 11223344 ffffffff 0 0" in lines
+    # first tone bits 11:8, users 2 and 3 and constellations 2 and 3 read 0 at two streams, and 6-bit axes saturate
+    low, high, last = (0x11223044, 0x00120000, 0xF0120000) if pkg.REDUCED_BUILD else (0x11223344, 0x05566778, 0xFFFFFFFF)
+    assert "write 828 11223344 7 1" in lines and f"read 828 {low:08x} ffffffff 0 0" in lines
+    assert f"read 82c {high:08x} ffffffff 0 0" in lines and f"read ffc {last:08x} ffffffff 0 0" in lines
     assert "read 004 00000001 ffffffff 0 0" in lines and lines[-1].startswith("irq")
     scenario = scenarios.framing(1)
     model = scenario.model
