@@ -769,6 +769,5 @@ entry at the bit positions of its own packed ``ru_entry_t`` (first tone 7:0,
 active 8) where *Interface*, *RU table* gives first tone 11:0 and active 12
 at every build, so every beat of ``reduced_ppdu`` differs from the model and
 an assertion of the rotate unit stops the Verilator run. With the model
-reading the packed layout instead, the RTL and the synthesized netlist in
-``make pnr-gates`` both passed all 2,667 checks of the scenario as it stood
-before its RU window reads were added.
+reading the packed layout instead, the RTL and the synthesized netlist of
+``make pnr-gates`` both passed all 2,683 checks of the scenario.
