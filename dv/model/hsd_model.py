@@ -4,6 +4,7 @@ from dv.model import detect as detect_unit
 from dv.model import qr as qr_unit
 from dv.model.pkg import *  # noqa: F401,F403
 from dv.model.pkg import (
+    BITS_AXIS_MAX,
     DU_MARK,
     DU_PHASE,
     DU_PPDU,
@@ -20,7 +21,6 @@ from dv.model.pkg import (
     LU_SYMBOL,
     LU_TONE,
     LU_USER,
-    BITS_AXIS_MAX,
     N_RX,
     N_STREAM,
     N_TONE,
