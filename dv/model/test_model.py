@@ -1005,7 +1005,7 @@ def control_scenarios():
     scenario = scenarios.framing(1)
     model = scenario.model
     tones = 3 * N_TONE + scenarios.CUT_TONES + scenarios.EARLY_TONES
-    assert tones == (13288 if N_TONE == 4096 else tones)
+    assert tones == (829 if pkg.REDUCED_BUILD else 13288)
     assert model.counters[:6] == [5, tones, 1, 1, 4, N_TONE]
     # saturated LLRs at 4x4 and gain 1, none at 2x2 where K = 4 leaves many bits without a counter-hypothesis
     assert model.irq_status == (0b00001 if pkg.REDUCED_BUILD else 0b10001)
