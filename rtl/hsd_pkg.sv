@@ -331,6 +331,69 @@ package hsd_pkg;
     logic [TONE_W-1:0]               first_tone;
   } ru_entry_t;
 
+  // register positions of the entry fields, the same at every build
+  localparam int RU_WORD_W = RU_ENTRY_W / 2;
+  localparam int RU_FIRST_TONE = 0;
+  localparam int RU_ACTIVE = 12;
+  localparam int RU_LAST = 13;
+  localparam int RU_STREAMS = 14;
+  localparam int RU_STREAMS_W = 2;
+  localparam int RU_USER = 16;
+  localparam int RU_MOD = 48;
+  localparam int RU_MOD_W = 3;
+  localparam int RU_RESERVED = 60;
+  localparam int RU_RESERVED_W = 4;
+
+  // the stored entry splits where the register words do, so each word has a macro of its own
+  localparam int RU_LOW_USERS = (RU_WORD_W - RU_USER) / USER_W;
+  localparam int RU_STORED_W = $bits(ru_entry_t);
+  localparam int RU_STORED_LOW_W = TONE_W + RU_USER - RU_ACTIVE + USER_W * (N_STREAM < RU_LOW_USERS ? N_STREAM : RU_LOW_USERS);
+
+  // code 7 also decodes as 4096-QAM, so a build that holds 4096-QAM keeps every code
+  localparam mod_e MOD_LARGEST = BITS_AXIS_MAX >= 6 ? MOD_RSVD : mod_e'(3'(BITS_AXIS_MAX));
+
+  // register entry to stored entry
+  function automatic ru_entry_t ru_entry_from_register(input logic [RU_ENTRY_W-1:0] register);
+    ru_entry_t                    entry;
+    logic      [RU_STREAMS_W-1:0] streams_minus_one;
+    mod_e                         modulation;
+
+    entry = '0;
+    entry.first_tone = register[RU_FIRST_TONE+:TONE_W];
+    entry.active = register[RU_ACTIVE];
+    entry.last = register[RU_LAST];
+    entry.reserved = register[RU_RESERVED+:RU_RESERVED_W];
+
+    streams_minus_one = register[RU_STREAMS+:RU_STREAMS_W];
+    if (int'(streams_minus_one) >= N_STREAM) streams_minus_one = RU_STREAMS_W'(N_STREAM - 1);
+    entry.streams_minus_one = streams_minus_one;
+
+    for (int stream = 0; stream < N_STREAM; stream++) begin
+      entry.user[stream] = register[RU_USER+USER_W*stream+:USER_W];
+      modulation = mod_e'(register[RU_MOD+RU_MOD_W*stream+:RU_MOD_W]);
+      entry.modulation[stream] = int'(modulation) > int'(MOD_LARGEST) ? MOD_LARGEST : modulation;
+    end
+    return entry;
+  endfunction
+
+  // stored entry to register entry, bits the build does not hold read 0
+  function automatic logic [RU_ENTRY_W-1:0] ru_entry_to_register(input ru_entry_t entry);
+    logic [RU_ENTRY_W-1:0] register;
+
+    register = '0;
+    register[RU_FIRST_TONE+:TONE_W] = entry.first_tone;
+    register[RU_ACTIVE] = entry.active;
+    register[RU_LAST] = entry.last;
+    register[RU_STREAMS+:RU_STREAMS_W] = entry.streams_minus_one;
+    register[RU_RESERVED+:RU_RESERVED_W] = entry.reserved;
+
+    for (int stream = 0; stream < N_STREAM; stream++) begin
+      register[RU_USER+USER_W*stream+:USER_W] = entry.user[stream];
+      register[RU_MOD+RU_MOD_W*stream+:RU_MOD_W] = entry.modulation[stream];
+    end
+    return register;
+  endfunction
+
   // per-tone tag carried beside the data path to egress
   typedef struct packed {
     logic                            no_channel;
