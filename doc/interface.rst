@@ -498,6 +498,21 @@ Constellation codes are 0 BPSK, 1 QPSK, 2 16-QAM, 3 64-QAM, 4 256-QAM,
 when its tone is not skipped, its entry is active and the lane number is
 below the stream count.
 
+The bit positions above hold at every build. The shipped build stores every
+bit as written, code 7 included. A smaller build, such as the reduced layout
+build (``N_TONE`` = 256, ``N_STREAM`` = 2, ``PAM_MAX`` = 4), stores an entry
+as follows:
+
+- First tone bits 11 down to ``log2(N_TONE)`` are ignored on write and read
+  back as 0.
+- The user and constellation fields of streams ``N_STREAM`` and up are
+  ignored on write and read back as 0.
+- A stream count above ``N_STREAM`` is stored as ``N_STREAM``.
+- A constellation code above the largest that ``PAM_MAX`` allows (code 2,
+  16-QAM, at ``PAM_MAX`` = 4) is stored as that largest code.
+
+A read returns the stored entry, so a saturated field reads back saturated.
+
 Registers
 ---------
 

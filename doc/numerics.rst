@@ -100,9 +100,10 @@ A symbol's first beat carries the common phase ``phi`` (16 bit unsigned,
 units of 2^-16 turn) and the slope ``slope`` (16 bit signed, units of 2^-24
 turn per tone). For tone ``t`` the angle accumulator is
 
-``A = (phi * 2^8 + slope * (t - 2048)) mod 2^24``
+``A = (phi * 2^8 + slope * (t - N_TONE / 2)) mod 2^24``
 
-and ``a = A >> 12`` selects one of 4,096 angles. The rotator uses
+where ``N_TONE / 2`` is 2048 at the shipped build, and ``a = A >> 12``
+selects one of 4,096 angles. The rotator uses
 ``c = round(16384 * cos(2 pi a / 4096))`` and
 ``s = round(16384 * sin(2 pi a / 4096))`` (round half away from zero, from a
 generated constant table). The derotated sample in detection units is
