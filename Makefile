@@ -1,6 +1,9 @@
 # tests run by make test, each a folder under dv/tb (TESTS += NAME adds one)
 TESTS := sqr rotate llr egress chstore regs enum kbest tree top top_walk top_ingress
 
+# the register testbench again at the reduced build's sizes
+TESTS += regs_reduced
+
 # reference model self-tests, each a command
 MODEL_TESTS := model
 model_command := python3 dv/model/test_model.py

@@ -196,6 +196,52 @@ module tb;
     return value;
   endfunction
 
+  // largest constellation code of the build, code c has 2^c levels per axis and code 7 decodes as code 6
+  function automatic int largest_code();
+    int code;
+    code = 0;
+    for (int candidate = 1; candidate < 8; candidate++) begin
+      if ((candidate == 7 ? 64 : 1 << candidate) <= PAM_MAX) code = candidate;
+    end
+    return code;
+  endfunction
+
+  // a register word of an ru entry as the build stores it
+  function automatic logic [31:0] held_word(input logic [31:0] data, input bit high);
+    logic [63:0] entry;
+    logic [63:0] held;
+    int          code;
+
+    entry = high ? {data, 32'b0} : {32'b0, data};
+    held = '0;
+    held[11:0] = entry[11:0] & 12'(N_TONE - 1);
+    held[13:12] = entry[13:12];
+    held[15:14] = int'(entry[15:14]) >= N_STREAM ? 2'(N_STREAM - 1) : entry[15:14];
+    for (int stream = 0; stream < N_STREAM; stream++) begin
+      held[16+8*stream+:8] = entry[16+8*stream+:8];
+      code = int'(entry[48+3*stream+:3]);
+      held[48+3*stream+:3] = 3'(code > largest_code() ? largest_code() : code);
+    end
+    held[63:60] = entry[63:60];
+    return high ? held[63:32] : held[31:0];
+  endfunction
+
+  // an entry of the ingress ports in register layout
+  function automatic logic [63:0] port_register(input ru_entry_t entry);
+    logic [63:0] register;
+    register = '0;
+    register[11:0] = 12'(entry.first_tone);
+    register[12] = entry.active;
+    register[13] = entry.last;
+    register[15:14] = entry.streams_minus_one;
+    for (int stream = 0; stream < N_STREAM; stream++) begin
+      register[16+8*stream+:8] = entry.user[stream];
+      register[48+3*stream+:3] = entry.modulation[stream];
+    end
+    register[63:60] = entry.reserved;
+    return register;
+  endfunction
+
   function automatic bit is_ru(input logic [11:0] address);
     return address >= A_RU;
   endfunction
@@ -327,11 +373,13 @@ module tb;
     // ingress read port, data of the copy active when it was read
     if (read_pending && table_known[read_copy][read_address][0] && table_known[read_copy][read_address][1]) begin
       for (int variant = 0; variant < VARIANTS; variant++) begin
-        check(ru_read_data[variant] == table_data[read_copy][read_address], $sformatf(
+        logic [63:0] port_entry;
+        port_entry = port_register(ru_read_data[variant]);
+        check(port_entry == table_data[read_copy][read_address], $sformatf(
               "ru read of entry %0d copy %0d gave %h, expected %h",
               read_address,
               read_copy,
-              ru_read_data[variant],
+              port_entry,
               table_data[read_copy][read_address]
               ));
       end
@@ -345,11 +393,13 @@ module tb;
     for (int entry = 0; entry < 2; entry++) begin
       if (table_known[model.active_copy][entry][0] && table_known[model.active_copy][entry][1]) begin
         for (int variant = 0; variant < VARIANTS; variant++) begin
-          check(ru_head[variant][entry] == table_data[model.active_copy][entry], $sformatf(
+          logic [63:0] port_entry;
+          port_entry = port_register(ru_head[variant][entry]);
+          check(port_entry == table_data[model.active_copy][entry], $sformatf(
                 "head entry %0d of copy %0d is %h, expected %h",
                 entry,
                 model.active_copy,
-                ru_head[variant][entry],
+                port_entry,
                 table_data[model.active_copy][entry]
                 ));
         end
@@ -412,8 +462,8 @@ module tb;
       if (is_ru(word)) begin
         int entry;
         entry = (int'(word) - int'(A_RU)) >> 3;
-        if (word[2]) table_data[!model.active_copy][entry][63:32] = active.data;
-        else table_data[!model.active_copy][entry][31:0] = active.data;
+        if (word[2]) table_data[!model.active_copy][entry][63:32] = held_word(active.data, 1'b1);
+        else table_data[!model.active_copy][entry][31:0] = held_word(active.data, 1'b0);
         table_known[!model.active_copy][entry][word[2]] = 1'b1;
       end else begin
         case (word)
@@ -665,6 +715,32 @@ module tb;
     end
     for (int index = 0; index < 100; index++) push(1'b0, 12'(int'(A_RU) + 4 * $urandom_range(0, 511)));
     run_queue(10);
+
+    // fields the build does not hold read 0, counts above the build saturate
+    for (int index = 0; index < 2; index++) begin
+      logic [31:0] low;
+      logic [31:0] high;
+      logic [31:0] low_expected;
+      logic [31:0] high_expected;
+
+      low  = index == 0 ? 32'hFFFF_FFFF : 32'h0000_8000;
+      high = index == 0 ? 32'hFFFF_FFFF : 32'h000B_0000;
+`ifdef HSD_REDUCED_BUILD
+      low_expected  = index == 0 ? 32'hFFFF_70FF : 32'h0000_4000;
+      high_expected = index == 0 ? 32'hF012_0000 : 32'h000A_0000;
+`else
+      low_expected  = low;
+      high_expected = high;
+`endif
+      transfer_now(1'b1, A_RU + 12'h010, low);
+      transfer_now(1'b1, A_RU + 12'h014, high);
+      transfer_now(1'b0, A_RU + 12'h010);
+      check(last_read[0] == low_expected && last_read[1] == low_expected, $sformatf(
+            "low word %h of entry 2 reads %h, expected %h", low, last_read[0], low_expected));
+      transfer_now(1'b0, A_RU + 12'h014);
+      check(last_read[0] == high_expected && last_read[1] == high_expected, $sformatf(
+            "high word %h of entry 2 reads %h, expected %h", high, last_read[0], high_expected));
+    end
 
     // commit, then shadowed writes refused until a ppdu start applies it
     transfer_now(1'b1, A_GAIN, 32'h0000_1234);

@@ -1,0 +1,2 @@
++define+HSD_REDUCED_BUILD
+-f dv/tb/regs/tb.f
