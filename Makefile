@@ -40,7 +40,8 @@ else
 LINT_TOPS := $(basename $(notdir $(filter-out %_pkg.sv,$(RTL_FILES))))
 endif
 
-# the macro models only declare the macros, so their own warnings are waived here and in the waiver file
+# the macro models only declare the macros, so their own warnings are waived here and in the waiver file,
+# and the reduced layout build is linted at its top as well
 LINT_LISTS := $(RTL_LIST) $(if $(LINT_TOPS),$(wildcard $(MODEL_LIST)))
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
@@ -85,6 +86,18 @@ lint:
 	    cat $$log; echo "lint slang $$top: FAILED"; failed=1
 	  fi
 	done
+	log=$(BUILD)/lint/reduced.verilator.log
+	if verilator --lint-only -Wall $(WAIVERS) -f $(REDUCED_LIST) -f $(MODEL_LIST) --top-module hsd_top >$$log 2>&1; then
+	  echo "lint verilator reduced hsd_top: clean"
+	else
+	  cat $$log; echo "lint verilator reduced hsd_top: FAILED"; failed=1
+	fi
+	log=$(BUILD)/lint/reduced.slang.log
+	if slang -Werror --suppress-warnings '$(MODEL_DIR)/*' -f $(REDUCED_LIST) -f $(MODEL_LIST) --top hsd_top >$$log 2>&1; then
+	  echo "lint slang reduced hsd_top: clean"
+	else
+	  cat $$log; echo "lint slang reduced hsd_top: FAILED"; failed=1
+	fi
 	exit $$failed
 
 elab:

@@ -26,6 +26,7 @@ module hsd_llr
   localparam int COARSE_STEP = 8;
   localparam int HALF_W = LLR_W + 1;
   localparam int MAG_W = LLR_W - 1;
+  localparam int GRAY_INDEX_W = $clog2($size(GRAY_TABLE));
 
   // stages holding each result
   localparam int PRODUCT_STAGE = 5;
@@ -131,11 +132,15 @@ module hsd_llr
   end
 
   // stage 1: gray labels, b0 left-aligned in the msb
+  // The package table covers 64 levels at every size. The code of an index
+  // below PAM_MAX fits in BITS_AXIS_MAX bits, so the cut of each entry is exact.
   always_comb begin
-    logic [BITS_AXIS_MAX-1:0] label;
+    axis_bits_t index;
+    axis_bits_t label;
     for (int r = 0; r < K_BEST; r++) begin
       for (int l = 0; l < N_LEVEL; l++) begin
-        label = GRAY_TABLE[BITS_AXIS_MAX'((i_survivors[r].path[l]+SYM_W'((1<<i_side.cfg[l].bits)-1))>>1)];
+        index = axis_bits_t'((i_survivors[r].path[l] + SYM_W'((1 << i_side.cfg[l].bits) - 1)) >> 1);
+        label = axis_bits_t'(GRAY_TABLE[GRAY_INDEX_W'(index)]);
         label_nxt[r][l] = label << (3'(BITS_AXIS_MAX) - i_side.cfg[l].bits);
       end
     end
@@ -442,6 +447,12 @@ module hsd_llr
     endproperty
     a_level_bits :
     assert property (p_level_bits);
+
+    property p_level_stream;
+      @(posedge i_clk) disable iff (!i_rst_n) i_valid |-> int'(i_side.cfg[l].stream) < N_STREAM;
+    endproperty
+    a_level_stream :
+    assert property (p_level_stream);
   end
 `endif
 
@@ -459,9 +470,9 @@ module hsd_llr
       logic [BITS_AXIS_MAX-1:0] label;
       bits  = int'(i_side.cfg[l].bits);
       index = (int'($signed(i_survivors[0].path[l])) + (1 << bits) - 1) / 2;
-      label = GRAY_TABLE[index%PAM_MAX];
+      label = axis_bits_t'(GRAY_TABLE[index%PAM_MAX]);
       for (int k = 0; k < bits && k < BITS_AXIS_MAX; k++) begin
-        best_bits_nxt[int'(i_side.cfg[l].stream)*LANE_LLR+((l%2==1)?bits+k : k)] = label[bits-1-k];
+        best_bits_nxt[int'(STREAM_W'(i_side.cfg[l].stream))*LANE_LLR+((l%2==1)?bits+k : k)] = label[bits-1-k];
       end
     end
   end

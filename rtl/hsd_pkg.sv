@@ -16,6 +16,7 @@ package hsd_pkg;
 `endif
 
   localparam int N_LEVEL = 2 * N_STREAM;
+  localparam int STREAM_W = $clog2(N_STREAM);
   localparam int TONE_W = $clog2(N_TONE);
   localparam int KIDX_W = $clog2(K_BEST);
   localparam int BITS_AXIS_MAX = $clog2(PAM_MAX);
@@ -258,8 +259,8 @@ package hsd_pkg;
 
   // one tree level, in tree order (level 0 is the real part of sorted column N_STREAM-1)
   typedef struct packed {
-    logic [1:0] stream;
-    logic [2:0] bits;
+    logic [PERM_W-1:0] stream;
+    logic [2:0]        bits;
   } level_cfg_t;
 
   typedef struct packed {

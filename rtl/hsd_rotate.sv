@@ -478,6 +478,15 @@ module hsd_rotate
   a_freeze_holds :
   assert property (p_freeze_holds);
 
+  // the setup keeps only the low STREAM_W bits of each permutation entry
+  for (genvar j = 0; j < N_STREAM; j++) begin : g_perm_check
+    property p_perm_range;
+      @(posedge i_clk) disable iff (!i_rst_n) i_valid && !i_job.no_channel |-> int'(i_job.record.perm[j]) < N_STREAM;
+    endproperty
+    a_perm_range :
+    assert property (p_perm_range);
+  end
+
   for (genvar l = 0; l < N_LEVEL; l++) begin : g_level_check
     property p_level_bits;
       @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_side.cfg[l].bits <= 3'(BITS_AXIS_MAX);

@@ -66,7 +66,7 @@ module hsd_rotate_setup
     return length;
   endfunction
 
-  logic        [       N_STREAM-1:0][        PERM_W-1:0] column_stream;
+  logic        [       N_STREAM-1:0][      STREAM_W-1:0] column_stream;
   logic        [       N_STREAM-1:0][        KMOD_W-1:0] kmod_nxt;
   logic        [       N_STREAM-1:0][        KMOD_W-1:0] kmod_r;
   level_cfg_t  [        N_LEVEL-1:0]                     cfg_nxt;
@@ -108,12 +108,13 @@ module hsd_rotate_setup
     for (int j = 0; j < N_STREAM; j++) begin
       // a tone without a channel has an all-zero permutation, so the identity
       // is used to keep the lane layout of its zero llrs
-      column_stream[j] = i_no_channel ? PERM_W'(j) : i_perm[j];
+      // the record keeps two bits per entry at every size, and only column numbers below N_STREAM are written
+      column_stream[j] = i_no_channel ? STREAM_W'(j) : STREAM_W'(i_perm[j]);
       kmod_nxt[j] = KMOD_TABLE[i_modulation[column_stream[j]]];
     end
     for (int l = 0; l < N_LEVEL; l++) begin
-      cfg_nxt[l].stream = column_stream[N_STREAM-1-l/2];
-      if (column_stream[N_STREAM-1-l/2] <= i_streams_minus_one) begin
+      cfg_nxt[l].stream = PERM_W'(column_stream[N_STREAM-1-l/2]);
+      if (PERM_W'(column_stream[N_STREAM-1-l/2]) <= i_streams_minus_one) begin
         cfg_nxt[l].bits = bits_per_axis(i_modulation[column_stream[N_STREAM-1-l/2]], 1'(l % 2));
       end else begin
         cfg_nxt[l].bits = '0;
@@ -288,6 +289,10 @@ module hsd_rotate_setup
   assign o_reff_off = reff_off_r[REFF_DELAY-1];
   assign o_scale = scale_r[REFF_DELAY-1];
   assign o_cfg = cfg_r[CFG_DELAY-1];
+
+  if (2 ** STREAM_W != N_STREAM) begin : g_stream_check
+    $error("hsd_rotate_setup: %0d streams cannot be indexed by %0d bits", N_STREAM, STREAM_W);
+  end
 
 `ifndef SYNTHESIS
   initial begin
