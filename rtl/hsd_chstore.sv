@@ -34,10 +34,13 @@ module hsd_chstore
     output logic                 o_write_backlog,
     output logic                 o_backlog_next,
 
-    // detection reads
+    // detection reads, now and one cycle ahead
     input  logic                 i_read_enable,
     input  logic                 i_read_bank,
     input  logic    [PAIR_W-1:0] i_read_pair,
+    input  logic                 i_read_enable_next,
+    input  logic                 i_read_bank_next,
+    input  logic    [PAIR_W-1:0] i_read_pair_next,
     input  logic                 i_result_take,
     input  logic                 i_result_odd,
     input  logic                 i_freeze,
@@ -49,6 +52,8 @@ module hsd_chstore
   localparam int FIFO_DEPTH = 4;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int BACKLOG_LIMIT = 2;
+  localparam int GROUP_MACROS = 7;
+  localparam int GROUPS = (STORE_MACROS_PER_BANK + GROUP_MACROS - 1) / GROUP_MACROS;
 
   localparam logic [2:0] STATE_INVALID = 3'd0;
   localparam logic [2:0] STATE_WRITING = 3'd1;
@@ -102,10 +107,18 @@ module hsd_chstore
   logic write_go;
 
   // macro ports
-  logic [1:0] bank_enable;
-  logic [1:0] bank_write;
-  logic [1:0][PAIR_W-1:0] bank_address;
+  logic head_live_next;
+  logic [1:0] read_select_next;
+  logic [1:0] write_select_next;
+  logic [1:0][PAIR_W-1:0] address_next;
   logic [1:0][WORD_W-1:0] bank_read;
+
+  // Each group of macros of a bank takes its enable, write and address from
+  // its own register copy, loaded a cycle ahead. One shared net would load
+  // every macro of the bank and miss the clock without layout buffering.
+  (* dont_touch = "true" *) logic [1:0][GROUPS-1:0] enable_copy_r;
+  (* dont_touch = "true" *) logic [1:0][GROUPS-1:0] write_copy_r;
+  (* dont_touch = "true" *) logic [1:0][GROUPS-1:0][PAIR_W-1:0] address_copy_r;
 
   // read result
   logic read_valid_r;
@@ -208,6 +221,8 @@ module hsd_chstore
     fifo_count_nxt = fifo_count_popped + FIFO_COUNT_W'(pair_push);
   end
 
+  assign head_live_next  = fifo_count_nxt != '0 && !fifo_nxt[0].stale;
+
   assign o_write_backlog = fifo_count_r >= FIFO_COUNT_W'(BACKLOG_LIMIT);
   assign o_backlog_next  = fifo_count_nxt >= FIFO_COUNT_W'(BACKLOG_LIMIT);
 
@@ -235,18 +250,35 @@ module hsd_chstore
       end
     end
 
-    assign bank_enable[bank]  = (i_read_enable && i_read_bank == bank) || (write_go && fifo_r[0].bank == bank);
-    assign bank_write[bank]   = !(i_read_enable && i_read_bank == bank);
-    assign bank_address[bank] = bank_write[bank] ? fifo_r[0].pair : i_read_pair;
+    // A read wins the port. Otherwise the head of the pair buffer is written
+    // when it is live and bound for this bank.
+    assign read_select_next[bank]  = i_read_enable_next && i_read_bank_next == bank;
+    assign write_select_next[bank] = head_live_next && fifo_nxt[0].bank == bank;
+    assign address_next[bank]      = read_select_next[bank] ? i_read_pair_next : fifo_nxt[0].pair;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        enable_copy_r[bank] <= '0;
+        write_copy_r[bank]  <= '1;
+      end else begin
+        enable_copy_r[bank] <= {GROUPS{read_select_next[bank] || write_select_next[bank]}};
+        write_copy_r[bank]  <= {GROUPS{!read_select_next[bank]}};
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      address_copy_r[bank] <= {GROUPS{address_next[bank]}};
+    end
 
     hsd_ram_sp #(
-        .DEPTH(PAIRS),
-        .WIDTH(WORD_W)
+        .DEPTH (PAIRS),
+        .WIDTH (WORD_W),
+        .GROUPS(GROUPS)
     ) u_ram (
         .i_clk       (i_clk),
-        .i_enable    (bank_enable[bank]),
-        .i_write     (bank_write[bank]),
-        .i_address   (bank_address[bank]),
+        .i_enable    (enable_copy_r[bank]),
+        .i_write     (write_copy_r[bank]),
+        .i_address   (address_copy_r[bank]),
         .i_write_data(fifo_r[0].word),
         .o_read_data (bank_read[bank])
     );
@@ -351,6 +383,21 @@ module hsd_chstore
   assert property (write_go |-> fifo_r[0].pair == count_r[fifo_r[0].bank][PAIR_W-1:0] &&
                    count_r[fifo_r[0].bank] != COUNT_W'(PAIRS))
   else $error("hsd_chstore: pair %0d written out of order", fifo_r[0].pair);
+
+  // the copies loaded a cycle ahead must match this cycle's read and write
+  for (genvar bank = 0; bank < 2; bank++) begin : g_copy_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        enable_copy_r[bank] == {GROUPS{(i_read_enable && i_read_bank == bank) || (write_go && fifo_r[0].bank == bank)}})
+    else $error("hsd_chstore: macro enable of bank %0d is not this cycle's access", bank);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        write_copy_r[bank] == {GROUPS{!(i_read_enable && i_read_bank == bank)}})
+    else $error("hsd_chstore: macro write flag of bank %0d is not this cycle's access", bank);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        enable_copy_r[bank][0] |-> address_copy_r[bank] == {GROUPS{write_copy_r[bank][0] ? fifo_r[0].pair : i_read_pair}})
+    else $error("hsd_chstore: macro address of bank %0d is not this cycle's access", bank);
+  end
 
   assert property (i_freeze |-> !read_valid_r)
   else $error("hsd_chstore: read result reached the result register in a frozen cycle");

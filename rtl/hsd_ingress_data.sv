@@ -39,6 +39,9 @@ module hsd_ingress_data
     output logic                 o_read_enable,
     output logic                 o_read_bank,
     output logic    [PAIR_W-1:0] o_read_pair,
+    output logic                 o_read_enable_next,
+    output logic                 o_read_bank_next,
+    output logic    [PAIR_W-1:0] o_read_pair_next,
     output logic                 o_result_take,
     output logic                 o_result_odd,
     input  record_t              i_record,
@@ -303,10 +306,15 @@ module hsd_ingress_data
 
   // channel-store read of the pair, the odd tone uses the held half
   assign o_read_enable = valid_r[2] && s2_r.channel && !s2_r.tone[0];
-  assign o_read_bank   = s2_r.bank;
-  assign o_read_pair   = s2_r.tone[PAIR_W:1];
+  assign o_read_bank = s2_r.bank;
+  assign o_read_pair = s2_r.tone[PAIR_W:1];
+
+  // the same read from stage 1, for the store's macro control registers
+  assign o_read_enable_next = valid_r[1] && s1_r.channel && !s1_r.tone[0];
+  assign o_read_bank_next = s1_r.bank;
+  assign o_read_pair_next = s1_r.tone[PAIR_W:1];
   assign o_result_take = valid_r[3] && s3_r.channel;
-  assign o_result_odd  = s3_r.tone[0];
+  assign o_result_odd = s3_r.tone[0];
 
   hsd_ru_walk u_walk (
       .i_clk            (i_clk),

@@ -15,9 +15,9 @@ module formal_chstore
     input logic              i_swap_request,
     input logic              i_write_valid,
     input logic              i_write_new_set,
-    input logic              i_read_enable,
-    input logic              i_read_bank,
-    input logic [PAIR_W-1:0] i_read_pair,
+    input logic              i_read_enable_next,
+    input logic              i_read_bank_next,
+    input logic [PAIR_W-1:0] i_read_pair_next,
     input logic              i_result_take,
     input logic              i_result_odd,
     input logic              i_freeze
@@ -55,41 +55,59 @@ module formal_chstore
   logic    [              TONE_W-1:0]              set_tone_r;
   logic    [             CLAIM_W-1:0]              write_claim;
 
+  // the read of each cycle comes from the request made one cycle ahead, as the ingress registers it
+  logic                                            read_enable;
+  logic                                            read_bank;
+  logic    [              PAIR_W-1:0]              read_pair;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_enable <= 1'b0;
+    end else begin
+      read_enable <= i_read_enable_next;
+    end
+    read_bank <= i_read_bank_next;
+    read_pair <= i_read_pair_next;
+  end
+
   hsd_chstore #(
       .TONE_COUNT(TONE_COUNT),
       .CLAIMS_MAX(CLAIMS_MAX)
   ) dut (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_claim        (i_claim),
-      .i_discard      (i_discard),
-      .i_swap_request (i_swap_request),
-      .o_swap         (swap),
-      .o_claim_bank   (claim_bank),
-      .o_active_bank  (active_bank),
-      .o_bank_live    (bank_live),
-      .o_pairs_written(pairs_written),
-      .o_bank_state   (bank_state),
-      .o_active_next  (active_next),
-      .o_live_next    (live_next),
-      .o_pairs_next   (pairs_next),
-      .i_write_valid  (i_write_valid),
-      .i_write_bank   (write_bank),
-      .i_write_tone   (write_tone),
-      .i_write_record (write_record),
-      .o_write_backlog(write_backlog),
-      .o_backlog_next (backlog_next),
-      .i_read_enable  (i_read_enable),
-      .i_read_bank    (i_read_bank),
-      .i_read_pair    (i_read_pair),
-      .i_result_take  (i_result_take),
-      .i_result_odd   (i_result_odd),
-      .i_freeze       (i_freeze),
-      .o_record       (record)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_claim           (i_claim),
+      .i_discard         (i_discard),
+      .i_swap_request    (i_swap_request),
+      .o_swap            (swap),
+      .o_claim_bank      (claim_bank),
+      .o_active_bank     (active_bank),
+      .o_bank_live       (bank_live),
+      .o_pairs_written   (pairs_written),
+      .o_bank_state      (bank_state),
+      .o_active_next     (active_next),
+      .o_live_next       (live_next),
+      .o_pairs_next      (pairs_next),
+      .i_write_valid     (i_write_valid),
+      .i_write_bank      (write_bank),
+      .i_write_tone      (write_tone),
+      .i_write_record    (write_record),
+      .o_write_backlog   (write_backlog),
+      .o_backlog_next    (backlog_next),
+      .i_read_enable     (read_enable),
+      .i_read_bank       (read_bank),
+      .i_read_pair       (read_pair),
+      .i_read_enable_next(i_read_enable_next),
+      .i_read_bank_next  (i_read_bank_next),
+      .i_read_pair_next  (i_read_pair_next),
+      .i_result_take     (i_result_take),
+      .i_result_odd      (i_result_odd),
+      .i_freeze          (i_freeze),
+      .o_record          (record)
   );
 
   // a marked start swaps when the other bank holds a set
-  assign swap_ready = bank_live[!active_bank];
+  assign swap_ready  = bank_live[!active_bank];
 
   // a record is the next tone of the open set, or tone 0 of the oldest set still waiting in the qr
   assign write_bank  = i_write_new_set ? queue_bank_r[0] : set_bank_r;
@@ -157,7 +175,7 @@ module formal_chstore
   logic             odd_check_r;
   logic [TAG_W-1:0] result_expected_r;
 
-  assign read_legal = i_read_enable && bank_live[i_read_bank] && pairs_written[i_read_bank] > COUNT_W'(i_read_pair);
+  assign read_legal = read_enable && bank_live[read_bank] && pairs_written[read_bank] > COUNT_W'(read_pair);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -168,9 +186,9 @@ module formal_chstore
       odd_check_r   <= 1'b0;
     end else begin
       read_legal_r <= read_legal;
-      read_enable_r <= i_read_enable;
-      even_expected_r <= {owner_claim_r[i_read_bank], TONE_W'({i_read_pair, 1'b0})};
-      odd_expected_r <= {owner_claim_r[i_read_bank], TONE_W'({i_read_pair, 1'b1})};
+      read_enable_r <= read_enable;
+      even_expected_r <= {owner_claim_r[read_bank], TONE_W'({read_pair, 1'b0})};
+      odd_expected_r <= {owner_claim_r[read_bank], TONE_W'({read_pair, 1'b1})};
       if (read_enable_r) begin
         hold_known_r <= read_legal_r;
         hold_expected_r <= odd_expected_r;
@@ -203,7 +221,7 @@ module formal_chstore
     assume (!i_claim || queue_count_r < CLAIMS_MAX);
     assume (!(i_write_valid && i_write_new_set) || queue_count_r != '0);
     assume (!(i_write_valid && !i_write_new_set) || set_open_r);
-    assume (!i_read_enable || !write_backlog);
+    assume (!read_enable || !write_backlog);
     assume (!i_freeze || !read_enable_r);
   end
 

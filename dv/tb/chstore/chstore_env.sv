@@ -77,6 +77,9 @@ module chstore_env
   logic read_enable;
   logic read_bank;
   logic [PAIR_W-1:0] read_pair;
+  logic read_enable_next;
+  logic read_bank_next;
+  logic [PAIR_W-1:0] read_pair_next;
   logic result_take;
   logic result_odd;
   record_t record;
@@ -116,6 +119,9 @@ module chstore_env
       .o_read_enable          (read_enable),
       .o_read_bank            (read_bank),
       .o_read_pair            (read_pair),
+      .o_read_enable_next     (read_enable_next),
+      .o_read_bank_next       (read_bank_next),
+      .o_read_pair_next       (read_pair_next),
       .o_result_take          (result_take),
       .o_result_odd           (result_odd),
       .i_record               (record),
@@ -143,33 +149,36 @@ module chstore_env
   hsd_chstore #(
       .TONE_COUNT(TONES)
   ) u_store (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_claim        (claim),
-      .i_discard      (discard),
-      .i_swap_request (swap_request),
-      .o_swap         (swap),
-      .o_claim_bank   (claim_bank),
-      .o_active_bank  (active_bank),
-      .o_bank_live    (bank_live),
-      .o_pairs_written(pairs_written),
-      .o_bank_state   (bank_state),
-      .o_active_next  (active_next),
-      .o_live_next    (live_next),
-      .o_pairs_next   (pairs_next),
-      .i_write_valid  (sqr_out_valid),
-      .i_write_bank   (sqr_out_tag[TONE_W]),
-      .i_write_tone   (sqr_out_tag[TONE_W-1:0]),
-      .i_write_record (sqr_out_record),
-      .o_write_backlog(write_backlog),
-      .o_backlog_next (backlog_next),
-      .i_read_enable  (read_enable),
-      .i_read_bank    (read_bank),
-      .i_read_pair    (read_pair),
-      .i_result_take  (result_take),
-      .i_result_odd   (result_odd),
-      .i_freeze       (freeze),
-      .o_record       (record)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_claim           (claim),
+      .i_discard         (discard),
+      .i_swap_request    (swap_request),
+      .o_swap            (swap),
+      .o_claim_bank      (claim_bank),
+      .o_active_bank     (active_bank),
+      .o_bank_live       (bank_live),
+      .o_pairs_written   (pairs_written),
+      .o_bank_state      (bank_state),
+      .o_active_next     (active_next),
+      .o_live_next       (live_next),
+      .o_pairs_next      (pairs_next),
+      .i_write_valid     (sqr_out_valid),
+      .i_write_bank      (sqr_out_tag[TONE_W]),
+      .i_write_tone      (sqr_out_tag[TONE_W-1:0]),
+      .i_write_record    (sqr_out_record),
+      .o_write_backlog   (write_backlog),
+      .o_backlog_next    (backlog_next),
+      .i_read_enable     (read_enable),
+      .i_read_bank       (read_bank),
+      .i_read_pair       (read_pair),
+      .i_read_enable_next(read_enable_next),
+      .i_read_bank_next  (read_bank_next),
+      .i_read_pair_next  (read_pair_next),
+      .i_result_take     (result_take),
+      .i_result_odd      (result_odd),
+      .i_freeze          (freeze),
+      .o_record          (record)
   );
 
   longint cycle;
