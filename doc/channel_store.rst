@@ -8,6 +8,9 @@ while detection reads one of them. Each bank is one RAM wrapper instance
 41 macros of 2,048 x 39 bits, so the store uses 82 macros. Elaboration fails
 if a pair of records no longer fits the macros that the package budgets. The
 macros have a single port, so a bank is either read or written in a cycle.
+The wrapper takes its enable, write flag and address once per group of
+adjacent macro columns (parameter ``GROUPS``, 1 by default), and the store
+drives each group from its own registers.
 
 Bank states
 -----------
@@ -161,6 +164,41 @@ When the set being read is discarded, its bank becomes invalid and a waiting
 beat is accepted in the next cycle as a tone without channel. Such a tone
 carries ``no_channel`` in its job and tag and an all-zero record.
 
+Macro controls
+--------------
+
+Every macro input except the write data comes straight from a register. The
+macros of a bank are split into groups of at most seven adjacent macros (six
+groups of the 41 in the shipped build), and each group has its own copy of
+the bank's enable, write flag and address. The copies are loaded one cycle
+ahead, from the read that the data front will make in the next cycle
+(``i_read_enable_next``, ``i_read_bank_next`` and ``i_read_pair_next``, taken
+from its first stage) and from the head of the pair buffer after the current
+cycle's events. A read of the bank wins the port. Otherwise the bank is
+enabled for a write when the next head is live and belongs to the bank, and
+the address is the head's pair.
+
+The group size is set by the load. A macro is 20.3 um wide, so one net to all
+41 macros of a bank spans about 830 um and carries 41 pins, while a group of
+seven spans about 140 um and carries seven. The copies are marked
+``dont_touch`` because synthesis would otherwise merge registers of equal
+value. Assertions check in every cycle after reset that each copy equals
+the enable, write flag and address that the read and buffer state of that
+cycle give.
+
+.. list-table::
+   :header-rows: 1
+
+   * - store alone, full size, 1,876 ps clock
+     - worst slack, ideal wires
+     - worst slack, layout estimate
+   * - one control register per bank
+     - -2,041 ps
+     - +152 ps
+   * - one copy per group of seven macros
+     - +175 ps
+     - +151 ps
+
 Read path and freeze boundary
 -----------------------------
 
@@ -250,6 +288,9 @@ Ports
    * - ``i_read_enable``, ``i_read_bank``, ``i_read_pair``
      - in
      - pair read in stage 2
+   * - ``i_read_enable_next``, ``i_read_bank_next``, ``i_read_pair_next``
+     - in
+     - the same read one cycle earlier, for the macro control copies
    * - ``i_result_take``, ``i_result_odd``
      - in
      - stage 3 holds a tone with channel, and its parity
