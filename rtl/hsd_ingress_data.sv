@@ -308,13 +308,13 @@ module hsd_ingress_data
   assign o_read_enable = valid_r[2] && s2_r.channel && !s2_r.tone[0];
   assign o_read_bank = s2_r.bank;
   assign o_read_pair = s2_r.tone[PAIR_W:1];
+  assign o_result_take = valid_r[3] && s3_r.channel;
+  assign o_result_odd = s3_r.tone[0];
 
   // the same read from stage 1, for the store's macro control registers
   assign o_read_enable_next = valid_r[1] && s1_r.channel && !s1_r.tone[0];
   assign o_read_bank_next = s1_r.bank;
   assign o_read_pair_next = s1_r.tone[PAIR_W:1];
-  assign o_result_take = valid_r[3] && s3_r.channel;
-  assign o_result_odd = s3_r.tone[0];
 
   hsd_ru_walk u_walk (
       .i_clk            (i_clk),

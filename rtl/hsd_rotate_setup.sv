@@ -106,9 +106,9 @@ module hsd_rotate_setup
   // stage 1: column constellations, level configuration, noise times gain
   always_comb begin
     for (int j = 0; j < N_STREAM; j++) begin
-      // a tone without a channel has an all-zero permutation, so the identity
-      // is used to keep the lane layout of its zero llrs
-      // the record keeps two bits per entry at every size, and only column numbers below N_STREAM are written
+      // A tone without a channel has an all-zero permutation, so the identity keeps the lane
+      // layout of its zero llrs. Entries are two bits wide at every size, and the sort writes
+      // only column numbers below N_STREAM.
       column_stream[j] = i_no_channel ? STREAM_W'(j) : STREAM_W'(i_perm[j]);
       kmod_nxt[j] = KMOD_TABLE[i_modulation[column_stream[j]]];
     end
