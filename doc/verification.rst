@@ -676,7 +676,9 @@ the oldest claimed set still in the QR, which also cuts the set before it
 short. Each record carries its set's claim number and its tone in two
 fields at opposite ends of the word (``r_diag[0]`` and ``inv_noise``). A
 read is one that the data port may make, of a live bank whose written count
-exceeds the pair. The proof shows that the record such a read delivers, to
+exceeds the pair. The harness chooses each read a cycle ahead and registers
+it, as the data front does, so the store's macro control copies see the same
+read one cycle earlier than its other logic. The proof shows that the record such a read delivers, to
 the even tone from the macro output and to the odd tone from the held half,
 is the record of that tone written by the set that owns the bank at the
 read, whole at both ends. So no tone is detected with a record of another
