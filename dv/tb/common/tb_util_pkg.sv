@@ -2,6 +2,7 @@ package tb_util_pkg;
 
   typedef longint token_row_t[];
   typedef token_row_t token_table_t[];
+  typedef int value_list_t[$];
 
   function automatic string vector_dir();
     string dir;
@@ -13,23 +14,56 @@ package tb_util_pkg;
     return {vector_dir(), "/", name, ".txt"};
   endfunction
 
-  // a row count, then that many rows of decimal tokens
-  function automatic token_table_t read_tokens(string path, int row_tokens);
+  // a row count, then that many rows of decimal tokens, or with counted clear, rows up to the end of the file
+  function automatic token_table_t read_tokens(string path, int row_tokens, bit counted = 1);
     token_table_t rows;
+    token_row_t found[$];
+    token_row_t row;
     int fd;
     int count;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    if ($fscanf(fd, "%d", count) != 1) $fatal(1, "%s: bad header", path);
-    rows = new[count];
-    for (int row = 0; row < count; row++) begin
-      rows[row] = new[row_tokens];
-      for (int token = 0; token < row_tokens; token++) begin
-        if ($fscanf(fd, "%d", rows[row][token]) != 1) $fatal(1, "%s: short vector file", path);
+    if (counted) begin
+      if ($fscanf(fd, "%d", count) != 1) $fatal(1, "%s: bad header", path);
+      rows = new[count];
+      for (int index = 0; index < count; index++) rows[index] = read_row(fd, path, row_tokens, 0);
+    end else begin
+      forever begin
+        row = read_row(fd, path, row_tokens, 1);
+        if (row.size() == 0) break;
+        found.push_back(row);
       end
+      rows = new[found.size()];
+      foreach (found[index]) rows[index] = found[index];
     end
     $fclose(fd);
     return rows;
+  endfunction
+
+  // an empty row where the file ends before the row and may_end is set
+  function automatic token_row_t read_row(int fd, string path, int row_tokens, bit may_end);
+    token_row_t row;
+    int status;
+    row = new[row_tokens];
+    for (int token = 0; token < row_tokens; token++) begin
+      status = $fscanf(fd, "%d", row[token]);
+      if (status == -1 && token == 0 && may_end) begin
+        row.delete();
+        return row;
+      end
+      if (status == -1) $fatal(1, "%s: short vector file", path);
+      if (status != 1) $fatal(1, "%s: cannot parse token %0d of a row", path, token);
+    end
+    return row;
+  endfunction
+
+  // one decimal value a line, no count
+  function automatic value_list_t read_values(string path);
+    token_table_t rows;
+    value_list_t  values;
+    rows = read_tokens(path, 1, 0);
+    foreach (rows[index]) values.push_back(int'(rows[index][0]));
+    return values;
   endfunction
 
   // entry count of the hex vector files in dir

@@ -2,6 +2,7 @@
 -f dv/models.f
 dv/formal/hsd_latency_check.sv
 dv/formal/hsd_latency_bind.sv
+dv/tb/common/tb_util_pkg.sv
 dv/tb/top/tb_pkg.sv
 dv/tb/top/tb_apb_master.sv
 dv/tb/top/tb_scoreboard.sv

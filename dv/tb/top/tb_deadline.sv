@@ -1,6 +1,7 @@
 module tb_deadline
   import hsd_pkg::*;
   import tb_pkg::*;
+  import tb_util_pkg::*;
 (
     input logic                               clk,
     input longint unsigned                    cycle,
@@ -86,25 +87,8 @@ module tb_deadline
   endfunction
 
   task automatic begin_phase(input string name, input string directory);
-    int fd;
-    int value;
-    string line;
     phase_name = name;
-    deadlines.delete();
-    fd = open_vectors({directory, "/deadlines.txt"}, 1);
-    if (fd != 0) begin
-      while ($fgets(
-          line, fd
-      ) > 0) begin
-        if (blank_line(line)) continue;
-        if ($sscanf(line, "%d", value) != 1) begin
-          fail($sformatf("%s/deadlines.txt: cannot parse '%s'", directory, line));
-          break;
-        end
-        deadlines.push_back(value);
-      end
-      $fclose(fd);
-    end
+    deadlines = read_values({directory, "/deadlines.txt"});
     started = 0;
     misses = 0;
     meets = 0;

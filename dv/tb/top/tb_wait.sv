@@ -1,6 +1,7 @@
 module tb_wait
   import hsd_pkg::*;
   import tb_pkg::*;
+  import tb_util_pkg::*;
 (
     input logic            clk,
     input longint unsigned cycle,
@@ -40,25 +41,8 @@ module tb_wait
   end
 
   task automatic begin_phase(input string name, input string directory);
-    int fd;
-    int value;
-    string line;
     phase_name = name;
-    needs.delete();
-    fd = open_vectors({directory, "/waits.txt"}, 1);
-    if (fd != 0) begin
-      while ($fgets(
-          line, fd
-      ) > 0) begin
-        if (blank_line(line)) continue;
-        if ($sscanf(line, "%d", value) != 1) begin
-          fail($sformatf("%s/waits.txt: cannot parse '%s'", directory, line));
-          break;
-        end
-        needs.push_back(value);
-      end
-      $fclose(fd);
-    end
+    needs = read_values({directory, "/waits.txt"});
     channel_accepted.delete();
     beat = 0;
     presented = 0;
