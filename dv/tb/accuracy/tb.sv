@@ -6,72 +6,15 @@ module tb;
   localparam int PROGRESS_LIMIT = 60000;
 
   logic clk;
-  logic rst_n;
 
   initial begin
     clk = 0;
     forever #(HALF_PERIOD) clk = ~clk;
   end
 
-  // design ports
-  logic ch_tvalid;
-  logic ch_tready;
-  logic [CH_TDATA_W-1:0] ch_tdata;
-  logic [CH_TUSER_W-1:0] ch_tuser;
-  logic ch_tlast;
-  logic data_tvalid;
-  logic data_tready;
-  logic [DATA_TDATA_W-1:0] data_tdata;
-  logic [DATA_TUSER_W-1:0] data_tuser;
-  logic data_tlast;
-  logic llr_tvalid;
-  logic llr_tready;
-  logic [LLR_TDATA_W-1:0] llr_tdata;
-  logic [LLR_TKEEP_W-1:0] llr_tkeep;
-  logic [LLR_TUSER_W-1:0] llr_tuser;
-  logic llr_tlast;
-  logic psel;
-  logic penable;
-  logic pwrite;
-  logic [APB_ADDR_W-1:0] paddr;
-  logic [APB_DATA_W-1:0] pwdata;
-  logic [APB_DATA_W/8-1:0] pstrb;
-  logic [APB_DATA_W-1:0] prdata;
-  logic pready;
-  logic pslverr;
-  logic irq;
+  `include "tb_top_dut.svh"
 
-  hsd_top dut (
-      .i_clk(clk),
-      .i_rst_n(rst_n),
-      .i_ch_tvalid(ch_tvalid),
-      .o_ch_tready(ch_tready),
-      .i_ch_tdata(ch_tdata),
-      .i_ch_tuser(ch_tuser),
-      .i_ch_tlast(ch_tlast),
-      .i_data_tvalid(data_tvalid),
-      .o_data_tready(data_tready),
-      .i_data_tdata(data_tdata),
-      .i_data_tuser(data_tuser),
-      .i_data_tlast(data_tlast),
-      .o_llr_tvalid(llr_tvalid),
-      .i_llr_tready(llr_tready),
-      .o_llr_tdata(llr_tdata),
-      .o_llr_tkeep(llr_tkeep),
-      .o_llr_tuser(llr_tuser),
-      .o_llr_tlast(llr_tlast),
-      .i_psel(psel),
-      .i_penable(penable),
-      .i_pwrite(pwrite),
-      .i_paddr(paddr),
-      .i_pwdata(pwdata),
-      .i_pstrb(pstrb),
-      .i_pprot(3'b000),
-      .o_prdata(prdata),
-      .o_pready(pready),
-      .o_pslverr(pslverr),
-      .o_irq(irq)
-  );
+  assign pprot = 3'b000;
 
   int passed;
   int failed;

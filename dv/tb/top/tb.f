@@ -1,3 +1,4 @@
++incdir+dv/tb/common
 -f rtl/hsd.f
 -f dv/models.f
 dv/formal/hsd_latency_check.sv
