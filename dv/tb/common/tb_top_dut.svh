@@ -30,6 +30,10 @@ logic pready;
 logic pslverr;
 logic irq;
 
+// stream inputs that must not reach the stream handshake outputs within a cycle
+`define TB_STREAM_INPUTS {ch_tvalid, ch_tuser, ch_tlast, data_tvalid, data_tuser, data_tlast, llr_tready}
+`define TB_STREAM_HANDSHAKES {ch_tready, data_tready, llr_tvalid}
+
 hsd_top dut (
     .i_clk(clk),
     .i_rst_n(rst_n),

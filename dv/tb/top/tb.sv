@@ -229,34 +229,14 @@ module tb;
     forever begin
       @(negedge clk);
       if (registered && rst_n === 1'b1 && !phase_over) begin
-        logic [2:0] held, moved;
-        logic saved_ch_tvalid, saved_ch_tlast, saved_data_tvalid, saved_data_tlast, saved_llr_tready;
-        logic [  CH_TUSER_W-1:0] saved_ch_tuser;
-        logic [DATA_TUSER_W-1:0] saved_data_tuser;
-        held = {ch_tready, data_tready, llr_tvalid};
-        saved_ch_tvalid = ch_tvalid;
-        saved_ch_tuser = ch_tuser;
-        saved_ch_tlast = ch_tlast;
-        saved_data_tvalid = data_tvalid;
-        saved_data_tuser = data_tuser;
-        saved_data_tlast = data_tlast;
-        saved_llr_tready = llr_tready;
-        ch_tvalid = !saved_ch_tvalid;
-        ch_tuser = ~saved_ch_tuser;
-        ch_tlast = !saved_ch_tlast;
-        data_tvalid = !saved_data_tvalid;
-        data_tuser = ~saved_data_tuser;
-        data_tlast = !saved_data_tlast;
-        llr_tready = !saved_llr_tready;
+        logic [$bits(`TB_STREAM_INPUTS)-1:0] saved;
+        logic [$bits(`TB_STREAM_HANDSHAKES)-1:0] held, moved;
+        held = `TB_STREAM_HANDSHAKES;
+        saved = `TB_STREAM_INPUTS;
+        `TB_STREAM_INPUTS = ~saved;
         #(HALF_PERIOD / 4);
-        moved = {ch_tready, data_tready, llr_tvalid};
-        ch_tvalid = saved_ch_tvalid;
-        ch_tuser = saved_ch_tuser;
-        ch_tlast = saved_ch_tlast;
-        data_tvalid = saved_data_tvalid;
-        data_tuser = saved_data_tuser;
-        data_tlast = saved_data_tlast;
-        llr_tready = saved_llr_tready;
+        moved = `TB_STREAM_HANDSHAKES;
+        `TB_STREAM_INPUTS = saved;
         perturbed++;
         if (moved !== held) begin
           if (moved_cycles == 0) begin
