@@ -1,7 +1,9 @@
++incdir+dv/tb/common
 -f rtl/hsd.f
 -f dv/models.f
 dv/formal/hsd_latency_check.sv
 dv/formal/hsd_latency_bind.sv
+dv/tb/common/tb_util_pkg.sv
 dv/tb/top/tb_pkg.sv
 dv/tb/top/tb_apb_master.sv
 dv/tb/top/tb_scoreboard.sv
