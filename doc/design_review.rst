@@ -270,3 +270,44 @@ each was fixed in the change before the RTL.
      - The comparisons of the moved list's next child are made one step early,
        so the placement select leaves a register.
      - ``make synth SYNTH_TOP=hsd_kbest``, kbest, tree and top testbenches
+   * - DR-34
+     - At the reduced build an RU entry written as 0x02015000 / 0x00120000
+       (first tone 0, active, 2 streams, users 1 and 2, 16-QAM) is read at
+       the positions of the reduced packed entry, so every beat carries
+       users 0x2015, no valid lane and TKEEP 00.
+     - high
+     - The package names the register position of every field and maps an
+       entry to and from its stored form. Fields a build does not hold are
+       dropped on write and read as zero, and the stream count and
+       constellation code saturate at the build's largest.
+     - top_reduced (``reduced_ppdu``), regs_reduced, regs, top, top_walk
+   * - DR-35
+     - At the reduced build a 2-bit permutation entry of 2 or 3 reads the
+       modulation of a stream that does not exist, and the LLR sign checker
+       writes past its lane array in the same case.
+     - medium
+     - Stream indices are ``$clog2(N_STREAM)`` bits wide, and assertions
+       check every permutation entry and level stream against the stream
+       count.
+     - ``make lint`` on the reduced build, rotate and llr testbenches
+   * - DR-36
+     - The enable, write flag and address of the 41 macros of a bank each
+       come from one register. With ideal wires the store alone misses the
+       clock by 2,041 ps, and only the layout estimate's buffering hides it.
+     - high
+     - Each group of seven adjacent macros has its own copies, kept apart in
+       synthesis and loaded a cycle ahead from the ingress's next read and
+       the pair buffer's next head. Assertions check each copy against the
+       cycle's access.
+     - ``make synth SYNTH_TOP=hsd_chstore`` (+175 ps with ideal wires),
+       chstore, top and top_ingress testbenches, chstore proof
+   * - DR-37
+     - The specification gave the derotation centre as 2048 and said nothing
+       of the RU entry, the stream count or the constellation codes at a
+       build with fewer streams, tones or levels, so the model could not
+       give vectors for the reduced build.
+     - medium
+     - The centre is ``N_TONE / 2``, and *Interface*, *RU table* gives the
+       entry rules for every build. The model takes every size from the
+       package.
+     - model_reduced, top_reduced
