@@ -9,7 +9,7 @@ model_command := python3 dv/model/test_model.py
 KNOWN_ISSUES :=
 
 SEED ?= 1
-COVERAGE ?= 0
+COVERAGE ?= 1
 TEST_TIMEOUT ?= 600
 JOBS ?= $(shell nproc)
 VERILATOR_JOBS ?= $(JOBS)
@@ -46,14 +46,25 @@ LINT_LISTS := $(RTL_LIST) $(if $(LINT_TOPS),$(wildcard $(MODEL_LIST)))
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
   --x-assign unique --x-initial unique -j $(VERILATOR_JOBS)
 VERILATOR_RUN_FLAGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
-ifeq ($(COVERAGE),1)
-VERILATOR_FLAGS += --coverage-line --coverage-user
-endif
 
-TEST_DIRS := $(TESTS:%=$(BUILD)/test/%)
+# the test builds count coverage, so make test coverage builds and runs each testbench once
+TEST_VERILATOR_FLAGS = $(VERILATOR_FLAGS) $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+
+# tests whose chains take longest, started first
+LONG_TESTS := top tree enum
+TEST_DIRS := $(addprefix $(BUILD)/test/,$(foreach test,$(LONG_TESTS),$(filter $(test),$(TESTS))) $(filter-out $(LONG_TESTS),$(TESTS)))
 VECTOR_STATUS := $(TEST_DIRS:%=%/vectors.status)
 VERILATOR_STATUS := $(TEST_DIRS:%=%/verilator.status)
 FOURSTATE_STATUS := $(TEST_DIRS:%=%/fourstate.status)
+
+# a test whose tb.f only includes another test's list, with the same flags, runs on that test's build
+build_of = $(shell set -- $$(cat dv/tb/$(1)/tb.f 2>/dev/null); base=$${2:-}; base=$${base#dv/tb/}; base=$${base%/tb.f}; \
+  if [ $$# = 2 ] && [ "$$1" = -f ] && [ "$$2" = dv/tb/$$base/tb.f ] && [[ $$base != */* ]] && [ -f "$$2" ] && \
+    [ "$$(cat dv/tb/$(1)/verilator.flags 2>/dev/null)" = "$$(cat dv/tb/$$base/verilator.flags 2>/dev/null)" ]; \
+  then echo $$base; else echo $(1); fi)
+BUILD_STATUS :=
+$(foreach test,$(TEST_DIRS:$(BUILD)/test/%=%),$(if $(filter $(BUILD)/test/$(call build_of,$(test))/build.status,$(BUILD_STATUS)),,\
+  $(eval BUILD_STATUS += $(BUILD)/test/$(call build_of,$(test))/build.status)))
 
 .PHONY: all lint test elab format format-check mutants accuracy check-tools clean FORCE test-runs synth formal formal-runs pnr
 
@@ -171,19 +182,18 @@ $(FORMAL_STATUS): $(BUILD)/formal/%.status: FORCE
 	fi
 	echo "$$status" >$@
 
-# line, branch and cover-point coverage of the Verilator runs
-.PHONY: coverage
-coverage:
-	rm -rf $(BUILD)/coverage $(TEST_DIRS:%=%/coverage.dat)
-	$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) --output-sync=target COVERAGE=1 \
-	  $(VERILATOR_STATUS) || echo "coverage: some runs stopped early"
+# line, branch and cover-point coverage of the Verilator runs, which make test also counts
+.PHONY: coverage coverage-runs test-all-runs
+coverage: $(if $(filter test,$(MAKECMDGOALS)),test-all-runs,coverage-runs)
+	rm -rf $(BUILD)/coverage
 	python3 dv/coverage/report.py --build $(BUILD) --exclusions dv/coverage/exclusions.txt --minimum 90 $(TESTS)
 
+coverage-runs:
+	$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) --output-sync=target COVERAGE=1 \
+	  $(VERILATOR_STATUS) || echo "coverage: some runs stopped early"
+
 # each run below records one status word and never stops the others
-test:
-	rm -f $(BUILD)/test/summary.txt
-	$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) --output-sync=target test-runs \
-	  || echo "test: some runs stopped early"
+test: test-all-runs
 	passed=0; failed=0; known=0
 	for name in $(TESTS) $(MODEL_TESTS); do
 	  if [[ " $(MODEL_TESTS) " == *" $$name "* ]]; then
@@ -209,7 +219,14 @@ test:
 	echo "$$passed passed, $$failed failed" | tee $(BUILD)/test/summary.txt
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
-test-runs: $(VERILATOR_STATUS) $(FOURSTATE_STATUS) $(MODEL_TESTS:%=$(BUILD)/test/%/model.status)
+test-all-runs:
+	rm -f $(BUILD)/test/summary.txt
+	$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) --output-sync=target test-runs \
+	  || echo "test: some runs stopped early"
+
+# each test's two chains side by side, so that the longest start first
+test-runs: $(foreach dir,$(TEST_DIRS),$(dir)/fourstate.status $(dir)/verilator.status) \
+  $(MODEL_TESTS:%=$(BUILD)/test/%/model.status)
 
 $(BUILD)/test/%/model.status: FORCE
 	mkdir -p $(@D)
@@ -241,14 +258,20 @@ fi
 echo $$status >$(2).status
 endef
 
-$(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.status
+$(BUILD_STATUS): $(BUILD)/test/%/build.status: FORCE
+	mkdir -p $(@D)
 	rm -f $@
-	if [ "$$(cat $<)" != pass ]; then cat $< >$@; exit 0; fi
-	if ! verilator $(VERILATOR_FLAGS) $$(cat dv/tb/$*/verilator.flags 2>/dev/null) --top-module tb -Mdir $(@D)/verilator -o Vtb -f dv/tb/$*/tb.f \
-	  >$(@D)/verilator.build.log 2>&1; then
-	  echo build-error >$@; exit 0
-	fi
-	$(call classify_run,$(@D)/verilator/Vtb +vecdir=$(@D) $(VERILATOR_RUN_FLAGS) \
+	if [ ! -f dv/tb/$*/tb.f ]; then echo missing-testbench >$@; exit 0; fi
+	if verilator $(TEST_VERILATOR_FLAGS) $$(cat dv/tb/$*/verilator.flags 2>/dev/null) --top-module tb -Mdir $(@D)/verilator \
+	  -o Vtb -f dv/tb/$*/tb.f >$(@D)/verilator.build.log 2>&1; then echo pass >$@; else echo build-error >$@; fi
+
+.SECONDEXPANSION:
+$(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.status $(BUILD)/test/$$(call build_of,$$*)/build.status
+	rm -f $@ $(@D)/coverage.dat
+	for step in $^; do
+	  if [ "$$(cat $$step)" != pass ]; then cat $$step >$@; exit 0; fi
+	done
+	$(call classify_run,$(dir $(word 2,$^))verilator/Vtb +vecdir=$(@D) $(VERILATOR_RUN_FLAGS) \
 	  $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(@D)/coverage.dat),$(@D)/verilator)
 
 $(FOURSTATE_STATUS): $(BUILD)/test/%/fourstate.status: $(BUILD)/test/%/vectors.status

@@ -368,7 +368,8 @@ Cover points
 ------------
 
 The covergroups and cover properties are in ``dv/tb/top/tb_cover.sv`` and
-are collected by the coverage build.
+are counted in every Verilator run of ``make test``, which ``make coverage``
+reads.
 
 .. list-table::
    :header-rows: 1
