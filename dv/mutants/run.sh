@@ -25,14 +25,15 @@ prepare() {
   done
 }
 
-# one status word from the make rule of the test's Verilator run
+# one status word from the make rule of the test's Verilator run, built without coverage counters
 run_test() {
-  make -C "$1" --no-print-directory TESTS="$2" TEST_TIMEOUT="$timeout_s" "build/test/$2/verilator.status" \
-    >"$1/make.log" 2>&1 || true
+  make -C "$1" --no-print-directory TESTS="$2" TEST_TIMEOUT="$timeout_s" COVERAGE=0 VERILATOR_JOBS="$build_jobs" \
+    "build/test/$2/verilator.status" >"$1/make.log" 2>&1 || true
   cat "$1/build/test/$2/verilator.status" 2>/dev/null || echo no-status
 }
 
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$((($(nproc) + 1) / 2))}
+build_jobs=${MUTANT_BUILD_JOBS:-2}
 mkdir -p "$work"
 results=$work/results.tsv
 : >"$results"
@@ -71,12 +72,24 @@ for row in "${rows[@]}"; do
   [[ -n $test ]] && tests[$test]=1
 done
 for test in "${!tests[@]}"; do
-  (prepare "$work/base-$test" && run_test "$work/base-$test" "$test" >"$work/base-$test.status") &
+  (
+    start=$SECONDS
+    prepare "$work/base-$test" && run_test "$work/base-$test" "$test" >"$work/base-$test.status"
+    echo $((SECONDS - start)) >"$work/base-$test.seconds"
+  ) &
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
 done
 wait
 
-for row in "${selected[@]}"; do
+# rows of the slowest tests first, so that no long build starts last
+mapfile -t order < <(
+  for row in "${selected[@]}"; do
+    IFS=$'\037' read -r id file line old new test status kind <<<"$row"
+    printf '%s\t%s\n' "$(cat "$work/base-$test.seconds" 2>/dev/null || echo 0)" "$row"
+  done | sort -t $'\t' -k1,1nr -s | cut -f2-
+)
+
+for row in "${order[@]}"; do
   IFS=$'\037' read -r id file line old new test status kind <<<"$row"
   rm -f "$work/$id.result"
   mutate "$id" "$file" "$line" "$old" "$new" "$test" &
