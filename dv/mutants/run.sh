@@ -62,7 +62,7 @@ mutate() {
   esac >"$work/$id.result"
 }
 
-# baselines first, one per named test
+# rows asked for, and the tests they name
 selected=()
 declare -A tests
 for row in "${rows[@]}"; do
@@ -71,13 +71,15 @@ for row in "${rows[@]}"; do
   selected+=("$row")
   [[ -n $test ]] && tests[$test]=1
 done
+
+# one baseline per test, twice as many at a time as rows, since every row waits for the slowest
 for test in "${!tests[@]}"; do
   (
     start=$SECONDS
     prepare "$work/base-$test" && run_test "$work/base-$test" "$test" >"$work/base-$test.status"
     echo $((SECONDS - start)) >"$work/base-$test.seconds"
   ) &
-  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+  while (($(jobs -rp | wc -l) >= 2 * jobs)); do wait -n; done
 done
 wait
 
