@@ -63,8 +63,7 @@ build_of = $(shell set -- $$(cat dv/tb/$(1)/tb.f 2>/dev/null); base=$${2:-}; bas
     [ "$$(cat dv/tb/$(1)/verilator.flags 2>/dev/null)" = "$$(cat dv/tb/$$base/verilator.flags 2>/dev/null)" ]; \
   then echo $$base; else echo $(1); fi)
 BUILD_STATUS :=
-$(foreach test,$(TEST_DIRS:$(BUILD)/test/%=%),$(if $(filter $(BUILD)/test/$(call build_of,$(test))/build.status,$(BUILD_STATUS)),,\
-  $(eval BUILD_STATUS += $(BUILD)/test/$(call build_of,$(test))/build.status)))
+$(foreach dir,$(TEST_DIRS),$(eval BUILD_STATUS += $(filter-out $(BUILD_STATUS),$(BUILD)/test/$(call build_of,$(notdir $(dir)))/build.status)))
 
 .PHONY: all lint test elab format format-check mutants accuracy check-tools clean FORCE test-runs synth formal formal-runs pnr
 
