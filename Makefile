@@ -324,11 +324,14 @@ pnr-layout:
 	  | tee $(PNR_BUILD)/summary.txt
 
 pnr-equivalence:
-	if [ ! -f $(PNR_RESULTS)/6_final.v ]; then echo "equivalence: FAILED, no routed netlist"; exit 1; fi
-	if verdict=$$($(pnr_equivalence)); then
-	  echo "equivalence: passed, $$verdict"
+	for netlist in 1_2_yosys.v 6_final.v; do
+	  [ -f $(PNR_RESULTS)/$$netlist ] || { echo "equivalence: FAILED, no $$netlist"; exit 1; }
+	done
+	start=$$(date +%s)
+	if $(pnr_equivalence); then
+	  echo "equivalence: passed in $$(($$(date +%s) - start)) s"
 	else
-	  echo "equivalence: FAILED, $${verdict:-no verdict}"; exit 1
+	  echo "equivalence: FAILED after $$(($$(date +%s) - start)) s"; exit 1
 	fi
 
 # the synthesized netlist with the kit's cell models, from x, in the four-state simulator

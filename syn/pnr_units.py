@@ -1,0 +1,135 @@
+#!/usr/bin/env python3
+"""Equivalence jobs of a netlist with kept units: which units each job boxes, and the cut netlists."""
+
+import argparse
+import re
+import sys
+
+MODULE_RE = re.compile(r"^\s*module\s+(\\\S+|\w+)")
+INSTANCE_RE = re.compile(r"^\s*(\\\S+|[A-Za-z_]\w*)\s+(?:#\s*\(.*\)\s*)?(\\\S+|[A-Za-z_][\w\[\]\.]*)\s*\(")
+END_RE = re.compile(r"^\s*endmodule\b")
+KEYWORDS = {"module", "input", "output", "inout", "wire", "assign", "reg", "endmodule", "supply0", "supply1"}
+
+
+def base_name(module):
+    """Kept modules with parameters are written as NAME__HASH."""
+    return re.sub(r"__[0-9a-f]{8,}$", "", module)
+
+
+def read_modules(path):
+    modules = {}
+    current = None
+    with open(path) as handle:
+        for line in handle:
+            match = MODULE_RE.match(line)
+            if match:
+                current = match.group(1)
+                modules[current] = set()
+                continue
+            if current is None:
+                continue
+            if END_RE.match(line):
+                current = None
+                continue
+            match = INSTANCE_RE.match(line)
+            if match and match.group(1) not in KEYWORDS:
+                modules[current].add(match.group(1))
+    return modules
+
+
+def children(modules, units):
+    """Kept units reached from each kept unit, by base name."""
+    inside = {unit: set() for unit in units}
+    for module, types in modules.items():
+        owner = base_name(module)
+        if owner not in inside:
+            continue
+        for child in types:
+            if base_name(child) in inside:
+                inside[owner].add(base_name(child))
+    changed = True
+    while changed:
+        changed = False
+        for unit in units:
+            reached = set(inside[unit])
+            for child in inside[unit]:
+                reached |= inside[child]
+            if reached != inside[unit]:
+                inside[unit] = reached
+                changed = True
+    return inside
+
+
+def plan(arguments):
+    """One line per unit: the unit, then the units that its job boxes (all but those that hold it)."""
+    modules = read_modules(arguments.netlist)
+    units = arguments.units.split()
+    found = {base_name(module) for module in modules}
+    missing = [unit for unit in units if unit not in found]
+    if missing:
+        sys.exit(f"units: not in the netlist: {' '.join(missing)}")
+    # every module has to fall to some job
+    uncovered = sorted(found - set(units) - {arguments.top})
+    if uncovered:
+        sys.exit(f"units: modules that no job covers: {' '.join(uncovered)}")
+    inside = children(modules, units)
+    for unit in units:
+        holders = {other for other in units if unit in inside[other]}
+        boxed = [other for other in units if other != unit and other not in holders]
+        print(unit, *boxed)
+
+
+def cut(arguments):
+    """The netlist without the boxed modules, whose instances must carry the names of the reference's boxes."""
+    drop = set(arguments.drop.split())
+    declared = set()
+    with open(arguments.boxes) as handle:
+        for line in handle:
+            match = MODULE_RE.match(line)
+            if match:
+                declared.add(match.group(1))
+    kept_lines = []
+    skipping = False
+    with open(arguments.netlist) as handle:
+        for line in handle:
+            match = MODULE_RE.match(line)
+            if match and base_name(match.group(1)) in drop:
+                skipping = True
+            if not skipping:
+                kept_lines.append(line)
+            elif END_RE.match(line):
+                skipping = False
+    with open(arguments.out, "w") as handle:
+        handle.writelines(kept_lines)
+
+    modules = read_modules(arguments.out)
+    wrong = set()
+    for types in modules.values():
+        for child in types:
+            if child not in modules and base_name(child) in drop and child not in declared:
+                wrong.add(child)
+    if wrong:
+        sys.exit(f"units: boxed instances that the reference names otherwise: {' '.join(sorted(wrong))}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+    plan_parser = commands.add_parser("plan")
+    plan_parser.add_argument("--netlist", required=True)
+    plan_parser.add_argument("--top", required=True)
+    plan_parser.add_argument("--units", required=True)
+    cut_parser = commands.add_parser("cut")
+    cut_parser.add_argument("--netlist", required=True)
+    cut_parser.add_argument("--drop", required=True)
+    cut_parser.add_argument("--boxes", required=True)
+    cut_parser.add_argument("--out", required=True)
+    arguments = parser.parse_args()
+    if arguments.command == "plan":
+        plan(arguments)
+    else:
+        cut(arguments)
+
+
+if __name__ == "__main__":
+    main()
