@@ -6,16 +6,16 @@ PNR_CORES ?= 2
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_BUILD)) NUM_CORES=$(PNR_CORES) \
   OPENROAD_EXE=$$(command -v laypnr) PNR_TOOL=laypnr \
-  SYNTH_GATESYN_TCL=$(abspath tools/pnr_synth.tcl) SYNTH_GATESYN_STAGES=$(abspath $(PNR_BUILD))/stages
+  SYNTH_GATESYN_TCL=$(abspath tools/pnr_synth.tcl)
 
 # gatesyn's own flow script, on the variables that the flow exports
 pnr_synthesis = (PRESERVE_PATHS=1 $(PNR_FLOW) vars >/dev/null && \
   source $(PNR_OBJECTS)/vars.sh && TMPDIR=/tmp gatesyn --orfs)
 
 
-# equivalence of the routed netlist with the reduced rtl
-pnr_equivalence = tools/pnr_equivalence.sh $(PNR_OBJECTS)/vars.sh $(PNR_RESULTS)/6_final.v \
-  $(PNR_BUILD)/stages $(PNR_BUILD)/equivalence $(REDUCED_LIST)
+# equivalence of the routed netlist with the reduced rtl, through gatesyn's netlist
+pnr_equivalence = tools/pnr_equivalence.sh $(PNR_OBJECTS)/vars.sh $(PNR_RESULTS)/1_2_yosys.v \
+  $(PNR_RESULTS)/6_final.v $(PNR_BUILD)/equivalence $(REDUCED_LIST)
 
 # gate-level four-state run of a testbench: file list, seed
 gate_run = poppy sim --timescale 1ns/1ps -nospecify -f $(1) --top tb --seed $(2)
