@@ -28,7 +28,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Units that synthesis keeps as modules with the ports of the RTL, so that the
 # equivalence check can take the netlist one unit at a time. A flat netlist
-# of the whole build did not finish that check within an hour.
+# of the whole build gave no answer in 30 minutes.
 export HSD_KEPT_UNITS = hsd_ingress hsd_chstore hsd_sqr hsd_rotate hsd_sincos_table hsd_rotate_setup \
   hsd_tree hsd_llr hsd_egress hsd_timing hsd_regs
 
