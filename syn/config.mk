@@ -32,6 +32,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export HSD_KEPT_UNITS = hsd_ingress hsd_chstore hsd_sqr hsd_rotate hsd_sincos_table hsd_rotate_setup \
   hsd_tree hsd_llr hsd_egress hsd_timing hsd_regs
 
+# Kept units proved through a synthesis of the unit alone. The multipliers of
+# the rotate unit gave no answer against the rtl in 1,500 s, while the unit's
+# own netlist, built with the same operators, is proved with its stage hints
+# and then paired register by register with the unit in the full netlist.
+export HSD_CHAINED_UNITS = hsd_rotate
+
 # floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55

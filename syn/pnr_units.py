@@ -7,6 +7,7 @@ import sys
 
 MODULE_RE = re.compile(r"^\s*module\s+(\\\S+|\w+)")
 INSTANCE_RE = re.compile(r"^\s*(\\\S+|[A-Za-z_]\w*)\s+(?:#\s*\(.*\)\s*)?(\\\S+|[A-Za-z_][\w\[\]\.]*)\s*\(")
+BOX_PARAMETERS_RE = re.compile(r"^(\s*)(\\\S+|[A-Za-z_]\w*)\s+#\s*\(.*\)\s+(\S+\s*\(.*)$", re.DOTALL)
 END_RE = re.compile(r"^\s*endmodule\b")
 KEYWORDS = {"module", "input", "output", "inout", "wire", "assign", "reg", "endmodule", "supply0", "supply1"}
 
@@ -61,9 +62,13 @@ def children(modules, units):
 
 
 def plan(arguments):
-    """One line per unit: the unit, then the units that its job boxes (all but those that hold it)."""
+    """One line per unit: the unit, the top of its job, then the units that the job boxes."""
     modules = read_modules(arguments.netlist)
     units = arguments.units.split()
+    chained = set(arguments.chained.split())
+    unknown = sorted(chained - set(units))
+    if unknown:
+        sys.exit(f"units: chained units that are not kept: {' '.join(unknown)}")
     found = {base_name(module) for module in modules}
     missing = [unit for unit in units if unit not in found]
     if missing:
@@ -75,8 +80,16 @@ def plan(arguments):
     inside = children(modules, units)
     for unit in units:
         holders = {other for other in units if unit in inside[other]}
-        boxed = [other for other in units if other != unit and other not in holders]
-        print(unit, *boxed)
+        if unit in chained or holders & chained:
+            # The unit is proved on its own, since a chained holder has no job
+            # against the rtl with the top. Its reference takes the parameters'
+            # defaults, so the netlist must hold it under its plain name.
+            if unit not in modules:
+                sys.exit(f"units: {unit} has parameters other than its defaults")
+            print(unit, unit, *[other for other in units if other in inside[unit]])
+        else:
+            boxed = [other for other in units if other != unit and other not in holders]
+            print(unit, arguments.top, *boxed)
 
 
 def cut(arguments):
@@ -96,6 +109,8 @@ def cut(arguments):
             if match and base_name(match.group(1)) in drop:
                 skipping = True
             if not skipping:
+                if arguments.plain_boxes:
+                    line = plain_box(line, declared)
                 kept_lines.append(line)
             elif END_RE.match(line):
                 skipping = False
@@ -112,6 +127,14 @@ def cut(arguments):
         sys.exit(f"units: boxed instances that the reference names otherwise: {' '.join(sorted(wrong))}")
 
 
+def plain_box(line, declared):
+    """A box instance without its parameters, as the layout's netlist writes a kept unit at its defaults."""
+    match = BOX_PARAMETERS_RE.match(line)
+    if match and match.group(2) in declared:
+        return f"{match.group(1)}{match.group(2)} {match.group(3)}"
+    return line
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
@@ -119,11 +142,13 @@ def main():
     plan_parser.add_argument("--netlist", required=True)
     plan_parser.add_argument("--top", required=True)
     plan_parser.add_argument("--units", required=True)
+    plan_parser.add_argument("--chained", default="")
     cut_parser = commands.add_parser("cut")
     cut_parser.add_argument("--netlist", required=True)
     cut_parser.add_argument("--drop", required=True)
     cut_parser.add_argument("--boxes", required=True)
     cut_parser.add_argument("--out", required=True)
+    cut_parser.add_argument("--plain-boxes", action="store_true")
     arguments = parser.parse_args()
     if arguments.command == "plan":
         plan(arguments)
