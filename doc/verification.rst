@@ -23,7 +23,10 @@ Without ``--scenario`` every scenario of the test folder's group is written
 ``make test`` reports them apart. ``dv/tb/top_reduced`` compiles it on the
 reduced build (``+define+HSD_REDUCED_BUILD``) with vectors that the model
 writes at the reduced sizes (``HSD_REDUCED_BUILD=1`` in the environment). The
-model's self-tests run at both sizes (``model`` and ``model_reduced``). The
+model's self-tests run at both sizes (``model`` and ``model_reduced``), and
+``dv/tb/regs_reduced`` runs the register testbench on the reduced build,
+where the RU table drops and saturates the fields that the build does not
+hold. The
 testbench takes the folder as ``+vecdir=DIR`` and runs every phase listed in
 its ``run.cfg``, or only those of one scenario with ``+scenario=NAME``. All
 phases of one run share one latency value. A scenario that the model cannot
@@ -767,10 +770,3 @@ short sets arrive, and a claim that meets a swap or a cut at the channel
 slice gives other banks than the model. The meeting of a swap and a claim
 (DR-6) is covered by ``claim_meets_swap``.
 
-``top_reduced`` fails and is a known issue. The reduced design reads an RU
-entry at the bit positions of its own packed ``ru_entry_t`` (first tone 7:0,
-active 8) where *Interface*, *RU table* gives first tone 11:0 and active 12
-at every build, so every beat of ``reduced_ppdu`` differs from the model and
-an assertion of the rotate unit stops the Verilator run. With the model
-reading the packed layout instead, the RTL and the synthesized netlist of
-``make pnr-gates`` both passed all 2,683 checks of the scenario.
