@@ -311,3 +311,27 @@ each was fixed in the change before the RTL.
        entry rules for every build. The model takes every size from the
        package.
      - model_reduced, top_reduced
+   * - DR-38
+     - The equivalence check of the flat routed netlist of the reduced build
+       ends without an answer after 30 minutes, and so does a job of the
+       rotate unit alone, on its multipliers.
+     - high
+     - Synthesis keeps the units as modules. Each unit is proved against the
+       RTL with the other units boxed, and the routed netlist is paired with
+       the synthesized one register by register. The rotate unit is proved
+       through a synthesis of the unit alone, paired with its copy in the
+       full netlist.
+     - equivalence step of ``make pnr``
+   * - DR-39
+     - The synthesized netlist of the reduced build ran only a register
+       scenario, with no detection checked against the model.
+     - medium
+     - The gate-level run takes the ``reduced_ppdu`` scenario from the model
+       at the reduced sizes.
+     - gate-level step of ``make pnr``
+   * - DR-40
+     - Hold buffers that the fast corner needs on an APB input path take the
+       slow corner's setup slack to -8.6 ps after routing.
+     - medium
+     - Setup repair in the layout keeps 30 ps of margin.
+     - layout step of ``make pnr``

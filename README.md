@@ -64,8 +64,13 @@ The test command is
 It needs Verilator, slang, Verible, SymbiYosys with its solvers, Python 3
 with NumPy, and the simulator and synthesis tools listed in
 `tools/README.rst`. `.ci/run` installs the Python packages and runs the same
-command. `make mutants` plants each row of `dv/mutants/table.tsv` (deliberate
-test bugs) in a copy of `rtl/` and runs the named test against it.
+targets, with `make formal` beside the others. `make test` builds each
+testbench once with coverage counters, so `make coverage` reads the same
+runs. It also runs the model's self-tests and the top-level and register
+testbenches on the reduced build (`model_reduced`, `top_reduced`,
+`regs_reduced`). `make mutants` plants each row of `dv/mutants/table.tsv`
+(deliberate test bugs) in a copy of `rtl/` and runs the named test against
+it.
 
 Three targets run outside CI. `make accuracy` runs 20,000 tones per
 constellation through the RTL in Verilator and compares every LLR beat with
@@ -74,7 +79,15 @@ the model bit for bit (about 15 minutes, most of it the model's SNR search).
 `SYNTH_TOP=NAME`. `make pnr` places and routes the reduced build (2 receive
 chains, 2 streams, K = 4, 256 tones, up to 16-QAM), which the package selects
 with `HSD_REDUCED_BUILD`, because the shipped build is far above the size the
-layout flow takes in one piece.
+layout flow takes in one piece. Synthesis keeps the units listed in
+`syn/config.mk` as modules, so that the equivalence check proves the
+synthesized netlist against the RTL one unit at a time and then the routed
+netlist against the synthesized one register by register. The rotate unit is
+proved through a synthesis of the unit alone, paired register by register
+with its copy in the full netlist. `make pnr` then runs the synthesized
+netlist from X in the four-state simulator, once through reset with every
+control output checked and once through the `reduced_ppdu` scenario against
+the model.
 
 ## Measured results
 
@@ -88,10 +101,13 @@ layout flow takes in one piece.
 | 16-QAM BER at 21.92 dB, where exhaustive max-log gives 9.91e-4 | RTL 1.178e-3 (model 1.178e-3) | at most 1.6e-3 | `accuracy` |
 | 64-QAM BER at 28.96 dB against float K-best 9.96e-4 | RTL 1.004e-3 (model 1.004e-3) | within 10 percent | `accuracy` |
 | 1024-QAM BER at 42.37 dB against float K-best 9.86e-4 | RTL 9.725e-4 (model 9.725e-4) | within 10 percent | `accuracy` |
-| full build at the ASAP7 slow corner, 1,876 ps | worst setup slack +76 ps by the synthesis layout estimate | 533 MHz | `synth` |
-| full build size | 5.53 million cells, 1.16 million flip-flops, 1.08 mm2 with 82 + 4 macros | about 1.2 million flip-flops planned | `synth` |
+| full build at the ASAP7 slow corner, 1,876 ps | worst setup slack +158 ps by the synthesis layout estimate | 533 MHz | `synth` |
+| full build size | 5.55 million cells, 1.16 million flip-flops, 1.08 mm2 with 82 + 4 macros | about 1.2 million flip-flops planned | `synth` |
 | paths from an input port to an output port | APB only (PADDR to PSLVERR, PENABLE to PREADY), besides the reset gate | stream outputs from registers | `synth` |
-| layout of the reduced build at 533 MHz, slow and fast corners | setup +32.0 and +635.8 ps, hold +39.1 and +14.6 ps, no router DRC violation, no unrouted net, 454,828 cells on 455 x 455 um | no negative slack, no violation | `pnr` (layout step, see known issues) |
+| layout of the reduced build at 533 MHz, slow and fast corners | setup +17.1 and +659.1 ps, hold +39.2 and +16.6 ps, no router DRC violation, no unrouted net, 537,678 cells on 478 x 478 um | no negative slack, no violation | `pnr` |
+| equivalence of the routed reduced netlist with its RTL | the routed netlist equal to the synthesized one register by register, and 11 of the 12 unit jobs equal to the RTL; the hsd_sqr job gave no answer in 1,486 s | an answer, equal | `pnr` |
+| synthesized reduced netlist from X in the four-state simulator | reset leaves every control output known; `reduced_ppdu` matches the model | pass | `pnr` |
+| reduced build against the model at its own sizes | top_reduced, regs_reduced and model_reduced pass | pass | `test` |
 
 The accuracy figures come from the RTL run over 20,000 tones each, with the
 model's beside them, and every LLR beat of those runs matched the model.
@@ -101,56 +117,42 @@ Flip-flops of the full build by unit (`synth`):
 | unit | flip-flops |
 | --- | --- |
 | hsd_tree (8 levels of hsd_enum and hsd_kbest, and the level delay lines) | 913,443 |
-| hsd_sqr | 171,281 |
+| hsd_sqr | 171,047 |
 | hsd_timing | 24,229 |
 | hsd_llr | 19,953 |
 | hsd_rotate | 18,519 |
-| hsd_chstore | 8,814 |
+| hsd_chstore | 8,970 |
 | hsd_egress | 3,072 |
 | hsd_ingress | 2,382 |
-| hsd_regs | 919 |
+| hsd_regs | 918 |
 
 Line and branch coverage of the RTL over all Verilator runs is 99.5 and
 100.0 percent after the exclusions in `dv/coverage/exclusions.txt`, each with
-its reason, and 92.5 and 97.5 percent per instance before them. Every cover
+its reason, and 92.9 and 97.4 percent per instance before them. Every cover
 point of the testbenches (63) and of the RTL (21) is hit (`coverage`).
 Of the 30 mutants in `dv/mutants/table.tsv` (deliberate test bugs), 28 are
 caught by their tests and two survive as waived, each with its reason in the
-table. Six rows whose lines were rewritten left the table, and six more were
-drawn in their place (`mutants`).
+table (`mutants`). Six rows whose lines were rewritten left the table, and
+six more were drawn in their place.
 
 `make formal` proves four properties with SymbiYosys, each also written as a
 concurrent assertion that the simulations run (see *Verification*, *Formal
-proofs*):
+proofs*). The run times are those of a CI run, beside the other targets:
 
 | proof | configuration | depth | run time |
 | --- | --- | --- | --- |
-| K-selection returns exactly the K least children, in order | hsd_kbest, K = 4 | bounded, 23 cycles | 37 s |
-| every child list comes out complete and in non-decreasing distance | hsd_enum with hsd_list_advance, 2 streams, K = 4, PAM 4 | bounded, 19 cycles | 510 s |
-| every accepted tone leaves exactly L non-stall cycles later, in order, under any stall pattern | hsd_timing and hsd_egress, shipped freeze delay and FIFO, segments of 2 stages | unbounded | 8 s |
-| a tone gets the whole record of its bank's current set | hsd_chstore, 4 tones | unbounded | 18 s |
+| K-selection returns exactly the K least children, in order | hsd_kbest, K = 4 | bounded, 23 cycles | 30 s |
+| every child list comes out complete and in non-decreasing distance | hsd_enum with hsd_list_advance, 2 streams, K = 4, PAM 4 | bounded, 19 cycles | 867 s |
+| every accepted tone leaves exactly L non-stall cycles later, in order, under any stall pattern | hsd_timing and hsd_egress, shipped freeze delay and FIFO, segments of 2 stages | unbounded | 9 s |
+| a tone gets the whole record of its bank's current set | hsd_chstore, 4 tones | unbounded | 36 s |
 
 ## Known issues
 
-- The equivalence check of the routed reduced netlist has given no answer
-  (one run ended undecided after 33 minutes, a second was stopped), so
-  `make pnr` fails, and release 1.0 is not stated.
-- The layout figures were measured on the reduced build before the record
-  change, the registered port readiness and the RU walk change were merged;
-  `make pnr` has not been rerun on this version.
-- The reference model supports the shipped sizes only (26 of its 37
-  self-tests fail with `HSD_REDUCED_BUILD=1`), so the synthesized reduced
-  netlist runs only the register scenario and the reset check, and no
-  detection test.
-- At the reduced sizes, `hsd_rotate_setup` indexes the per-stream
-  modulation with the 2-bit permutation width, which can point past the two
-  streams, and Verilator reports two width warnings in `hsd_llr` (reduced
-  build only).
-- The channel store's macro enables and addresses are each driven by one
-  register (41 macros a bank). Synthesis meets the clock by its layout
-  estimate, which buffers them, but with ideal wires the path misses by
-  2,673 ps, and the full build has no layout. Register copies per group of
-  macros would remove the risk.
+- The equivalence job of the QR unit (`hsd_sqr`) in `make pnr` gave no
+  answer within its 1,486 s budget on this version, so `make pnr` fails and
+  no release is stated. The same job answered EQUIVALENT in 122 s on the
+  version before the channel store's control copies, whose QR RTL is the
+  same. Every other unit job, the layout job and both gate-level runs pass.
 - The tree holds 0.91 million flip-flops against the 0.5 million planned
   (the QR holds 0.17 million against 0.5 million, and the total of 1.16
   million is within the 1.2 million planned).
@@ -163,9 +165,27 @@ proofs*):
   wait to be written, since they are not visible at the ports. A channel
   source that pauses inside a set delays the data beats that need that set,
   so W holds while the set arrives at one beat per cycle.
+- The equivalence check of the routed reduced netlist takes the synthesized
+  netlist as its middle step. The unit jobs compare one way from two reset
+  cycles (registers that synthesis removed, merged or found constant have no
+  partner), read the RTL's operators as word-level cells, and compare the
+  macros at their pins only. The rotate unit is proved through a synthesis
+  of the unit alone, which must build every operator as the full synthesis
+  did, or its paired job fails.
+- Keeping the units apart for the equivalence check costs about 5 percent
+  more cells in the reduced build's synthesis.
+- The gate-level run of the reduced netlist leaves out the latency check
+  that binds to nets inside `hsd_top`, which a flat netlist does not keep.
+  Latency is still checked at the ports. It runs one scenario.
+- The top group does not lower `o_ch_tready` in a phase that checks
+  same-cycle input perturbation, so a fault that makes channel TREADY follow
+  that cycle's TVALID passes it and is caught only by top_ingress.
 - `make accuracy` takes about 15 minutes and does not run in CI.
-- `.ci/run` took 42 minutes on this machine, above the half-hour aim, most
-  of it the coverage rebuild of every testbench and the enumerator proof.
+- `.ci/run` took 33.5 minutes on a clean clone with an empty HOME, and a
+  minute more to rerun six mutant rows whose builds had failed when the disk
+  filled. That is above the half-hour aim, with a layout run sharing the
+  machine. Verilator's C++ compiles share make's job pool with the long
+  simulation runs, which then wait for free slots.
 - Verilator 5.052 never counts the taken side of an `if` whose body is a
   `return`, so both clamps of the enumerator's distance saturation are
   reached by the enum testbench but excluded from branch coverage with that
