@@ -149,10 +149,15 @@ proofs*). The run times are those of a CI run, beside the other targets:
 ## Known issues
 
 - The equivalence job of the QR unit (`hsd_sqr`) in `make pnr` gave no
-  answer within its 1,486 s budget on this version, so `make pnr` fails and
-  no release is stated. The same job answered EQUIVALENT in 122 s on the
+  answer within its 1,486 s budget on this version, and again in a rerun
+  with six threads, which left six compare points of one QR word undecided
+  and 14,980 registers without a partner. So `make pnr` fails and no
+  release is stated. The same job answered EQUIVALENT in 122 s on the
   version before the channel store's control copies, whose QR RTL is the
-  same. Every other unit job, the layout job and both gate-level runs pass.
+  same. Proving the QR through a synthesis of the unit alone, as the rotate
+  unit is, was refused because that netlist writes the tag port with
+  another range. Every other unit job, the layout job and both gate-level
+  runs pass.
 - The tree holds 0.91 million flip-flops against the 0.5 million planned
   (the QR holds 0.17 million against 0.5 million, and the total of 1.16
   million is within the 1.2 million planned).
