@@ -974,6 +974,38 @@ def claim_meets_swap(seed):
     return scenario
 
 
+def next_set_held(seed):
+    rng = np.random.default_rng(seed)
+    scenario = new_scenario("next_set_held", all_streams(hm.MOD_QPSK), 0x0008)
+    current, following = rayleigh(rng, 300.0), rayleigh(rng, 300.0)
+    held = N_TONE - 2
+
+    # the PPDU-start symbol trails its set from the set's second beat on, and its last two tones wait for the
+    # set's last beat, which the next set follows at full rate, so that set's claim is held behind the wait
+    modulation, streams = tone_config(scenario, True)
+    x, bits = transmit(rng, modulation, streams)
+    symbol = hm.DataBeats.symbol(received(rng, current, x, 16.0), False, mark=True, ppdu=True)
+    scenario.channel(partial_set(current, 16, 0, 1))
+    scenario.meet(2)
+    scenario.channel(partial_set(current, 16, 1, held - 1))
+    scenario.data(hm.DataBeats.select(symbol, slice(0, held)), bits[:held])
+    closing = partial_set(current, 16, held, 2, last=True)
+    queued = hm.ChannelBeats.channel_set(following, 16)
+    scenario.meet(2)
+    scenario.channel(hm.ChannelBeats(np.concatenate([closing.h, queued.h]), np.concatenate([closing.nv, queued.nv]),
+                                     np.concatenate([closing.first, queued.first]),
+                                     np.concatenate([closing.last, queued.last])))
+    scenario.data(hm.DataBeats.select(symbol, slice(held, None)), bits[held:])
+    scenario.drain()
+    scenario.read(hm.A_STATUS)
+
+    # the held set then serves the next symbol
+    send_symbol(scenario, rng, following, 16.0, mark=True)
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
 # two streams of QPSK and 16-QAM over RUs of a 256-tone symbol, the layout build's top-level check
 def reduced_ppdu(seed):
     rng = np.random.default_rng(seed)
@@ -1034,5 +1066,6 @@ SCENARIOS = {
     "set_cut_running": set_cut_running,
     "start_inside_fresh": start_inside_fresh,
     "claim_meets_swap": claim_meets_swap,
+    "next_set_held": next_set_held,
     "reduced_ppdu": reduced_ppdu,
 }

@@ -68,6 +68,7 @@ SCENARIOS = {
     "set_cut_running": [Phase("set_cut_running", needs="held_by_channel,released_by_cut")],
     "start_inside_fresh": [Phase("start_inside_fresh", needs="held_by_channel"), Phase("start_inside_fresh", ready="random")],
     "claim_meets_swap": [Phase("claim_meets_swap", needs="claim_behind_swap,slice_full")],
+    "next_set_held": [Phase("next_set_held", needs="held_by_channel,slice_full")],
     "reduced_ppdu": [Phase("reduced_ppdu", ready="random", data_gap=1, regcheck=True)],
 }
 
