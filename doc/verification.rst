@@ -73,8 +73,7 @@ options are columns of ``run.cfg``.
    * - needs
      - words, or ``-``. ``registered`` applies the rules of registered port
        readiness (see *Checks* and *Invariants*), and ``gen.py`` adds it to
-       every phase of the groups that the design must meet under those
-       rules (``top_ingress``). The others name outcomes
+       every phase of every group. The others name outcomes
        that the phase must produce: the deadline outcomes ``miss``,
        ``meet``, ``edge`` (last LLR beats 1 cycle before, at and 1 cycle
        after a deadline) and ``overflow``, and the cover points
@@ -266,6 +265,15 @@ Test plan
        ``o_irq`` is raised by the deadline flags alone. A second phase runs
        the same traffic under long random stalls.
      - flow control section *Deadline timers*, DEADLINE register
+   * - next_set_held
+     - A PPDU-start symbol trails its set from the set's second beat, and
+       its last two tones wait for the set's last beat. The next whole set
+       follows that beat at full rate, so its first beat is held at the
+       head of the channel slice behind the waiting tone, the slice fills
+       and ``o_ch_tready`` is low for about ``D`` cycles under registered
+       readiness. The held set then serves a marked symbol.
+     - interface section *Timing at the ports*, ``a_ch_ready_slice``,
+       bounded data wait
    * - framing_walk (``top_walk``)
      - Two PPDU starts two beats apart that each apply a commit, the second
        meeting the COMMIT write with the beat before it. Two PPDU starts one
@@ -752,13 +760,15 @@ Status
 
 ``make test`` runs the testbench in both simulators against the design and
 the model, once for each of the three test folders. In ``top`` every phase
-passes in both, 1,247,571 checks in the four-state simulator and 1,247,565
+passes in both, 1,272,338 checks in the four-state simulator and 1,272,304
 in Verilator (the random stall patterns differ). Every LLR beat matched the
-model, every one of about 406,000 tones gave a latency of 322 cycles, 43 to
-44 symbols passed at full rate in ``4096 + L`` cycles, and no data beat
-waited. In the deadline phases the design's counter, flags and ``o_irq``
-agreed with the testbench's timers, with last LLR beats 1 cycle before, at
-and 1 cycle after a deadline and 4 timer overflows.
+model, every one of about 414,000 tones gave a latency of 322 cycles, 47 to
+48 symbols passed at full rate in ``4096 + L`` cycles, and data beats waited
+only in ``next_set_held``, at most 123 cycles against the bound of 126, while
+``o_ch_tready`` was low for 122 cycles. In the deadline phases the
+design's counter, flags and ``o_irq`` agreed with the testbench's timers,
+with last LLR beats 1 cycle before, at and 1 cycle after a deadline and 4
+timer overflows.
 
 ``top_walk`` and ``top_ingress`` fail against the current design and are
 known issues. In ``top_walk`` every LLR beat matches the model, but an
