@@ -135,6 +135,10 @@ class ChannelBeats:
         last[-1] = True
         return ChannelBeats(h, nv, first, last)
 
+    @staticmethod
+    def concat(parts):
+        return ChannelBeats(*(np.concatenate([getattr(p, name) for p in parts]) for name in ("h", "nv", "first", "last")))
+
     def tdata(self, index):
         value = 0
         for r in range(N_RX):

@@ -841,8 +841,7 @@ def set_train(rng, lengths, final=True):
     parts = [partial_set(rayleigh(rng, 300.0, length), 6, 0, length) for length in lengths]
     if final:
         parts.append(hm.ChannelBeats.channel_set(rayleigh(rng, 300.0), 6))
-    return hm.ChannelBeats(np.concatenate([part.h for part in parts]), np.concatenate([part.nv for part in parts]),
-                           np.concatenate([part.first for part in parts]), np.concatenate([part.last for part in parts]))
+    return hm.ChannelBeats.concat(parts)
 
 
 def channel_symbol(rng, h, count, last=True, **flags):
@@ -989,12 +988,9 @@ def next_set_held(seed):
     scenario.meet(2)
     scenario.channel(partial_set(current, 16, 1, held - 1))
     scenario.data(hm.DataBeats.select(symbol, slice(0, held)), bits[:held])
-    closing = partial_set(current, 16, held, 2, last=True)
-    queued = hm.ChannelBeats.channel_set(following, 16)
     scenario.meet(2)
-    scenario.channel(hm.ChannelBeats(np.concatenate([closing.h, queued.h]), np.concatenate([closing.nv, queued.nv]),
-                                     np.concatenate([closing.first, queued.first]),
-                                     np.concatenate([closing.last, queued.last])))
+    scenario.channel(hm.ChannelBeats.concat([partial_set(current, 16, held, 2, last=True),
+                                             hm.ChannelBeats.channel_set(following, 16)]))
     scenario.data(hm.DataBeats.select(symbol, slice(held, None)), bits[held:])
     scenario.drain()
     scenario.read(hm.A_STATUS)
