@@ -662,7 +662,14 @@ the host writes every entry it needs before each commit. A PPDU-start beat in th
 apply it. Midamble marks never apply a commit.
 
 While a commit is pending, writes to the RU window, GAIN, CLIP and DEADLINE
-are refused with PSLVERR and have no effect. Reads return the shadow values.
+are refused with PSLVERR and have no effect, and so is a write of 1 to
+COMMIT. A second commit can therefore only be requested once CTRL reads 0.
+Reads return the shadow values. Commit pending is still set in the cycle
+that applies a commit, so a COMMIT write completing in that cycle is refused
+and the next PPDU start keeps the table just applied. CTRL holds no other
+field, so a CTRL write that does not set COMMIT (bit 0 or PSTRB bit 0 low)
+has no effect and completes without PSLVERR at any time.
+
 Each tone captures the active gain and clip value when it is accepted, and
 each symbol captures the active deadline at its first beat.
 
@@ -719,6 +726,9 @@ Requests that meet
      - the commit waits for the next PPDU start
    * - an RU window or shadowed register write while commit is pending
      - PSLVERR, no effect
+   * - a write of 1 to COMMIT and the PPDU-start beat that applies the
+       pending commit
+     - the commit is applied once, the write gets PSLVERR and has no effect
    * - a counter restart and an event of that counter
      - the event counts toward the new PPDU
    * - an IRQ_STATUS clear and a new event of that flag
