@@ -217,10 +217,10 @@ module hsd_regs
   assign ru_wait_nxt = ru_read_capture;
   assign o_pready = i_rst_n && !ru_read_capture;
 
-  // shadowed writes are locked while a commit is pending
+  // shadowed writes and a new commit are refused while a commit is pending
   assign transfer_done = apb_access && o_pready;
   assign refused = !mapped ||
-      (i_pwrite && pending_r && (sel_ru || sel_gain || sel_clip || sel_deadline)) ||
+      (i_pwrite && pending_r && (sel_ru || sel_gain || sel_clip || sel_deadline || (sel_ctrl && merged[CTRL_COMMIT]))) ||
       (i_pwrite && sel_ru && (i_pstrb != '1));
   assign o_pslverr = transfer_done && refused;
   assign write_done = transfer_done && i_pwrite && !refused;
@@ -284,7 +284,7 @@ module hsd_regs
     if (write_done && sel_irq_status) irq_clear = merged[IRQ_W-1:0];
   end
 
-  // commit, a new request in the applying cycle stays pending
+  // commit, a request in the applying cycle is refused
   assign pending_nxt = commit_request || (pending_r && !commit_apply);
   assign active_copy_nxt = commit_apply ? !active_copy_r : active_copy_r;
   assign copy_valid_nxt = copy_valid_r || commit_apply;
@@ -422,6 +422,13 @@ module hsd_regs
   a_locked_while_pending :
   assert property (p_locked_while_pending);
 
+  property p_commit_refused_while_pending;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        pending_r && transfer_done && i_pwrite && sel_ctrl && merged[CTRL_COMMIT] |-> o_pslverr && !commit_request;
+  endproperty
+  a_commit_refused_while_pending :
+  assert property (p_commit_refused_while_pending);
+
   property p_shadow_stable_while_pending;
     @(posedge i_clk) disable iff (!i_rst_n) pending_r |=> $stable(
         {shadow_gain_r, shadow_clip_r, shadow_deadline_r}
@@ -431,7 +438,7 @@ module hsd_regs
   assert property (p_shadow_stable_while_pending);
 
   property p_apply_clears_pending;
-    @(posedge i_clk) disable iff (!i_rst_n) commit_apply && !commit_request |=> !pending_r;
+    @(posedge i_clk) disable iff (!i_rst_n) commit_apply |=> !pending_r;
   endproperty
   a_apply_clears_pending :
   assert property (p_apply_clears_pending);
