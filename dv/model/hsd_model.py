@@ -379,6 +379,8 @@ class Block:
             return False
         if address == A_CTRL:
             if data & mask & 1:
+                if self.commit_pending:
+                    return True
                 self.commit_pending = True
             return False
         if address == A_IRQ_STATUS:

@@ -570,6 +570,8 @@ def registers_and_errors():
     assert block.write(hm.A_RU_WINDOW, 5, 0x7)
     assert not block.write(hm.A_CTRL, 1) and block.read(hm.A_CTRL)[0] == 1 and block.read(hm.A_STATUS)[0] == 1 << 10
     assert block.write(hm.A_GAIN, 1) and block.write(hm.A_RU_WINDOW, 1) and block.read(hm.A_GAIN)[0] == 0x434
+    assert block.write(hm.A_CTRL, 1) and block.write(hm.A_CTRL, 0xFFFFFFFF, 0x1)
+    assert not block.write(hm.A_CTRL, 0) and not block.write(hm.A_CTRL, 1, 0xE) and block.commit_pending
     block.irq_status = 0b10101
     assert not block.irq
     block.write(hm.A_IRQ_ENABLE, 0x4)
@@ -899,7 +901,7 @@ def walk_scenarios_after_framing_errors():
     scenario = scenarios.framing_walk(1)
     out = scenario.outputs()
     commits = [event for event in scenario.model.events if event[0] == "commit"]
-    assert [copy for _, copy in commits] == [1, 0, 1, 0, 1, 0, 1, 0, 1, 0]
+    assert [copy for _, copy in commits] == [1, 0, 1, 0, 1, 0, 1, 0]
     starts = np.flatnonzero(out.tone == 0)
     second_table = [hm.ru_fields(value)["users"] for value in scenarios.WALK_TABLES[2]]
     entry_one = [n for n in starts if out.users[n].tolist() == second_table[1]]
@@ -913,9 +915,12 @@ def walk_scenarios_after_framing_errors():
         position = 0
         for n, line in enumerate(lines):
             if line.startswith("sync") and lines[n + 1].startswith("write"):
-                assert lines[n + 1] == "write 004 00000001 f 0" and lines[n + 2].startswith("data")
-                assert lines[n - 1] == "settle 0"
-                assert not (beats.start[position] and beats.mark[position] and beats.ppdu[position])
+                assert lines[n + 1].startswith("write 004 00000001 f ") and lines[n + 2].startswith("data")
+                ppdu_start = beats.start[position] and beats.mark[position] and beats.ppdu[position]
+                if lines[n - 1] == "settle 0":
+                    assert not ppdu_start
+                else:
+                    assert ppdu_start and lines[n + 1] == "write 004 00000001 f 1"
             elif line.startswith("sync"):
                 assert lines[n + 1].startswith("data") and lines[n + 2] == "write 004 00000001 f 0"
             if line.startswith("data"):
