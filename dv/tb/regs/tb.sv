@@ -425,7 +425,8 @@ module tb;
         refuse = !is_mapped(active.address) ||
             (active.write && model.pending &&
              (is_ru(active.address) || {active.address[11:2], 2'b00} inside {A_GAIN, A_CLIP, A_DEADLINE})) ||
-            (active.write && is_ru(active.address) && active.strobe != 4'hF);
+            (active.write && model.pending && {active.address[11:2], 2'b00} == A_CTRL && active.strobe[0] &&
+             active.data[0]) || (active.write && is_ru(active.address) && active.strobe != 4'hF);
         for (int variant = 0; variant < VARIANTS; variant++) begin
           check(pslverr[variant] == refuse, $sformatf(
                 "pslverr %0b at %h write %0b, expected %0b", pslverr[variant], active.address, active.write, refuse));
@@ -785,17 +786,71 @@ module tb;
     ppdu_start_accept = 1'b0;
     check(!model.pending, "commit not applied by the next ppdu start");
 
-    // a commit written in the cycle that applies the previous one stays pending
-    transfer_now(1'b1, A_CTRL, 32'h1);
-    push(1'b1, A_CTRL, 32'h1);
-    while (phase != PHASE_SETUP) step();
-    ppdu_start_accept = 1'b1;
-    step();
-    ppdu_start_accept = 1'b0;
-    check(model.pending, "new commit lost in the applying cycle");
-    ppdu_start_accept = 1'b1;
-    step();
-    ppdu_start_accept = 1'b0;
+    // a commit written while one is pending is refused, ctrl writes that set nothing are not
+    begin
+      bit copy;
+      copy = model.active_copy;
+      transfer_now(1'b1, A_CTRL, 32'h1);
+      check(!last_refused && model.pending, "first commit refused");
+      transfer_now(1'b1, A_CTRL, 32'h1);
+      check(last_refused && model.pending, "second commit not refused while pending");
+      transfer_now(1'b1, A_CTRL, 32'hFFFF_FFFF, 4'h1);
+      check(last_refused, "commit with one strobe not refused while pending");
+      transfer_now(1'b1, A_CTRL, 32'h0);
+      check(!last_refused && model.pending, "ctrl write of 0 refused while pending");
+      transfer_now(1'b1, A_CTRL, 32'h1, 4'hE);
+      check(!last_refused && model.pending, "ctrl write without strobe 0 refused while pending");
+      transfer_now(1'b0, A_CTRL);
+      ppdu_start_accept = 1'b1;
+      step();
+      ppdu_start_accept = 1'b0;
+      step();
+      ppdu_start_accept = 1'b1;
+      step();
+      ppdu_start_accept = 1'b0;
+      check(!model.pending && model.active_copy == !copy, "refused commits applied");
+      transfer_now(1'b0, A_STATUS);
+    end
+
+    // a commit written in the cycle that applies the previous one is refused
+    begin
+      bit copy;
+      transfer_now(1'b1, A_CTRL, 32'h1);
+      copy = model.active_copy;
+      push(1'b1, A_CTRL, 32'h1);
+      while (phase != PHASE_SETUP) step();
+      ppdu_start_accept = 1'b1;
+      step();
+      ppdu_start_accept = 1'b0;
+      check(last_refused && last_done_cycle == cycle - 1, "commit in the applying cycle not refused");
+      check(!model.pending && model.active_copy == !copy, "commit not applied once");
+      transfer_now(1'b0, A_CTRL);
+      ppdu_start_accept = 1'b1;
+      step();
+      ppdu_start_accept = 1'b0;
+      check(model.active_copy == !copy, "the next ppdu start exchanged the copies again");
+      transfer_now(1'b0, A_STATUS);
+    end
+
+    // a commit written in the cycle after the applying one is taken
+    begin
+      bit copy;
+      transfer_now(1'b1, A_CTRL, 32'h1);
+      copy = model.active_copy;
+      push(1'b1, A_CTRL, 32'h1);
+      ppdu_start_accept = 1'b1;
+      step();
+      ppdu_start_accept = 1'b0;
+      step();
+      check(!last_refused && last_done_cycle == cycle - 1 && model.pending, "commit after the applying cycle refused");
+      check(model.active_copy == !copy, "commit not applied");
+      transfer_now(1'b0, A_STATUS);
+      ppdu_start_accept = 1'b1;
+      step();
+      ppdu_start_accept = 1'b0;
+      check(!model.pending && model.active_copy == copy, "commit after the applying cycle not applied");
+      transfer_now(1'b0, A_STATUS);
+    end
 
     // entries 0 and 1 rewritten before every commit, with refused partial writes, and applied by ppdu starts one
     // and two cycles apart
