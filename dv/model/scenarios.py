@@ -729,14 +729,14 @@ def framing_walk(seed):
     scenario.drain()
     scenario.read(hm.A_STATUS)
 
-    # the same two cycles apart, where the first PPDU start meets the COMMIT write that the second applies, and
-    # the first applies a table whose entry 1 starts at tone 0; the model takes the data before the write
+    # the same two cycles apart, where the first PPDU start applies a table whose entry 1 starts at tone 0 and
+    # meets a second COMMIT write, refused because the first is still pending, so the second start keeps the table
     for length in (1, 2):
         scenario.write_ru(WALK_TABLES[2])
         scenario.commit()
         scenario.sync(2)
-        scenario.data(ppdu_start_beats(rng, length, last=False))
         scenario.commit()
+        scenario.data(ppdu_start_beats(rng, length, last=False))
         scenario.data(ppdu_start_beats(rng, 10))
         scenario.drain()
 
@@ -758,6 +758,28 @@ def framing_walk(seed):
     scenario.data(beats_of(rng, 12, starts=[2], marks=[2], ppdus=[2], lasts=[11]))
     scenario.drain()
     register_checks(scenario)
+    return scenario
+
+
+def commit_in_apply(seed):
+    scenario, rng = walk_setup("commit_in_apply", seed)
+
+    # a second COMMIT meets the PPDU start that applies the first and is refused, so the PPDU after next still
+    # runs on the committed table
+    scenario.write(hm.A_GAIN, 0x0030)
+    scenario.write_ru(WALK_TABLES[1])
+    scenario.commit()
+    scenario.sync(2)
+    if not scenario.write(hm.A_CTRL, 1):
+        raise ValueError("the model takes a COMMIT written in the applying cycle")
+    scenario.data(ppdu_start_beats(rng, 10))
+    scenario.drain()
+    scenario.read(hm.A_CTRL)
+    scenario.read(hm.A_STATUS)
+    scenario.data(ppdu_start_beats(rng, 10))
+    scenario.drain()
+    register_checks(scenario)
+    scenario.read(hm.A_GAIN)
     return scenario
 
 
@@ -1028,6 +1050,7 @@ SCENARIOS = {
     "noise_free_all": noise_free_all,
     "ppdu_boundary": ppdu_boundary,
     "deadline": deadline,
+    "commit_in_apply": commit_in_apply,
     "framing_walk": framing_walk,
     "framing_random": framing_random,
     "short_sets_wait": short_sets_wait,

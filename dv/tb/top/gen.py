@@ -62,6 +62,7 @@ SCENARIOS = {
     "noise_free_all": [Phase("noise_free_all", hard=True, throughput=True)],
     "ppdu_boundary": [Phase("ppdu_boundary"), Phase("ppdu_boundary", ready="boundary")],
     "deadline": [Phase("deadline", ready="stretch", needs="miss,meet,edge,overflow"), Phase("deadline", ready="long")],
+    "commit_in_apply": [Phase("commit_in_apply")],
     "framing_walk": [Phase("framing_walk"), Phase("framing_walk", ready="single")],
     "framing_random": [Phase("framing_random"), Phase("framing_random", ready="random", data_gap=2)],
     "short_sets_wait": [Phase("short_sets_wait", needs="held_by_channel,released_by_cut,slice_full")],
