@@ -228,6 +228,12 @@ Test plan
      - A commit made mid-PPDU before a midamble, with the table changing only
        at the next PPDU start.
      - DR-4
+   * - commit_in_apply
+     - A second COMMIT write meets the PPDU start that applies the first
+       and gets PSLVERR. The PPDU after it runs on the committed table, and
+       CTRL and STATUS read no commit pending.
+     - interface sections *Shadowed registers and commits* and *Requests
+       that meet*
    * - idle_tables
      - A marked symbol before any commit or channel set, whose tones are all
        inactive and without a bank, with symbol count 0 and RU index and user
@@ -270,11 +276,12 @@ Test plan
      - Two PPDU starts two beats apart that each apply a commit, the second
        meeting the COMMIT write with the beat before it. Two PPDU starts one
        and two beats apart (two and three cycles), the first applying a
-       table whose entry 1 starts at tone 0 and meeting the COMMIT write
-       that the second applies. The same table with the next PPDU start 1,
-       2, 3 and 4 beats later, and ordinary and midamble starts at the same
-       spacings. Every tone must carry the fields of its own RU entry. Also
-       run with single-cycle stalls.
+       table whose entry 1 starts at tone 0 and meeting a second COMMIT
+       write, which is refused, so the second keeps that table. The same
+       table with the next PPDU start 1, 2, 3 and 4 beats later, and
+       ordinary and midamble starts at the same spacings. Every tone must
+       carry the fields of its own RU entry. Also run with single-cycle
+       stalls.
      - interface sections *RU table* and *Symbol framing*
    * - short_sets_wait (``top_ingress``)
      - A marked start waits for pair 0 of a set of 1, 5 or 59 beats, while a
