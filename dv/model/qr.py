@@ -57,6 +57,22 @@ def inv_noise_recip(y_nv, t_nv):
     return big >> 23, 17 - 2 * t_nv
 
 
+# column norms with their reciprocal roots
+def column_norms(m, noise, root):
+    """m: squared magnitudes of the column by row, either ints or arrays over tones; root: rsqrt or vrsqrt."""
+    n01 = m[0] + m[1]
+    root01 = root(n01, 38)
+    if FOUR_ROWS:
+        n23 = m[2] + m[3]
+        n03 = n01 + n23
+        root23 = root(n23, 38)
+        root03 = root(n03, 38)
+    else:
+        n23, root23 = None, (None, None, None)
+        n03, root03 = n01, root01
+    return n01, n23, n03, root01, root23, root03, root(n03 + noise, 38)
+
+
 # one tone on python ints, written for clarity
 def qr_tone(h, nv):
     """h: N_RX x N_STREAM nested list of (re, im) ints, h[r][c]. Returns the record fields and the overflow flag."""
@@ -107,17 +123,8 @@ def qr_tone(h, nv):
 
         a = [row[k] for row in stored]
         m = [x[0] ** 2 + x[1] ** 2 for x in a]
-        n01 = m[0] + m[1]
-        y01, s01, t01 = rsqrt(n01, 38)
-        if FOUR_ROWS:
-            n23 = m[2] + m[3]
-            n03 = n01 + n23
-            y23, s23, t23 = rsqrt(n23, 38)
-            y03, s03, t03 = rsqrt(n03, 38)
-        else:
-            n03, s03, t03 = n01, s01, t01
-        n04 = n03 + noise
-        y04, s04, t04 = rsqrt(n04, 38)
+        roots = column_norms(m, noise, rsqrt)
+        n01, n23, n03, (y01, s01, t01), (y23, s23, t23), (y03, s03, t03), (y04, s04, t04) = roots
 
         identity = ((65536, 0), (0, 0))
         if n01:
@@ -249,17 +256,8 @@ def qr(h, nv):
 
         a = stored[:, :, k, :]
         m = (a * a).sum(axis=2)
-        n01 = m[:, 0] + m[:, 1]
-        y01, s01, t01 = vrsqrt(n01, 38)
-        if FOUR_ROWS:
-            n23 = m[:, 2] + m[:, 3]
-            n03 = n01 + n23
-            y23, s23, t23 = vrsqrt(n23, 38)
-            y03, s03, t03 = vrsqrt(n03, 38)
-        else:
-            n03, s03, t03 = n01, s01, t01
-        n04 = n03 + noise
-        y04, s04, t04 = vrsqrt(n04, 38)
+        roots = column_norms(m.T, noise, vrsqrt)
+        n01, n23, n03, (y01, s01, t01), (y23, s23, t23), (y03, s03, t03), (y04, s04, t04) = roots
 
         def coefficient(element, y, t):
             return vrnd(element * y[:, None], (20 - t)[:, None])
