@@ -715,18 +715,24 @@ def walk_setup(name, seed):
     return scenario, rng
 
 
-def framing_walk(seed):
-    scenario, rng = walk_setup("framing_walk", seed)
-
-    # two PPDU starts two beats apart, each applying a commit; the second commit swaps back to the first table
+def commit_twice(scenario, rng, start, count):
+    """A commit applied at a lone PPDU start beat, then one applied at beat start of the count beats after it."""
     scenario.write_ru(WALK_TABLES[1])
     scenario.commit()
     scenario.data(ppdu_start_beats(rng, 1, last=False))
     scenario.settle(0)
     scenario.sync(2)
     scenario.commit()
-    scenario.data(beats_of(rng, 10, starts=[1], marks=[1], ppdus=[1], lasts=[9]))
+    marked = [start]
+    scenario.data(beats_of(rng, count, starts=marked, marks=marked, ppdus=marked, lasts=[count - 1]))
     scenario.drain()
+
+
+def framing_walk(seed):
+    scenario, rng = walk_setup("framing_walk", seed)
+
+    # two PPDU starts two beats apart, each applying a commit; the second commit swaps back to the first table
+    commit_twice(scenario, rng, 1, 10)
     scenario.read(hm.A_STATUS)
 
     # the same two cycles apart, where the first PPDU start meets the COMMIT write that the second applies, and
@@ -749,14 +755,7 @@ def framing_walk(seed):
 
     # the same spacings with ordinary and midamble starts, and a commit applied three beats after a PPDU start
     scenario.data(beats_of(rng, 16, starts=[0, 3, 4, 6, 9], marks=[0, 4, 9], ppdus=[0], lasts=[15]))
-    scenario.write_ru(WALK_TABLES[1])
-    scenario.commit()
-    scenario.data(ppdu_start_beats(rng, 1, last=False))
-    scenario.settle(0)
-    scenario.sync(2)
-    scenario.commit()
-    scenario.data(beats_of(rng, 12, starts=[2], marks=[2], ppdus=[2], lasts=[11]))
-    scenario.drain()
+    commit_twice(scenario, rng, 2, 12)
     register_checks(scenario)
     return scenario
 
