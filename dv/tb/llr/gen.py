@@ -1,10 +1,14 @@
 #!/usr/bin/env python3
 """Vectors for the llr testbench: survivor lists with their side record and the beat each must give."""
 
-import argparse
+import sys
 from pathlib import Path
 
 import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
+
+from dv.tb.common.gen_util import Draws, Packer, arguments, rnd  # noqa: E402
 
 N_STREAM = 4
 N_LEVEL = 2 * N_STREAM
@@ -12,10 +16,6 @@ K_BEST = 16
 LANE_LLR = 12
 PD_W = 40
 PD_MAX = (1 << PD_W) - 1
-
-
-def rnd(value, shift):
-    return value if shift == 0 else (value + (1 << (shift - 1))) >> shift
 
 
 def bits_per_axis(code, imag):
@@ -80,18 +80,6 @@ def llr_model(case):
     }
 
 
-class Packer:
-    """Builds a packed vector field by field, most significant first."""
-
-    def __init__(self):
-        self.value = 0
-        self.width = 0
-
-    def put(self, value, width):
-        self.value = (self.value << width) | (value & ((1 << width) - 1))
-        self.width += width
-
-
 def pack_input(case):
     p = Packer()
     for rank in reversed(range(K_BEST)):
@@ -129,16 +117,7 @@ def pack_beat(beat):
     return p
 
 
-class Stimulus:
-
-    def __init__(self, seed):
-        self.rng = np.random.default_rng(seed)
-
-    def integer(self, low, high):
-        return int(self.rng.integers(low, high + 1))
-
-    def chance(self, probability):
-        return bool(self.rng.random() < probability)
+class Stimulus(Draws):
 
     def side(self, code=None, streams=None):
         streams = self.integer(1, N_STREAM) if streams is None else streams
@@ -305,11 +284,7 @@ def build_cases(stim, count):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", type=Path, required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--count", type=int, default=7000)
-    args = parser.parse_args()
+    args = arguments(__doc__, 7000)
 
     stim = Stimulus(args.seed)
     cases = build_cases(stim, args.count)

@@ -1,21 +1,21 @@
 #!/usr/bin/env python3
 """Vectors for the rotate testbench: tone jobs and the rows and side record each one must give."""
 
-import argparse
+import sys
 from math import isqrt
 from pathlib import Path
 
 import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
+
+from dv.tb.common.gen_util import Draws, Packer, arguments, rnd  # noqa: E402
 
 N_RX = 4
 N_STREAM = 4
 N_LEVEL = 2 * N_STREAM
 N_OFFDIAG = N_STREAM * (N_STREAM - 1) // 2
 N_TONE = 4096
-
-
-def rnd(value, shift):
-    return value if shift == 0 else (value + (1 << (shift - 1))) >> shift
 
 
 def sat(value, width):
@@ -184,18 +184,6 @@ def rotate_model(job):
     return rows, side
 
 
-class Packer:
-    """Builds a packed vector field by field, most significant first."""
-
-    def __init__(self):
-        self.value = 0
-        self.width = 0
-
-    def put(self, value, width):
-        self.value = (self.value << width) | (value & ((1 << width) - 1))
-        self.width += width
-
-
 def pack_job(job):
     record = job["record"]
     p = Packer()
@@ -255,16 +243,7 @@ def pack_result(rows, side):
     return p
 
 
-class Stimulus:
-
-    def __init__(self, seed):
-        self.rng = np.random.default_rng(seed)
-
-    def integer(self, low, high):
-        return int(self.rng.integers(low, high + 1))
-
-    def chance(self, probability):
-        return bool(self.rng.random() < probability)
+class Stimulus(Draws):
 
     def log_signed(self, bits):
         magnitude = self.integer(0, (1 << self.integer(0, bits - 1)) - 1)
@@ -393,11 +372,7 @@ def build_jobs(stim, count):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", type=Path, required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--count", type=int, default=7000)
-    args = parser.parse_args()
+    args = arguments(__doc__, 7000)
 
     assert KMOD == [131072, 92682, 41449, 20225, 10053, 5019, 2509, 2509]
 
