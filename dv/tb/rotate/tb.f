@@ -6,4 +6,5 @@ rtl/hsd_rsqrt_newton.sv
 rtl/hsd_rotate_setup.sv
 rtl/hsd_rotate.sv
 dv/tb/common/tb_util_pkg.sv
+dv/tb/common/tb_stream_bench.sv
 dv/tb/rotate/tb.sv
