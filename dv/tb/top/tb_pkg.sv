@@ -188,100 +188,94 @@ package tb_pkg;
     return line.substr(i, line.len() - 1);
   endfunction
 
-  function automatic int open_vectors(input string path, input bit required);
-    int fd;
-    fd = $fopen(path, "r");
-    if (fd == 0 && required) fail($sformatf("cannot open %s", path));
-    return fd;
-  endfunction
-
-  function automatic bit read_ch(input string path, ref ch_item_t items[$]);
-    int fd, line_number, fields;
+  // the lines of a vector file that hold an item, with their line numbers
+  function automatic bit read_lines(input string path, ref string lines[$], ref int numbers[$]);
+    int fd, line_number;
     string line;
-    ch_item_t item;
-    logic [CH_TDATA_W-1:0] tdata;
-    int tuser, tlast;
-    items.delete();
-    fd = open_vectors(path, 1);
-    if (fd == 0) return 0;
+    lines.delete();
+    numbers.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return 0;
+    end
     line_number = 0;
     while ($fgets(
         line, fd
     ) > 0) begin
       line_number++;
       if (blank_line(line)) continue;
-      fields = timing_fields(line, item.timing);
-      fields += $sscanf(skip_words(line, 6), "%d %d %h", tuser, tlast, tdata);
-      if (fields != 9) begin
-        fail($sformatf("%s:%0d: cannot parse", path, line_number));
-        $fclose(fd);
-        return 0;
-      end
+      lines.push_back(line);
+      numbers.push_back(line_number);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  function automatic bit unparsed(input string path, input int line_number);
+    fail($sformatf("%s:%0d: cannot parse", path, line_number));
+    return 0;
+  endfunction
+
+  function automatic bit read_ch(input string path, ref ch_item_t items[$]);
+    string lines[$];
+    int numbers[$];
+    int fields;
+    ch_item_t item;
+    logic [CH_TDATA_W-1:0] tdata;
+    int tuser, tlast;
+    items.delete();
+    if (!read_lines(path, lines, numbers)) return 0;
+    foreach (lines[index]) begin
+      fields = timing_fields(lines[index], item.timing);
+      fields += $sscanf(skip_words(lines[index], 6), "%d %d %h", tuser, tlast, tdata);
+      if (fields != 9) return unparsed(path, numbers[index]);
       item.tuser = tuser[CH_TUSER_W-1:0];
       item.tlast = tlast[0];
       item.tdata = tdata;
       items.push_back(item);
     end
-    $fclose(fd);
     return 1;
   endfunction
 
   function automatic bit read_data(input string path, ref data_item_t items[$]);
-    int fd, line_number, fields;
-    string line;
+    string lines[$];
+    int numbers[$];
+    int fields;
     data_item_t item;
     logic [DATA_TDATA_W-1:0] tdata;
     logic [DATA_TUSER_W-1:0] tuser;
     int tlast;
     items.delete();
-    fd = open_vectors(path, 1);
-    if (fd == 0) return 0;
-    line_number = 0;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_number++;
-      if (blank_line(line)) continue;
-      fields = timing_fields(line, item.timing);
-      fields += $sscanf(skip_words(line, 6), "%h %d %h", tuser, tlast, tdata);
-      if (fields != 9) begin
-        fail($sformatf("%s:%0d: cannot parse", path, line_number));
-        $fclose(fd);
-        return 0;
-      end
+    if (!read_lines(path, lines, numbers)) return 0;
+    foreach (lines[index]) begin
+      fields = timing_fields(lines[index], item.timing);
+      fields += $sscanf(skip_words(lines[index], 6), "%h %d %h", tuser, tlast, tdata);
+      if (fields != 9) return unparsed(path, numbers[index]);
       item.tuser = tuser;
       item.tlast = tlast[0];
       item.tdata = tdata;
       items.push_back(item);
     end
-    $fclose(fd);
     return 1;
   endfunction
 
   function automatic bit read_apb(input string path, ref apb_item_t items[$]);
-    int fd, line_number, fields;
-    string line, op;
+    string lines[$];
+    int numbers[$];
+    int fields;
+    string op;
     apb_item_t item;
     logic [31:0] address, wdata, strobe, rdata, mask;
     int slverr, owned;
     items.delete();
-    fd = open_vectors(path, 1);
-    if (fd == 0) return 0;
-    line_number = 0;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_number++;
-      if (blank_line(line)) continue;
-      fields = timing_fields(line, item.timing);
+    if (!read_lines(path, lines, numbers)) return 0;
+    foreach (lines[index]) begin
+      fields = timing_fields(lines[index], item.timing);
       fields += $sscanf(
-          skip_words(line, 6), "%s %h %h %h %h %h %d %d", op, address, wdata, strobe, rdata, mask, slverr, owned
+          skip_words(lines[index], 6), "%s %h %h %h %h %h %d %d", op, address, wdata, strobe, rdata, mask, slverr, owned
       );
-      if (fields != 14 || !(op == "W" || op == "R" || op == "I")) begin
-        fail($sformatf("%s:%0d: cannot parse", path, line_number));
-        $fclose(fd);
-        return 0;
-      end
+      if (fields != 14 || !(op == "W" || op == "R" || op == "I")) return unparsed(path, numbers[index]);
       item.op = apb_op_e'(op[0]);
       item.address = address[APB_ADDR_W-1:0];
       item.wdata = wdata;
@@ -292,32 +286,22 @@ package tb_pkg;
       item.timing_owned = owned[0];
       items.push_back(item);
     end
-    $fclose(fd);
     return 1;
   endfunction
 
   function automatic bit read_llr(input string path, ref llr_item_t items[$]);
-    int fd, line_number;
-    string line;
+    string lines[$];
+    int numbers[$];
     llr_item_t item;
     logic [LLR_TDATA_W-1:0] tdata;
     logic [LLR_TKEEP_W-1:0] tkeep;
     logic [LLR_TUSER_W-1:0] tuser, tuser_mask;
     int tlast;
     items.delete();
-    fd = open_vectors(path, 1);
-    if (fd == 0) return 0;
-    line_number = 0;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_number++;
-      if (blank_line(line)) continue;
-      if ($sscanf(line, "%h %h %h %d %h", tdata, tkeep, tuser, tlast, tuser_mask) != 5) begin
-        fail($sformatf("%s:%0d: cannot parse", path, line_number));
-        $fclose(fd);
-        return 0;
-      end
+    if (!read_lines(path, lines, numbers)) return 0;
+    foreach (lines[index]) begin
+      if ($sscanf(lines[index], "%h %h %h %d %h", tdata, tkeep, tuser, tlast, tuser_mask) != 5)
+        return unparsed(path, numbers[index]);
       item.tuser = tuser;
       item.tuser_mask = tuser_mask;
       item.tlast = tlast[0];
@@ -325,56 +309,40 @@ package tb_pkg;
       item.tdata = tdata;
       items.push_back(item);
     end
-    $fclose(fd);
     return 1;
   endfunction
 
   // transmitted label bits, one line per llr beat, bit 12t + j for llr j of lane t; a line "-" marks a
   // beat without a known decision and is kept as unknown
   function automatic bit read_sent(input string path, ref logic [LLR_TKEEP_W-1:0] items[$]);
-    int fd, line_number;
-    string line;
+    string lines[$];
+    int numbers[$];
     logic [LLR_TKEEP_W-1:0] bits;
     items.delete();
-    fd = open_vectors(path, 1);
-    if (fd == 0) return 0;
-    line_number = 0;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_number++;
-      if (blank_line(line)) continue;
-      if (line[0] == "-") begin
+    if (!read_lines(path, lines, numbers)) return 0;
+    foreach (lines[index]) begin
+      if (lines[index][0] == "-") begin
         items.push_back('x);
         continue;
       end
-      if ($sscanf(line, "%h", bits) != 1) begin
-        fail($sformatf("%s:%0d: cannot parse", path, line_number));
-        $fclose(fd);
-        return 0;
-      end
+      if ($sscanf(lines[index], "%h", bits) != 1) return unparsed(path, numbers[index]);
       items.push_back(bits);
     end
-    $fclose(fd);
     return 1;
   endfunction
 
   function automatic bit read_phases(input string path, ref phase_t phases[$]);
-    int fd, line_number, fields;
-    string line, scenario, directory, ready, needs;
+    string lines[$];
+    int numbers[$];
+    int fields;
+    string scenario, directory, ready, needs;
     int data_gap, ch_gap, cut, overlap, regcheck, hard, throughput;
     phase_t phase;
     phases.delete();
-    fd = open_vectors(path, 1);
-    if (fd == 0) return 0;
-    line_number = 0;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      line_number++;
-      if (blank_line(line)) continue;
+    if (!read_lines(path, lines, numbers)) return 0;
+    foreach (lines[index]) begin
       fields = $sscanf(
-          line,
+          lines[index],
           "%s %s %s %d %d %d %d %d %d %d %s",
           scenario,
           directory,
@@ -391,11 +359,7 @@ package tb_pkg;
       phase.scenario = scenario;
       phase.directory = directory;
       phase.missing = (directory == "-");
-      if (fields != 11 || !parse_ready(ready, phase.ready)) begin
-        fail($sformatf("%s:%0d: cannot parse", path, line_number));
-        $fclose(fd);
-        return 0;
-      end
+      if (fields != 11 || !parse_ready(ready, phase.ready)) return unparsed(path, numbers[index]);
       phase.data_gap = data_gap;
       phase.ch_gap = ch_gap;
       phase.cut = cut;
@@ -406,7 +370,6 @@ package tb_pkg;
       phase.needs = needs;
       phases.push_back(phase);
     end
-    $fclose(fd);
     return 1;
   endfunction
 
