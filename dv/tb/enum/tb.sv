@@ -2,6 +2,7 @@ module enum_bench
   import hsd_pkg::*;
   import hsd_kbest_pkg::*;
   import tb_util_pkg::*;
+  import tb_tree_pkg::*;
 #(
     parameter int    LEVEL = 0,
     parameter int    K     = 16,
@@ -25,6 +26,9 @@ module enum_bench
   localparam int TAIL_BASE = EXPECT_BASE + K * EXPECT_TOKENS;
   localparam int TONE_TOKENS = TAIL_BASE + 2;
   localparam longint SAT = longint'(PD_SAT);
+  localparam int LATENCY = ENUM_DEPTH;
+  localparam int VALID_PERCENT = 85;
+  localparam string INDEX_NAME = "parent";
 
   longint                 tones        [][];
   int                     tone_count;
@@ -64,22 +68,6 @@ module enum_bench
     tone_count = tones.size();
   end
 
-  function automatic level_row_t row_of(int tone);
-    level_row_t row;
-    row = '0;
-    row.cfg.bits = 3'(tones[tone][0]);
-    row.cfg.stream = 2'(tones[tone][1]);
-    row.z = Z_W'(tones[tone][2]);
-    row.r_diag = REFF_W'(tones[tone][3]);
-    for (int column = 0; column < N_STREAM - 1; column++) begin
-      row.r_off[column].re = REFF_W'(tones[tone][4+2*column]);
-      row.r_off[column].im = REFF_W'(tones[tone][5+2*column]);
-    end
-    row.inv_r.exponent = INVR_EXP_W'(tones[tone][10]);
-    row.inv_r.mantissa = RECIP_MANT_W'(tones[tone][11]);
-    return row;
-  endfunction
-
   function automatic survivor_t parent_of(int tone, int parent);
     survivor_t survivor;
     int base;
@@ -88,14 +76,6 @@ module enum_bench
     survivor.pd = PD_W'(tones[tone][base+1]);
     for (int level = 0; level < N_LEVEL; level++) survivor.path[level] = SYM_W'(tones[tone][base+2+level]);
     return survivor;
-  endfunction
-
-  function automatic void tally(bit ok, string what, int tone, int parent);
-    if (ok) passed++;
-    else begin
-      failed++;
-      $error("%s: tone %0d parent %0d: %s", NAME, tone, parent, what);
-    end
   endfunction
 
   function automatic longint signed_symbol(logic [SYM_W-1:0] symbol);
@@ -260,56 +240,13 @@ module enum_bench
     end
   endtask
 
-  // stimulus and the scoreboard, one tone per unfrozen cycle at most
-  int     next_tone;
-  int     presented;
-  int     checked;
-  int     lost;
-  int     pending    [$];
-  longint accepted_at[$];
+  task automatic present(int tone);
+    dut_row <= row_from_tokens(tones[tone], 0);
+    for (int parent = 0; parent < K; parent++) dut_parents[parent] <= parent_of(tone, parent);
+    dut_overflow <= tones[tone][ROW_TOKENS][0];
+  endtask
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lost <= lost + pending.size() + int'(dut_valid);
-      pending.delete();
-      accepted_at.delete();
-      dut_valid <= 1'b0;
-    end else if (!freeze) begin
-      if (out_valid) begin
-        if (pending.size() == 0) tally(0, "output without input", -1, -1);
-        else begin
-          tally(live - accepted_at[0] == ENUM_DEPTH, "latency", pending[0], -1);
-          check_tone(pending[0]);
-          void'(pending.pop_front());
-          void'(accepted_at.pop_front());
-          checked <= checked + 1;
-        end
-      end
-      if (dut_valid) begin
-        pending.push_back(presented);
-        accepted_at.push_back(live);
-      end
-      if (next_tone < tone_count && $urandom_range(99) < 85) begin
-        dut_row <= row_of(next_tone);
-        for (int parent = 0; parent < K; parent++) dut_parents[parent] <= parent_of(next_tone, parent);
-        dut_overflow <= tones[next_tone][ROW_TOKENS][0];
-        presented <= next_tone;
-        next_tone <= next_tone + 1;
-        dut_valid <= 1'b1;
-      end else begin
-        dut_valid <= 1'b0;
-      end
-    end
-  end
-
-  initial begin
-    next_tone = 0;
-    checked = 0;
-    lost = 0;
-    dut_valid = 1'b0;
-  end
-
-  assign done = rst_n && next_tone == tone_count && !dut_valid && pending.size() == 0;
+  `include "tb_tone_flow.svh"
 
 endmodule
 

@@ -2,6 +2,7 @@ module kbest_bench
   import hsd_pkg::*;
   import hsd_kbest_pkg::*;
   import tb_util_pkg::*;
+  import tb_tree_pkg::*;
 #(
     parameter int    LEVEL = 0,
     parameter int    K     = 16,
@@ -23,6 +24,9 @@ module kbest_bench
   localparam int EXPECT_BASE = PATH_BASE + K * N_LEVEL;
   localparam int TAIL_BASE = EXPECT_BASE + K * SURVIVOR_TOKENS;
   localparam int TONE_TOKENS = TAIL_BASE + 1;
+  localparam int LATENCY = KBEST_DEPTH;
+  localparam int VALID_PERCENT = 85;
+  localparam string INDEX_NAME = "survivor";
 
   longint                 tones         [][];
   int                     tone_count;
@@ -85,88 +89,22 @@ module kbest_bench
     return path;
   endfunction
 
-  function automatic void tally(bit ok, string what, int tone, int rank);
-    if (ok) passed++;
-    else begin
-      failed++;
-      $error("%s: tone %0d survivor %0d: %s", NAME, tone, rank, what);
-    end
-  endfunction
-
   task automatic check_tone(int tone);
     tally(out_overflow == tones[tone][TAIL_BASE][0], "overflow", tone, -1);
-    for (int rank = 0; rank < K; rank++) begin
-      int base;
-      bit valid;
-      bit path_ok;
-      base  = EXPECT_BASE + rank * SURVIVOR_TOKENS;
-      valid = tones[tone][base] != 0;
-      tally(out_survivors[rank].valid == valid, $sformatf("valid %0d, expected %0d", out_survivors[rank].valid, valid),
-            tone, rank);
-      if (valid) begin
-        tally(out_survivors[rank].pd == PD_W'(tones[tone][base+1]), $sformatf(
-              "distance %0d, expected %0d", out_survivors[rank].pd, tones[tone][base+1]), tone, rank);
-        path_ok = 1;
-        for (int level = 0; level < N_LEVEL; level++) begin
-          if (out_survivors[rank].path[level] != SYM_W'(tones[tone][base+2+level])) path_ok = 0;
-        end
-        tally(path_ok, "path", tone, rank);
-      end
-    end
+    check_survivors(tone, EXPECT_BASE);
   endtask
 
-  int     next_tone;
-  int     presented;
-  int     checked;
-  int     lost;
-  int     pending    [$];
-  longint accepted_at[$];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lost <= lost + pending.size() + int'(dut_valid);
-      pending.delete();
-      accepted_at.delete();
-      dut_valid <= 1'b0;
-    end else if (!freeze) begin
-      if (out_valid) begin
-        if (pending.size() == 0) tally(0, "output without input", -1, -1);
-        else begin
-          tally(live - accepted_at[0] == longint'(KBEST_DEPTH), "latency", pending[0], -1);
-          check_tone(pending[0]);
-          void'(pending.pop_front());
-          void'(accepted_at.pop_front());
-          checked <= checked + 1;
-        end
-      end
-      if (dut_valid) begin
-        pending.push_back(presented);
-        accepted_at.push_back(live);
-      end
-      if (next_tone < tone_count && $urandom_range(99) < 85) begin
-        for (int list = 0; list < K; list++) begin
-          dut_lists[list] <= list_of(next_tone, list);
-          dut_paths[list] <= path_of(next_tone, list);
-        end
-        dut_r2x8 <= PD_W'(tones[next_tone][0]);
-        dut_overflow <= tones[next_tone][1][0];
-        presented <= next_tone;
-        next_tone <= next_tone + 1;
-        dut_valid <= 1'b1;
-      end else begin
-        dut_valid <= 1'b0;
-      end
+  task automatic present(int tone);
+    for (int list = 0; list < K; list++) begin
+      dut_lists[list] <= list_of(tone, list);
+      dut_paths[list] <= path_of(tone, list);
     end
-  end
+    dut_r2x8 <= PD_W'(tones[tone][0]);
+    dut_overflow <= tones[tone][1][0];
+  endtask
 
-  initial begin
-    next_tone = 0;
-    checked = 0;
-    lost = 0;
-    dut_valid = 1'b0;
-  end
-
-  assign done = rst_n && next_tone == tone_count && !dut_valid && pending.size() == 0;
+  `include "tb_survivor_check.svh"
+  `include "tb_tone_flow.svh"
 
 endmodule
 

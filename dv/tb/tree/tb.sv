@@ -3,6 +3,7 @@ module tb;
   import hsd_pkg::*;
   import hsd_kbest_pkg::*;
   import tb_util_pkg::*;
+  import tb_tree_pkg::*;
 
   localparam int K = K_BEST;
   localparam int ROW_TOKENS = 12;
@@ -13,6 +14,10 @@ module tb;
   localparam int TONE_TOKENS = TAIL_BASE + 1;
   localparam int DEPTH = N_LEVEL * LEVEL_DEPTH;
   localparam int SIDE_W = 16;
+  localparam int LATENCY = DEPTH;
+  localparam int VALID_PERCENT = 70;
+  localparam string NAME = "tree";
+  localparam string INDEX_NAME = "survivor";
 
   logic                     clk;
   logic                     rst_n;
@@ -20,6 +25,7 @@ module tb;
   longint                   live;
   int                       passed;
   int                       failed;
+  logic                     done;
 
   longint                   tones         [][];
   int                       tone_count;
@@ -52,100 +58,28 @@ module tb;
     tone_count = tones.size();
   end
 
-  function automatic level_row_t row_of(int tone, int level);
-    level_row_t row;
-    int base;
-    base = level * ROW_TOKENS;
-    row = '0;
-    row.cfg.bits = 3'(tones[tone][base]);
-    row.cfg.stream = 2'(tones[tone][base+1]);
-    row.z = Z_W'(tones[tone][base+2]);
-    row.r_diag = REFF_W'(tones[tone][base+3]);
-    for (int column = 0; column < N_STREAM - 1; column++) begin
-      row.r_off[column].re = REFF_W'(tones[tone][base+4+2*column]);
-      row.r_off[column].im = REFF_W'(tones[tone][base+5+2*column]);
-    end
-    row.inv_r.exponent = INVR_EXP_W'(tones[tone][base+10]);
-    row.inv_r.mantissa = RECIP_MANT_W'(tones[tone][base+11]);
-    return row;
-  endfunction
-
-  function automatic void tally(bit ok, string what, int tone, int rank);
-    if (ok) passed++;
-    else begin
-      failed++;
-      $error("tone %0d survivor %0d: %s", tone, rank, what);
-    end
-  endfunction
-
   task automatic check_tone(int tone);
     bit sent_ok;
     tally(out_side == SIDE_W'(tone), "sideband", tone, -1);
     tally(out_overflow == tones[tone][TAIL_BASE][0], "overflow", tone, -1);
-    for (int rank = 0; rank < K; rank++) begin
-      int base;
-      bit valid;
-      bit path_ok;
-      base  = EXPECT_BASE + rank * SURVIVOR_TOKENS;
-      valid = tones[tone][base] != 0;
-      tally(out_survivors[rank].valid == valid, "valid", tone, rank);
-      if (valid) begin
-        tally(out_survivors[rank].pd == PD_W'(tones[tone][base+1]), $sformatf(
-              "distance %0d, expected %0d", out_survivors[rank].pd, tones[tone][base+1]), tone, rank);
-        path_ok = 1;
-        for (int level = 0; level < N_LEVEL; level++) begin
-          if (out_survivors[rank].path[level] != SYM_W'(tones[tone][base+2+level])) path_ok = 0;
-        end
-        tally(path_ok, "path", tone, rank);
-      end
-    end
+    check_survivors(tone, EXPECT_BASE);
     // without noise the sent symbols come first at distance 0
     if (tones[tone][SENT_BASE] != 0) begin
       sent_ok = out_survivors[0].valid && out_survivors[0].pd == '0;
-      for (int level = 0; level < N_LEVEL; level++) begin
-        if (out_survivors[0].path[level] != SYM_W'(tones[tone][SENT_BASE+1+level])) sent_ok = 0;
-      end
+      if (!path_matches(out_survivors[0].path, tones[tone], SENT_BASE + 1)) sent_ok = 0;
       tally(sent_ok, "noise-free tone not detected", tone, 0);
     end
   endtask
 
-  int     next_tone;
-  int     presented;
-  int     checked;
-  int     pending    [$];
-  longint accepted_at[$];
+  task automatic present(int tone);
+    for (int level = 0; level < N_LEVEL; level++) dut_rows[level] <= row_from_tokens(tones[tone], level * ROW_TOKENS);
+    dut_side <= SIDE_W'(tone);
+  endtask
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dut_valid <= 1'b0;
-    end else if (!freeze) begin
-      if (out_valid) begin
-        if (pending.size() == 0) tally(0, "output without input", -1, -1);
-        else begin
-          tally(live - accepted_at[0] == longint'(DEPTH), "latency", pending[0], -1);
-          check_tone(pending[0]);
-          void'(pending.pop_front());
-          void'(accepted_at.pop_front());
-          checked <= checked + 1;
-        end
-      end
-      if (dut_valid) begin
-        pending.push_back(presented);
-        accepted_at.push_back(live);
-      end
-      if (next_tone < tone_count && $urandom_range(99) < 70) begin
-        for (int level = 0; level < N_LEVEL; level++) dut_rows[level] <= row_of(next_tone, level);
-        dut_side  <= SIDE_W'(next_tone);
-        presented <= next_tone;
-        next_tone <= next_tone + 1;
-        dut_valid <= 1'b1;
-      end else begin
-        dut_valid <= 1'b0;
-      end
-    end
-  end
+  `include "tb_survivor_check.svh"
+  `include "tb_tone_flow.svh"
 
-  tb_harness #(
+tb_harness #(
       .WATCHDOG_CYCLES(20000)
   ) harness (
       .clk   (clk),
@@ -158,11 +92,8 @@ module tb;
     void'($urandom(1));
     passed = 0;
     failed = 0;
-    next_tone = 0;
-    checked = 0;
-    dut_valid = 1'b0;
     repeat (10) @(posedge clk);
-    wait (next_tone == tone_count && !dut_valid && pending.size() == 0);
+    wait (done);
     repeat (4) @(posedge clk);
     account(checked, 0, tone_count, passed, failed);
     finish_run(passed, failed, "tree");
