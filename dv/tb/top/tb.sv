@@ -350,6 +350,29 @@ module tb;
     end
   endtask
 
+  // a stream item waits for its gap, its meeting or the counts of other ports
+  function automatic bit must_wait(input timing_t timing, input int extra_gap, input bit channel_side);
+    return timing.gap + extra_gap > 0 || timing.sync != 0 || !turn_ready(timing, channel_side);
+  endfunction
+
+  // stream items present two cycles after their meeting
+  task automatic await_stream_turn(input timing_t timing, input int extra_gap, input bit channel_side);
+    await_turn(timing, extra_gap, channel_side);
+    if (timing.sync != 0) repeat (2) @(posedge clk);
+  endtask
+
+  // from the edge that presents a stream item to the edge that accepts it; an early first item counts as
+  // presented in the first cycle after reset
+  task automatic await_accept(input bit data_port, input bit early_first, output longint unsigned presented);
+    @(posedge clk);
+    presented = cycle;
+    if (early_first) begin
+      while (!rst_n && !abort) @(posedge clk);
+      presented = cycle;
+    end
+    while (!(rst_n && (data_port ? data_tready : ch_tready)) && !abort) @(posedge clk);
+  endtask
+
   function automatic void count_sync(input timing_t timing);
     if (timing.sync == 0) return;
     if (!sync_parties.exists(timing.sync)) begin
@@ -369,25 +392,16 @@ module tb;
       longint unsigned presented;
       item  = ch_items[i];
       extra = random_gap(phase.ch_gap);
-      if (!(early && i == 0) && (item.timing.gap + extra > 0 || item.timing.sync != 0 || !turn_ready(
-              item.timing, 1
-          ))) begin
+      if (!(early && i == 0) && must_wait(item.timing, extra, 1)) begin
         ch_tvalid <= 0;
-        await_turn(item.timing, extra, 1);
-        if (item.timing.sync != 0) repeat (2) @(posedge clk);
+        await_stream_turn(item.timing, extra, 1);
       end
       if (abort) break;
       ch_tvalid <= 1;
       ch_tdata  <= item.tdata;
       ch_tuser  <= item.tuser;
       ch_tlast  <= item.tlast;
-      @(posedge clk);
-      presented = cycle;
-      if (early && i == 0) begin
-        while (!rst_n && !abort) @(posedge clk);
-        presented = cycle;
-      end
-      while (!(rst_n && ch_tready) && !abort) @(posedge clk);
+      await_accept(0, early && i == 0, presented);
       if (abort) break;
       if (i == 0) first_ch_accept = cycle;
       if (item.timing.sync != 0) begin
@@ -426,12 +440,9 @@ module tb;
       longint unsigned presented;
       item  = data_items[i];
       extra = random_gap(phase.data_gap);
-      if (!(early && i == 0) && (item.timing.gap + extra > 0 || item.timing.sync != 0 || !turn_ready(
-              item.timing
-          ))) begin
+      if (!(early && i == 0) && must_wait(item.timing, extra, 0)) begin
         data_tvalid <= 0;
-        await_turn(item.timing, extra);
-        if (item.timing.sync != 0) repeat (2) @(posedge clk);
+        await_stream_turn(item.timing, extra, 0);
       end
       if (abort) break;
       if (ready_mode == READY_BOUNDARY) begin
@@ -453,13 +464,7 @@ module tb;
       data_tdata  <= item.tdata;
       data_tuser  <= item.tuser;
       data_tlast  <= item.tlast;
-      @(posedge clk);
-      presented = cycle;
-      if (early && i == 0) begin
-        while (!rst_n && !abort) @(posedge clk);
-        presented = cycle;
-      end
-      while (!(rst_n && data_tready) && !abort) @(posedge clk);
+      await_accept(1, early && i == 0, presented);
       if (abort) break;
       if (i == 0) first_data_accept = cycle;
       if (item.timing.sync != 0) sync_cycles[item.timing.sync].push_back(presented);
