@@ -39,3 +39,16 @@ class Draws:
 
     def chance(self, probability):
         return bool(self.rng.random() < probability)
+
+
+def put_llr_side(packer, side, streams, levels):
+    """The side record that the rotate unit hands to the llr unit."""
+    packer.put(side["overflow"], 1)
+    packer.put(side["no_channel"], 1)
+    packer.put(side["lane_valid"], streams)
+    packer.put(side["clip"], 7)
+    packer.put(side["scale"][1], 6)
+    packer.put(side["scale"][0], 16)
+    for level in reversed(range(levels)):
+        packer.put(side["cfg"][level][0], 2)
+        packer.put(side["cfg"][level][1], 3)

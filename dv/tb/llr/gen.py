@@ -8,7 +8,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
-from dv.tb.common.gen_util import Draws, Packer, arguments, rnd  # noqa: E402
+from dv.tb.common.gen_util import Draws, Packer, arguments, put_llr_side, rnd  # noqa: E402
 
 N_STREAM = 4
 N_LEVEL = 2 * N_STREAM
@@ -88,16 +88,7 @@ def pack_input(case):
         p.put(survivor["pd"], PD_W)
         for level in reversed(range(N_LEVEL)):
             p.put(survivor["path"][level], 7)
-    side = case["side"]
-    p.put(side["overflow"], 1)
-    p.put(side["no_channel"], 1)
-    p.put(side["lane_valid"], N_STREAM)
-    p.put(side["clip"], 7)
-    p.put(side["scale"][1], 6)
-    p.put(side["scale"][0], 16)
-    for level in reversed(range(N_LEVEL)):
-        p.put(side["cfg"][level][0], 2)
-        p.put(side["cfg"][level][1], 3)
+    put_llr_side(p, case["side"], N_STREAM, N_LEVEL)
     p.put(case["tree_overflow"], 1)
     assert p.width == K_BEST * (1 + PD_W + 7 * N_LEVEL) + 75 + 1
     return p

@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
-from dv.tb.common.gen_util import Draws, Packer, arguments, rnd  # noqa: E402
+from dv.tb.common.gen_util import Draws, Packer, arguments, put_llr_side, rnd  # noqa: E402
 
 N_RX = 4
 N_STREAM = 4
@@ -230,15 +230,7 @@ def pack_result(rows, side):
             p.put(row["r_off"][offset][0], 24)
         p.put(row["inv_r"][1], 5)
         p.put(row["inv_r"][0], 12)
-    p.put(side["overflow"], 1)
-    p.put(side["no_channel"], 1)
-    p.put(side["lane_valid"], N_STREAM)
-    p.put(side["clip"], 7)
-    p.put(side["scale"][1], 6)
-    p.put(side["scale"][0], 16)
-    for level in reversed(range(N_LEVEL)):
-        p.put(side["cfg"][level][0], 2)
-        p.put(side["cfg"][level][1], 3)
+    put_llr_side(p, side, N_STREAM, N_LEVEL)
     assert p.width == N_LEVEL * 214 + 75
     return p
 
