@@ -24,7 +24,7 @@ package tb_tree_pkg;
     bit same;
     same = 1;
     for (int level = 0; level < N_LEVEL; level++) begin
-      if (path[level] != SYM_W'(tokens[base+level])) same = 0;
+      if (path[level] !== SYM_W'(tokens[base+level])) same = 0;
     end
     return same;
   endfunction

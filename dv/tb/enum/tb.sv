@@ -227,7 +227,7 @@ module enum_bench
       tally(out_lists[parent].valid == source.valid, "list valid", tone, parent);
       path_ok = 1;
       for (int level = 0; level < N_LEVEL; level++) begin
-        if (out_paths[parent][level] != ((level < LEVEL) ? source.path[level] : '0)) path_ok = 0;
+        if (out_paths[parent][level] !== ((level < LEVEL) ? source.path[level] : '0)) path_ok = 0;
       end
       tally(path_ok, "path", tone, parent);
       if (source.valid) begin
