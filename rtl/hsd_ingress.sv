@@ -2,7 +2,6 @@ module hsd_ingress
   import hsd_pkg::*;
 #(
     parameter  int TONE_COUNT = hsd_pkg::N_TONE,
-    localparam int SQR_TAG_W  = TONE_W + 1,
     localparam int PAIR_W     = $clog2(TONE_COUNT / 2),
     localparam int COUNT_W    = $clog2(TONE_COUNT / 2 + 1)
 ) (

@@ -18,6 +18,7 @@ package hsd_pkg;
   localparam int N_LEVEL = 2 * N_STREAM;
   localparam int STREAM_W = $clog2(N_STREAM);
   localparam int TONE_W = $clog2(N_TONE);
+  localparam int SQR_TAG_W = TONE_W + 1;
   localparam int KIDX_W = $clog2(K_BEST);
   localparam int BITS_AXIS_MAX = $clog2(PAM_MAX);
   localparam int BITS_STREAM_MAX = 2 * BITS_AXIS_MAX;

@@ -10,7 +10,7 @@ module hsd_sqr
 #(
     parameter int N_RX     = hsd_pkg::N_RX,
     parameter int N_STREAM = hsd_pkg::N_STREAM,
-    parameter int TAG_W    = 16
+    parameter int TAG_W    = hsd_pkg::SQR_TAG_W
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,

@@ -41,7 +41,6 @@ module hsd_top
     output logic o_irq
 );
 
-  localparam int SQR_TAG_W = TONE_W + 1;
   localparam int PAIR_W = $clog2(N_TONE / 2);
   localparam int COUNT_W = $clog2(N_TONE / 2 + 1);
   localparam int SIDE_W = $bits(llr_side_t);
@@ -233,9 +232,7 @@ module hsd_top
       .o_record          (record)
   );
 
-  hsd_sqr #(
-      .TAG_W(SQR_TAG_W)
-  ) u_sqr (
+  hsd_sqr u_sqr (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_valid   (sqr_in_valid),

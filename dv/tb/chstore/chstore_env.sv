@@ -14,7 +14,6 @@ module chstore_env
     output int   failed
 );
 
-  localparam int SQR_TAG_W = TONE_W + 1;
   localparam longint READY_BY = 4;
   localparam int WAIT_LIMIT = QR_DELAY + 12;
   // qr depth from its input valid to its output valid, and the data wait bound of the interface
