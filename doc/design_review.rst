@@ -63,7 +63,8 @@ each was fixed in the change before the RTL.
        a same-cycle mark and set start have two writers of the bank state.
      - high
      - The target bank is chosen when the set's first beat is accepted, and
-       a same-cycle swap wins with the channel TREADY low.
+       a same-cycle swap happens first while the set's claim waits a cycle.
+       The channel TREADY falls only if the slice fills.
      - chstore testbench (claim and mark in one cycle, claims just before and after a mark)
    * - DR-7
      - A PAM-64 center beyond 66 is clamped to 63 and then corrected to 65,
@@ -86,7 +87,7 @@ each was fixed in the change before the RTL.
      - high
      - Detection reads a bank still being written, behind the write
        pointer, with two records per word.
-     - chstore testbench (set starting with its marked symbol, stall at most the QR depth plus 12 cycles)
+     - chstore testbench (set starting with its marked symbol, the stall after a swap at most the QR depth plus 11 cycles and every data wait at most the bound W = D + 8 of *Interface*)
    * - DR-10
      - Explicit child lists and an unscalable QR give about 1.8 million
        flip-flops and no layout size.

@@ -204,13 +204,14 @@ a cycle in which ``o_llr_tvalid`` is high and ``i_llr_tready`` is low. The
 spacing of accepted data beats is preserved at the output. A receiver that
 holds ``i_llr_tready`` low while ``o_llr_tvalid`` is low causes no stall.
 
-``o_ch_tready`` and ``o_data_tready`` are registers ANDed with ``i_rst_n``.
-Their value in cycle ``c + 1`` is decided in cycle ``c``, so no input port
-other than ``i_rst_n`` reaches an AXI4-Stream output in the same cycle. The
-gate with ``i_rst_n`` keeps both ports from accepting a transfer while the
-logic behind them is in reset. It is the only combinational path from an
-input port to an AXI4-Stream output, and it is timed as a reset path with
-its own input budget.
+``o_ch_tready``, ``o_data_tready`` and ``o_llr_tvalid`` are registers ANDed
+with ``i_rst_n``. Their value in cycle ``c + 1`` is decided in cycle ``c``, so
+no input port other than ``i_rst_n`` reaches an AXI4-Stream output in the
+same cycle. The gate with ``i_rst_n`` keeps both slave ports from accepting
+a transfer, and the LLR port from presenting one, while the logic behind
+them is in reset. It is the only combinational path from an input port to
+an AXI4-Stream output, and the timing constraints give ``i_rst_n`` the same
+input budget as the data ports.
 
 Channel port
 ^^^^^^^^^^^^
