@@ -30,13 +30,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # equivalence check can take the netlist one unit at a time. A flat netlist
 # of the whole build gave no answer in 30 minutes.
 export HSD_KEPT_UNITS = hsd_ingress hsd_chstore hsd_sqr hsd_rotate hsd_sincos_table hsd_rotate_setup \
-  hsd_tree hsd_llr hsd_egress hsd_timing hsd_regs
+  hsd_tree hsd_llr hsd_egress hsd_timing hsd_regs hsd_sqr_rot_complex hsd_sqr_rot_noise
 
 # Kept units proved through a synthesis of the unit alone. The multipliers of
-# the rotate unit gave no answer against the rtl in 1,500 s, while the unit's
-# own netlist, built with the same operators, is proved with its stage hints
-# and then paired register by register with the unit in the full netlist.
-export HSD_CHAINED_UNITS = hsd_rotate
+# the rotate unit and of the QR's rotations gave no answer against the rtl in
+# 1,500 s, while the unit's own netlist, built with the same operators, is
+# proved with its stage hints and then paired register by register with the
+# unit in the full netlist. The QR's rotations have no parameters, so each is
+# one module in the netlist, and the QR's own job boxes them.
+export HSD_CHAINED_UNITS = hsd_rotate hsd_sqr_rot_complex hsd_sqr_rot_noise
 
 # floorplan and placement
 export CORE_UTILIZATION = 40
