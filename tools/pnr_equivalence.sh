@@ -101,8 +101,10 @@ while read -r unit top boxed; do
       echo "  - ['in/net.v', 'in/ref.v.boxes']"
       common_keys "$unit" yes
       echo "mode: replace"
-      echo "reset: {i_rst_n: 0}"
-      echo "reset_cycles: 2"
+      if grep -qE '^\s*input\s+i_rst_n\s*;' "$job/rtl/in/ref.v"; then
+        echo "reset: {i_rst_n: 0}"
+        echo "reset_cycles: 2"
+      fi
       echo "coarse_cells: true"
       echo "hints: ['in/stages']"
       if grep -qE '^(x|undriven|full_case|parallel_case) ' "$job/rtl/in/ref.found"; then
