@@ -13,6 +13,11 @@ module tb;
   localparam int GAP_TONES = 200;
   localparam int RESET_TONES = 60;
   localparam int AFTER_RESET_TONES = 40;
+  localparam int REFRESH_TONES = 4096;
+  localparam int REFRESH_TAG = 40000;
+
+  // the QR chapter's depth, kept apart from the package function so that the refresh is timed against the text
+  localparam int SPEC_SQR_DEPTH = 118;
 
   typedef struct {
     int  order[N_STREAM];
@@ -411,6 +416,39 @@ module tb;
     $fclose(file);
   endtask
 
+  // a whole channel set back to back, cycling through the vectors
+  task automatic check_refresh();
+    int misplaced;
+    longint refresh_cycles;
+    check(outputs.size() == REFRESH_TONES, $sformatf("refresh: %0d records for %0d tones", outputs.size(), REFRESH_TONES
+          ));
+    misplaced = 0;
+    foreach (outputs[i]) begin
+      int tag;
+      tag = outputs[i].tag;
+      if (tag != REFRESH_TAG + i || !sent_cycle.exists(
+              tag
+          ) || outputs[i].cycle - sent_cycle[tag] != longint'(SPEC_SQR_DEPTH) ||
+              outputs[i].record !== model_record[i%tones] || outputs[i].overflow !== model_overflow[i%tones]) begin
+        if (misplaced == 0)
+          $display("refresh: first bad record %0d has tag %0d, left in cycle %0d", i, tag, outputs[i].cycle);
+        misplaced++;
+      end
+    end
+    check(misplaced == 0, $sformatf("refresh: %0d records out of order, late or unlike the model", misplaced));
+    if (outputs.size() > 0 && sent_cycle.exists(REFRESH_TAG)) begin
+      refresh_cycles = outputs[$].cycle - sent_cycle[REFRESH_TAG] + 1;
+      $display("full refresh: %0d tones in %0d cycles from the first beat to the last record, want %0d + %0d",
+               REFRESH_TONES, refresh_cycles, REFRESH_TONES, SPEC_SQR_DEPTH);
+      check(refresh_cycles == longint'(REFRESH_TONES) + longint'(SPEC_SQR_DEPTH), $sformatf(
+            "refresh took %0d cycles, want %0d", refresh_cycles, REFRESH_TONES + SPEC_SQR_DEPTH));
+    end else begin
+      check(0, "refresh: no record or no first beat to time");
+    end
+    outputs.delete();
+    sent_cycle.delete();
+  endtask
+
   record_t stream_records[int];
 
   initial begin
@@ -470,6 +508,15 @@ module tb;
     idle();
     repeat (SQR_DEPTH + 4) @(posedge clk);
     check_outputs(AFTER_RESET_TONES, 30000, "reset", stream_records);
+
+    // full refresh
+    for (int tone = 0; tone < REFRESH_TONES; tone++) begin
+      drive(tone % tones, REFRESH_TAG + tone);
+      @(posedge clk);
+    end
+    idle();
+    repeat (SPEC_SQR_DEPTH + 4) @(posedge clk);
+    check_refresh();
 
     $display("r error: worst %0.1f dB, mean %0.1f dB over %0d tones; qh error worst %0.1f dB; %0d near-tie orders",
              worst_r_db, sum_r_db / accuracy_count, accuracy_count, worst_qh_db, tie_mismatch);
