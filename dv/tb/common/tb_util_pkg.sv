@@ -154,4 +154,155 @@ package tb_util_pkg;
     endfunction
   endclass
 
+  // per-tone latency: acceptance of a data beat to the first presentation of its llr beat, less the output stall
+  // cycles in between, and the time of symbols that pass with no gap and no stall
+  typedef struct {
+    longint unsigned accepted;
+    longint unsigned stalls_before;
+    bit symbol_end;
+    bit symbol_unbroken;
+    longint unsigned symbol_first;
+    longint unsigned symbol_stalls_before;
+  } tone_timing_t;
+
+  typedef struct {
+    bit    ok;
+    string what;
+  } check_result_t;
+
+  class latency_meter;
+    int tones;
+    int latency;
+    longint unsigned stall_count;
+    int unsigned tones_measured;
+    int latency_min;
+    int latency_max;
+    int unsigned symbols_timed;
+
+    // outcomes of the checks since the caller last took them
+    check_result_t results[$];
+
+    tone_timing_t in_flight[$];
+    bit head_presented;
+    bit in_symbol;
+    int tone;
+    longint unsigned symbol_first;
+    longint unsigned symbol_stalls_before;
+    longint unsigned previous_accept;
+    bit symbol_unbroken;
+
+    function new(int symbol_tones);
+      tones = symbol_tones;
+      latency = -1;
+      stall_count = 0;
+      tones_measured = 0;
+      latency_min = 0;
+      latency_max = 0;
+      symbols_timed = 0;
+      tone = 0;
+      symbol_first = 0;
+      symbol_stalls_before = 0;
+      previous_accept = 0;
+      symbol_unbroken = 0;
+      clear();
+    endfunction
+
+    function void clear();
+      in_flight.delete();
+      head_presented = 0;
+      in_symbol = 0;
+    endfunction
+
+    function void note(bit ok, string what);
+      results.push_back('{ok, what});
+    endfunction
+
+    // one clock edge out of reset, the data acceptance first; name and beat only label the failures
+    function void sample (longint unsigned cycle, bit data_accepted, bit data_start, bit data_last, bit llr_valid,
+                          bit llr_ready, string name, int unsigned beat);
+      if (data_accepted) accept(cycle, data_start, data_last);
+      if (llr_valid) begin
+        if (!head_presented) begin
+          head_presented = 1;
+          if (in_flight.size() == 0)
+            note(0, $sformatf("%s: llr beat %0d presented with no data beat in flight", name, beat));
+          else measure(cycle, in_flight[0], name, beat);
+        end
+        if (llr_ready) begin
+          head_presented = 0;
+          if (in_flight.size() > 0) void'(in_flight.pop_front());
+        end else begin
+          stall_count++;
+        end
+      end
+    endfunction
+
+    function void accept(longint unsigned cycle, bit start, bit last);
+      tone_timing_t record;
+      bit emit;
+      emit = 0;
+      if (start) begin
+        in_symbol = 1;
+        tone = 0;
+        symbol_first = cycle;
+        symbol_stalls_before = stall_count;
+        symbol_unbroken = 1;
+        emit = 1;
+      end else if (in_symbol) begin
+        tone++;
+        if (cycle != previous_accept + 1) symbol_unbroken = 0;
+        emit = 1;
+      end
+      previous_accept = cycle;
+      if (emit) begin
+        record.accepted = cycle;
+        record.stalls_before = stall_count;
+        record.symbol_end = tone == tones - 1;
+        record.symbol_unbroken = symbol_unbroken;
+        record.symbol_first = symbol_first;
+        record.symbol_stalls_before = symbol_stalls_before;
+        in_flight.push_back(record);
+        if (last || tone == tones - 1) in_symbol = 0;
+      end
+    endfunction
+
+    function void measure(longint unsigned cycle, tone_timing_t record, string name, int unsigned beat);
+      int measured;
+      longint unsigned stalls;
+      stalls   = stall_count - record.stalls_before;
+      measured = int'(cycle - record.accepted - stalls);
+      if (tones_measured == 0) begin
+        latency_min = measured;
+        latency_max = measured;
+      end else begin
+        if (measured < latency_min) latency_min = measured;
+        if (measured > latency_max) latency_max = measured;
+      end
+      tones_measured++;
+      if (measured == latency) note(1, "");
+      else
+        note(0, $sformatf(
+             "%s: llr beat %0d measured latency %0d (accepted %0d, presented %0d, %0d stalls), expected %0d",
+             name,
+             beat,
+             measured,
+             record.accepted,
+             cycle,
+             stalls,
+             latency
+             ));
+      if (record.symbol_end && record.symbol_unbroken && stall_count == record.symbol_stalls_before) begin
+        symbols_timed++;
+        if (cycle - record.symbol_first + 1 == longint'(tones) + longint'(latency)) note(1, "");
+        else
+          note(0, $sformatf(
+               "%s: symbol took %0d cycles from first acceptance to last output, want %0d",
+               name,
+               cycle - record.symbol_first + 1,
+               tones + latency
+               ));
+      end
+    endfunction
+  endclass
+
 endpackage

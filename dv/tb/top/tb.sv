@@ -524,10 +524,10 @@ module tb;
             2
             ));
     check(value <= LATENCY_MAX, $sformatf("LATENCY register %0d exceeds %0d", value, LATENCY_MAX));
-    if (scoreboard.latency < 0) scoreboard.latency = int'(value);
+    if (scoreboard.meter.latency < 0) scoreboard.meter.latency = int'(value);
     else
-      check(int'(value) == scoreboard.latency, $sformatf(
-            "LATENCY register read %0d, earlier %0d", value, scoreboard.latency));
+      check(int'(value) == scoreboard.meter.latency, $sformatf(
+            "LATENCY register read %0d, earlier %0d", value, scoreboard.meter.latency));
   endtask
 
   // reset values and field widths, written back to the reset values afterwards
@@ -843,8 +843,8 @@ module tb;
     if (ran == 0) fail($sformatf("no phase of %s/run.cfg matches scenario '%s'", vecdir, selected));
 
     $display("latency %0d cycles on %0d tones (measured %0d to %0d), register %0d, %0d symbols at full rate",
-             scoreboard.latency, scoreboard.tones_measured, scoreboard.latency_min, scoreboard.latency_max,
-             scoreboard.latency, scoreboard.symbols_timed);
+             scoreboard.meter.latency, scoreboard.meter.tones_measured, scoreboard.meter.latency_min,
+             scoreboard.meter.latency_max, scoreboard.meter.latency, scoreboard.meter.symbols_timed);
     $display("data wait at most %0d cycles on %0d beats, bound %0d", wait_check.worst, wait_check.beats_measured,
              wait_check.WAIT_BOUND);
     $display("%0d passed, %0d failed", checks_passed, checks_failed);

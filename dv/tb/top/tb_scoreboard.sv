@@ -1,6 +1,7 @@
 module tb_scoreboard
   import hsd_pkg::*;
   import tb_pkg::*;
+  import tb_util_pkg::*;
 (
     input logic                               clk,
     input longint unsigned                    cycle,
@@ -17,15 +18,6 @@ module tb_scoreboard
     input logic                               llr_tlast
 );
 
-  typedef struct {
-    longint unsigned accepted;
-    longint unsigned stalls_before;
-    bit symbol_end;
-    bit symbol_unbroken;
-    longint unsigned symbol_first;
-    longint unsigned symbol_stalls_before;
-  } tone_record_t;
-
   // phase state
   string phase_name;
   bit active;
@@ -33,52 +25,26 @@ module tb_scoreboard
   llr_item_t expected[$];
   logic [LLR_TKEEP_W-1:0] sent[$];
   int unsigned received;
+  int unsigned symbols_before_phase;
 
   // run totals
-  int latency;
-  longint unsigned stall_count;
-  int unsigned tones_measured;
-  int latency_min;
-  int latency_max;
-  int unsigned symbols_timed;
-  int unsigned symbols_timed_phase;
+  latency_meter meter;
   int unsigned beats_total;
-
-  tone_record_t in_flight[$];
-  bit head_presented;
-  bit in_symbol;
-  int tone;
-  longint unsigned symbol_first;
-  longint unsigned symbol_stalls_before;
-  longint unsigned previous_accept;
-  bit symbol_unbroken;
 
   initial begin
     phase_name = "";
     active = 0;
     hard = 0;
     received = 0;
-    latency = -1;
-    stall_count = 0;
-    tones_measured = 0;
-    latency_min = 0;
-    latency_max = 0;
-    symbols_timed = 0;
-    symbols_timed_phase = 0;
+    symbols_before_phase = 0;
+    meter = new(N_TONE);
     beats_total = 0;
-    head_presented = 0;
-    in_symbol = 0;
-    tone = 0;
-    symbol_first = 0;
-    symbol_stalls_before = 0;
-    previous_accept = 0;
-    symbol_unbroken = 0;
   end
 
   task automatic begin_phase(input string name, input string directory, input bit check_signs);
     phase_name = name;
     received = 0;
-    symbols_timed_phase = 0;
+    symbols_before_phase = meter.symbols_timed;
     hard = check_signs;
     void'(read_llr({directory, "/llr_expected.hex"}, expected));
     if (hard) void'(read_sent({directory, "/sent_bits.hex"}, sent));
@@ -97,7 +63,8 @@ module tb_scoreboard
       check(received == expected.size(), $sformatf(
             "%s: %0d llr beats received, %0d expected", phase_name, received, expected.size()));
     if (throughput_required)
-      check(symbols_timed_phase > 0, $sformatf("%s: no symbol passed with the output never stalled", phase_name));
+      check(meter.symbols_timed > symbols_before_phase, $sformatf(
+            "%s: no symbol passed with the output never stalled", phase_name));
     active = 0;
   endtask
 
@@ -156,108 +123,32 @@ module tb_scoreboard
           ));
   endfunction
 
-  function automatic void measure(input tone_record_t record);
-    int measured;
-    longint unsigned stalls;
-    stalls   = stall_count - record.stalls_before;
-    measured = int'(cycle - record.accepted - stalls);
-    if (tones_measured == 0) begin
-      latency_min = measured;
-      latency_max = measured;
-    end else begin
-      if (measured < latency_min) latency_min = measured;
-      if (measured > latency_max) latency_max = measured;
-    end
-    tones_measured++;
-    check(measured == latency, $sformatf(
-          "%s: llr beat %0d measured latency %0d (accepted %0d, presented %0d, %0d stalls), register %0d",
-          phase_name,
-          received,
-          measured,
-          record.accepted,
-          cycle,
-          stalls,
-          latency
-          ));
-    if (record.symbol_end && record.symbol_unbroken && stall_count == record.symbol_stalls_before) begin
-      symbols_timed++;
-      symbols_timed_phase++;
-      check(cycle - record.symbol_first + 1 == longint'(N_TONE) + longint'(latency), $sformatf(
-            "%s: symbol took %0d cycles from first acceptance to last output, want %0d",
-            phase_name,
-            cycle - record.symbol_first + 1,
-            N_TONE + latency
-            ));
-    end
-  endfunction
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_flight.delete();
-      head_presented = 0;
-      in_symbol = 0;
+      meter.clear();
     end else begin
+      meter.sample(cycle, data_tvalid && data_tready, data_tuser[DU_START], data_tlast, llr_tvalid, llr_tready,
+                   phase_name, received);
+      foreach (meter.results[index]) check(meter.results[index].ok, meter.results[index].what);
+      meter.results.delete();
 
-      // data acceptance and symbol framing
-      if (data_tvalid && data_tready) begin
-        tone_record_t record;
-        bit emit;
-        emit = 0;
-        if (data_tuser[DU_START]) begin
-          in_symbol = 1;
-          tone = 0;
-          symbol_first = cycle;
-          symbol_stalls_before = stall_count;
-          symbol_unbroken = 1;
-          emit = 1;
-        end else if (in_symbol) begin
-          tone++;
-          if (cycle != previous_accept + 1) symbol_unbroken = 0;
-          emit = 1;
+      if (llr_tvalid && llr_tready) begin
+        beats_total++;
+        if (!active || received >= expected.size()) begin
+          fail($sformatf(
+               "%s: unexpected llr beat %0d (%s)",
+               phase_name,
+               received,
+               describe_beat(
+                   '{tdata: llr_tdata, tkeep: llr_tkeep, tuser: llr_tuser, tuser_mask: '1, tlast: llr_tlast}
+               )
+               ));
+        end else begin
+          compare(received);
+          if (hard) check_signs(received);
         end
-        previous_accept = cycle;
-        if (emit) begin
-          record.accepted = cycle;
-          record.stalls_before = stall_count;
-          record.symbol_end = tone == N_TONE - 1;
-          record.symbol_unbroken = symbol_unbroken;
-          record.symbol_first = symbol_first;
-          record.symbol_stalls_before = symbol_stalls_before;
-          in_flight.push_back(record);
-          if (data_tlast || tone == N_TONE - 1) in_symbol = 0;
-        end
+        received++;
       end
-
-      // llr presentation and acceptance
-      if (llr_tvalid) begin
-        if (!head_presented) begin
-          head_presented = 1;
-          if (in_flight.size() == 0)
-            fail($sformatf("%s: llr beat %0d presented with no data beat in flight", phase_name, received));
-          else measure(in_flight[0]);
-        end
-        if (llr_tready) begin
-          head_presented = 0;
-          if (in_flight.size() > 0) void'(in_flight.pop_front());
-          beats_total++;
-          if (!active || received >= expected.size()) begin
-            fail($sformatf(
-                 "%s: unexpected llr beat %0d (%s)",
-                 phase_name,
-                 received,
-                 describe_beat(
-                     '{tdata: llr_tdata, tkeep: llr_tkeep, tuser: llr_tuser, tuser_mask: '1, tlast: llr_tlast}
-                 )
-                 ));
-          end else begin
-            compare(received);
-            if (hard) check_signs(received);
-          end
-          received++;
-        end
-      end
-
-      if (llr_tvalid && !llr_tready) stall_count++;
     end
   end
 
