@@ -11,7 +11,7 @@ import numpy as np
 
 from dv.model import detect, float_ref, qr
 from dv.model import hsd_model as hm
-from dv.model.pkg import N_TONE
+from dv.model.pkg import LATENCY, N_TONE
 from dv.model.vectors import Scenario, unpack_llr
 
 SCALE = 256.0
@@ -106,6 +106,7 @@ def write_vectors(trial, snr_db, folder, name):
     scenario.write(hm.A_GAIN, 0x100)
     scenario.write_ru([hm.ru_entry(0, True, True, STREAMS, (1, 2, 3, 4), (trial.modulation,) * 4)])
     scenario.commit()
+    scenario.read(hm.A_LATENCY)
     for number in range(symbols):
         part = slice(number * N_TONE, (number + 1) * N_TONE)
         h = np.zeros((N_TONE, 4, 4, 2), dtype=np.int64)
@@ -198,6 +199,7 @@ def run_model(name, trial, args):
         (folder / "run.json").write_text(json.dumps({
             "modulation": trial.modulation, "tones": trial.tones, "seed": args.seed + trial.modulation,
             "snr": snr, "reference": reference, "float_kbest": float_kbest}, indent=1) + "\n")
+        (folder / "latency.txt").write_text(f"{LATENCY}\n")
         errors, total = trial.errors(beats.llr[:trial.tones])
         print(f"  stimulus and expected LLR beats in {folder}")
     else:

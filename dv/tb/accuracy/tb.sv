@@ -1,5 +1,6 @@
 module tb;
   import hsd_pkg::*;
+  import tb_util_pkg::*;
 
   localparam realtime HALF_PERIOD = 0.938ns;
   localparam int RESET_CYCLES = 8;
@@ -22,6 +23,7 @@ module tb;
   int capture_fd;
   longint unsigned cycle;
   longint unsigned last_progress;
+  latency_meter meter;
 
   function automatic void check(input bit ok, input string what);
     if (ok) passed++;
@@ -43,6 +45,18 @@ module tb;
       last_progress <= cycle;
   end
 
+  // every tone against the model's latency
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      meter.clear();
+    end else begin
+      meter.sample(cycle, data_tvalid && data_tready, data_tuser[DU_START], data_tlast, llr_tvalid, llr_tready,
+                   "accuracy", captured);
+      foreach (meter.results[index]) check(meter.results[index].ok, meter.results[index].what);
+      meter.results.delete();
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && cycle - last_progress > longint'(PROGRESS_LIMIT)) begin
       check(0, $sformatf("no transfer on any port for %0d cycles, %0d llr beats captured", PROGRESS_LIMIT, captured));
@@ -53,6 +67,8 @@ module tb;
   task automatic finish_run();
     $fclose(capture_fd);
     $display("%0d llr beats captured", captured);
+    $display("latency %0d cycles on %0d tones (measured %0d to %0d), %0d symbols at full rate", meter.latency,
+             meter.tones_measured, meter.latency_min, meter.latency_max, meter.symbols_timed);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0 || passed == 0) $fatal(1, "accuracy run failed");
     $finish;
@@ -169,7 +185,9 @@ module tb;
     int count, strobe, slverr;
     logic [31:0] address, value, mask;
     bit ended;
+    value_list_t latency;
 
+    meter = new(N_TONE);
     if (!$value$plusargs("vecdir=%s", vecdir)) $fatal(1, "+vecdir=DIR is required");
     if (!$value$plusargs("out=%s", out)) out = {vecdir, "/llr_rtl.hex"};
     commands_fd = open_file({vecdir, "/apb.txt"}, "r");
@@ -177,6 +195,9 @@ module tb;
     data_fd = open_file({vecdir, "/data_beats.hex"}, "r");
     capture_fd = open_file(out, "w");
     expected = count_lines({vecdir, "/llr_expected.hex"});
+    latency = read_values({vecdir, "/latency.txt"});
+    if (latency.size() != 1) $fatal(1, "latency.txt holds %0d values, want 1", latency.size());
+    meter.latency = latency[0];
 
     passed = 0;
     failed = 0;
@@ -250,6 +271,8 @@ module tb;
     // any beat past the expected count is caught here and by the comparison afterwards
     repeat (2 * LATENCY_MAX + 64) @(posedge clk);
     check(captured == expected, $sformatf("%0d llr beats captured, the model emits %0d", captured, expected));
+    check(meter.tones_measured == captured && captured > 0, $sformatf(
+          "latency measured on %0d tones of %0d llr beats", meter.tones_measured, captured));
     finish_run();
   end
 
