@@ -521,7 +521,11 @@ It replays the model's command list strictly in order, each command
 finishing before the next starts, holds ``i_llr_tready`` high and writes
 every accepted LLR beat to ``llr_rtl.hex``. It fails on a PSLVERR other
 than the model's, on a beat count other than the model's and after 60,000
-cycles without a transfer.
+cycles without a transfer. It also makes the latency and throughput checks
+of the top-level testbench (see *Checks*) on every tone, against the
+model's ``L``, which the vector folder holds in ``latency.txt``. The model's
+command list reads the LATENCY register before the first symbol, so the
+register is compared with the same value.
 
 ``dv/model/accuracy.py`` then makes two checks per constellation.
 
@@ -572,41 +576,35 @@ each with one solver process. Yosys reads the sources through ``read_slang``
 with ``FORMAL`` defined, so a proof checks the one-expression form of each
 property. The concurrent form of the same property runs in simulation (see
 *Properties in simulation*). A single proof is run with, for example,
-``sby -f dv/formal/kbest.sby bmc`` in ``dv/formal``. The whole target takes
-about 9 minutes, most of it the enumerator proof.
+``sby -f dv/formal/kbest.sby bmc`` in ``dv/formal``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 30 20 18 20
+   :widths: 14 40 24 22
 
    * - proof
      - units and configuration
      - engine
      - depth
-     - run time
    * - ``kbest``
      - ``hsd_kbest`` with ``K_BEST`` = 4 and ``LEVEL`` = 1
      - smtbmc with Bitwuzla
      - bounded, 23 steps
-     - 37 s
    * - ``enum``
      - ``hsd_enum`` with ``N_STREAM`` = 2, ``LEVEL`` = 0, ``K_BEST`` = 4 and
        ``PAM_MAX`` = 4, walked by ``hsd_list_advance``
      - smtbmc with Yices
      - bounded, 19 steps
-     - 510 s
    * - ``latency``
      - ``hsd_timing`` and ``hsd_egress`` with the shipped freeze delay and
        FIFO depth, segments of 2 stages (rotate, two tree levels, LLR), so
        ``L`` = 14
      - ABC PDR
      - unbounded
-     - 8 s
    * - ``chstore``
      - ``hsd_chstore`` with ``TONE_COUNT`` = 4 and ``CLAIMS_MAX`` = 2
      - ABC PDR
      - unbounded
-     - 18 s
 
 The harnesses are in ``dv/formal`` and drive the units at their ports only.
 Each starts from reset. A bounded proof ends one step after the first
@@ -751,22 +749,60 @@ Status
 ------
 
 ``make test`` runs the testbench in both simulators against the design and
-the model, once for each of the three test folders. In ``top`` every phase
-passes in both, 1,247,571 checks in the four-state simulator and 1,247,565
-in Verilator (the random stall patterns differ). Every LLR beat matched the
-model, every one of about 406,000 tones gave a latency of 322 cycles, 43 to
-44 symbols passed at full rate in ``4096 + L`` cycles, and no data beat
-waited. In the deadline phases the design's counter, flags and ``o_irq``
-agreed with the testbench's timers, with last LLR beats 1 cycle before, at
-and 1 cycle after a deadline and 4 timer overflows.
+the model, once for each of the four top-level groups: ``top``,
+``top_walk``, ``top_ingress`` and ``top_reduced``. Every phase of every group
+passes in both simulators, and ``KNOWN_ISSUES`` is empty. The figures below
+come from one run of ``make test`` on the four groups.
 
-``top_walk`` and ``top_ingress`` fail against the current design and are
-known issues. In ``top_walk`` every LLR beat matches the model, but an
-assertion of the RU walk fires for a PPDU start two beats after one whose
-table has entry 1 at tone 0. ``top_ingress`` follows the registered port
-readiness, which the current design does not have yet: its data TREADY
-follows the same cycle's data inputs, a marked start waits 292 cycles while
-short sets arrive, and a claim that meets a swap or a cut at the channel
-slice gives other banks than the model. The meeting of a swap and a claim
-(DR-6) is covered by ``claim_meets_swap``.
+.. list-table::
+   :header-rows: 1
 
+   * - group
+     - checks passed (four-state and Verilator)
+     - tones measured
+     - latency
+     - symbols at full rate
+     - longest data wait
+   * - ``top``
+     - 1,247,643 and 1,247,609
+     - 405,979 and 405,973
+     - 322
+     - 47 and 46
+     - 0
+   * - ``top_walk``
+     - 12,757 and 12,757
+     - 3,358
+     - 322
+     - 0
+     - 0
+   * - ``top_ingress``
+     - 5,448 and 5,448
+     - 1,607
+     - 322
+     - 0
+     - 113
+   * - ``top_reduced``
+     - 2,683 and 2,683
+     - 768
+     - 178
+     - 0
+     - 0
+
+Every LLR beat matched the model, and every measured tone gave its build's
+single latency, which also equals the LATENCY register. Every symbol that
+passed at full rate took ``4096 + L`` cycles. Where two figures are given,
+the first is the four-state simulator's, and they differ because the random
+stall patterns of the two simulators differ. No data wait exceeded the
+bound ``W`` of 126 cycles. In the two deadline phases of ``top`` the
+design's counter, flags and ``o_irq`` agreed with the testbench's timers in
+both simulators, with 4 timer overflows in each phase and, in the first,
+last LLR beats 1 cycle before, at and 1 cycle after a deadline.
+
+In the same run the QR testbench (``sqr``) timed a full refresh of 4,096
+tones in consecutive cycles at 4,214 cycles from the first beat to the last
+record, both included, which is ``4096 + 118``.
+
+In ``make accuracy`` every one of the 20,480 tones of each of the three
+runs gave a latency of 322 cycles, equal to the model's ``L`` and the
+LATENCY register, and each run's five symbols passed at full rate. Every LLR
+beat of the three runs matched the model.
