@@ -336,3 +336,44 @@ each was fixed in the change before the RTL.
      - medium
      - Setup repair in the layout keeps 30 ps of margin.
      - layout step of ``make pnr``
+   * - DR-41
+     - The equivalence job of the QR unit gives no answer within 1,500 s on
+       the products of its complex rotations, in two runs of one version,
+       after it had answered on the version before.
+     - high
+     - The complex and noise rotations of the QR, which have no parameters,
+       are kept as units of their own in the layout build and proved like
+       the rotate unit through a synthesis of their own. The QR's job boxes
+       them.
+     - equivalence step of ``make pnr``
+   * - DR-42
+     - A second COMMIT written in the cycle in which a PPDU start applies the
+       first stays pending, so the next PPDU start exchanges the RU copies
+       back and the PPDU after that runs on the old table, while a COMMIT
+       one cycle earlier is absorbed.
+     - medium
+     - A COMMIT write while a commit is pending, the applying cycle
+       included, is refused with PSLVERR and has no effect.
+     - regs testbench (COMMIT while pending, in the applying cycle and in the cycle after), top testbench scenario commit_in_apply, top_walk scenario framing_walk
+   * - DR-43
+     - A channel TREADY that follows the same cycle's channel TVALID (ORed
+       into the register) passes the top test, whose phases with the
+       registered-readiness check never see channel TREADY low.
+     - medium
+     - A phase in which the next set is held behind a waiting tone, so the
+       slice fills and channel TREADY stays low for about the QR depth.
+     - top testbench scenario next_set_held
+   * - DR-44
+     - The full QR refresh time and the latency of the accuracy runs are
+       not measured.
+     - low
+     - The QR testbench times 4,096 tones in consecutive cycles against the
+       QR depth of *QR arithmetic*, and the accuracy testbench checks the latency of
+       every tone.
+     - sqr testbench, ``make accuracy``
+   * - DR-45
+     - The survivor path checks of the enumerator, K-best and tree
+       testbenches pass an unknown symbol in the four-state runs.
+     - low
+     - The paths are compared with the case inequality.
+     - enum, kbest and tree testbenches
