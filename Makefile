@@ -14,7 +14,8 @@ KNOWN_ISSUES :=
 
 SEED ?= 1
 COVERAGE ?= 1
-TEST_TIMEOUT ?= 600
+# the top group alone takes about six minutes of one core, and CI runs it beside the others
+TEST_TIMEOUT ?= 1200
 JOBS ?= $(shell nproc)
 VERILATOR_JOBS ?= $(JOBS)
 BUILD := build
