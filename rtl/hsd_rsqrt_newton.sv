@@ -92,4 +92,27 @@ module hsd_rsqrt_newton
   assign o_rsqrt = rsqrt_r;
   assign o_mant  = mant_r[NEWTON_DEPTH-1];
 
+`ifndef SYNTHESIS
+  // y within [-2.5e-5, +7.6e-6] of 2^26 / sqrt(u) for a normalized u, and zero below 2^16
+  function automatic logic newton_close(input logic [RS_U_W-1:0] mant, input logic [RS_Y_W-1:0] inverse_mant);
+    real error;
+    if (mant < RS_U_W'(1 << 16)) return inverse_mant == '0;
+    error = real'(inverse_mant) * $sqrt(real'(mant)) / 67108864.0 - 1.0;
+    return error >= -2.5e-5 && error <= 7.6e-6;
+  endfunction
+
+  logic input_known;
+
+  assign input_known = i_enable === 1'b1 && !$isunknown(i_mant);
+
+  // checked once every stage has advanced since the mantissa entered
+  property p_newton_accuracy;
+    @(posedge i_clk) input_known ##1 (i_enable === 1'b1) [* NEWTON_DEPTH - 1] |=> newton_close(
+        o_mant, o_rsqrt
+    );
+  endproperty
+  a_newton_accuracy :
+  assert property (p_newton_accuracy);
+`endif
+
 endmodule

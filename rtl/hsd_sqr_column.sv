@@ -461,4 +461,82 @@ module hsd_sqr_column
 
   assign o_overflow = |step_overflow_late | |final_overflow;
 
+`ifndef SYNTHESIS
+  function automatic real energy(input elem_t value);
+    return real'(int'(value.re)) * real'(int'(value.re)) + real'(int'(value.im)) * real'(int'(value.im));
+  endfunction
+
+  // n04 of the pivot, |a|^2 over the stored rows and 4096 nv_eff
+  function automatic longint pivot_norm(input elem_t [N_RX-1:0][REMAIN+N_RX-1:0] rows, input longint nv_eff);
+    longint sum;
+    sum = nv_eff << NV_SQUARE_SHIFT;
+    for (int row = 0; row < N_RX; row++) begin
+      sum += longint'(rows[row][0].re) * longint'(rows[row][0].re) + longint'(rows[row][0].im) * longint'(rows[row][0].im);
+    end
+    return sum;
+  endfunction
+
+  // the root in the noise terms must belong to their nv_eff, or the last rotation is not unitary
+  function automatic logic noise_consistent(input noise_t noise);
+    real sigma;
+    real expected;
+    sigma = real'(noise.sqrt_mant) / real'(longint'(1) << (int'(noise.sqrt_shift) + 9));
+    expected = $sqrt(real'(noise.nv_eff));
+    return noise.nv_eff != '0 && sigma >= expected * (1.0 - 1.0e-4) && sigma <= expected * (1.0 + 1.0e-4);
+  endfunction
+
+  // rotations keep the energy of every column but the pivot, where the noise row is zero
+  function automatic logic energy_kept(input elem_t [N_RX-1:0][REMAIN+N_RX-1:0] rows_in,
+                                       input elem_t [REMAIN+N_RX-2:0] row_done,
+                                       input elem_t [N_RX-1:0][REMAIN+N_RX-2:0] rows_out);
+    real energy_in;
+    real energy_out;
+    for (int col = 0; col < OTHERS; col++) begin
+      energy_in  = 0.0;
+      energy_out = energy(row_done[col]);
+      for (int row = 0; row < N_RX; row++) begin
+        energy_in += energy(rows_in[row][col+1]);
+        energy_out += energy(rows_out[row][col]);
+      end
+      if ($sqrt(energy_out) > $sqrt(energy_in) * 1.001 + 4.0) return 1'b0;
+      if ($sqrt(energy_out) < $sqrt(energy_in) * 0.999 - 4.0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // r_diag = sqrt(n04) / 4 in lsb/4, within its rounding and the rsqrt error
+  function automatic logic diagonal_close(input longint norm, input logic [R_W-1:0] r_diag);
+    real expected;
+    expected = $sqrt(real'(norm)) / 4.0;
+    return real'(r_diag) <= expected * (1.0 + 5.0e-5) + 0.5 && real'(r_diag) >= expected * (1.0 - 5.0e-5) - 0.5;
+  endfunction
+
+  logic   input_known;
+  logic   noise_valid;
+  longint norm_in;
+
+  assign input_known = !$isunknown({i_rows, i_noise});
+  assign noise_valid = input_known && noise_consistent(i_noise);
+  assign norm_in = pivot_norm(i_rows, longint'(i_noise.nv_eff));
+
+  /* verilator lint_off TICKCOUNT */
+  property p_column_energy;
+    @(posedge i_clk) noise_valid |-> ##DEPTH o_overflow || energy_kept(
+        $past(i_rows, DEPTH), o_row, o_rows
+    );
+  endproperty
+  a_column_energy :
+  assert property (p_column_energy);
+
+  // below 2^35 the diagonal fits R_W bits
+  property p_column_diagonal;
+    @(posedge i_clk) input_known && norm_in < (longint'(1) << 35) |-> ##DEPTH diagonal_close(
+        $past(norm_in, DEPTH), o_r_diag
+    );
+  endproperty
+  /* verilator lint_on TICKCOUNT */
+  a_column_diagonal :
+  assert property (p_column_diagonal);
+`endif
+
 endmodule

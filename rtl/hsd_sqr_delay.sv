@@ -22,4 +22,22 @@ module hsd_sqr_delay #(
     assign o_data = stage_r[DEPTH-1];
   end
 
+`ifndef SYNTHESIS
+  if (DEPTH > 0) begin : g_delay_check
+    logic input_known;
+
+    assign input_known = !$isunknown(i_data);
+
+    /* verilator lint_off TICKCOUNT */
+    property p_delay_exact;
+      @(posedge i_clk) input_known |-> ##DEPTH o_data == $past(
+          i_data, DEPTH
+      );
+    endproperty
+    /* verilator lint_on TICKCOUNT */
+    a_delay_exact :
+    assert property (p_delay_exact);
+  end
+`endif
+
 endmodule

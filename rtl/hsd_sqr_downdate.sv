@@ -38,4 +38,33 @@ module hsd_sqr_downdate
 
   assign o_norm = norm_3_r;
 
+`ifndef SYNTHESIS
+  function automatic longint magnitude(input elem_t value);
+    return longint'(value.re) * longint'(value.re) + longint'(value.im) * longint'(value.im);
+  endfunction
+
+  // max(norm - |r|^2, 0) checked as a sum, so a clamp needs |r|^2 of at least the old norm
+  function automatic logic downdate_exact(input logic [COUNT-1:0][NORM_W-1:0] norm_in, input elem_t [COUNT-1:0] row,
+                                          input logic [COUNT-1:0][NORM_W-1:0] norm_out);
+    for (int col = 0; col < COUNT; col++) begin
+      if (norm_out[col] > norm_in[col]) return 1'b0;
+      if (norm_out[col] == '0 && longint'(norm_in[col]) > magnitude(row[col])) return 1'b0;
+      if (norm_out[col] != '0 && longint'(norm_out[col]) + magnitude(row[col]) != longint'(norm_in[col])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  logic input_known;
+
+  assign input_known = !$isunknown({i_row, i_norm});
+
+  property p_downdate_exact;
+    @(posedge i_clk) input_known |-> ##DOWNDATE_DEPTH downdate_exact(
+        $past(i_norm, DOWNDATE_DEPTH), $past(i_row, DOWNDATE_DEPTH), o_norm
+    );
+  endproperty
+  a_downdate_exact :
+  assert property (p_downdate_exact);
+`endif
+
 endmodule

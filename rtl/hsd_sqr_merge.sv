@@ -56,4 +56,40 @@ module hsd_sqr_merge
 
   assign o_carry = carry_r;
 
+`ifndef SYNTHESIS
+  // rnd(x, 2) passes 2^15 - 1 exactly for x >= 2^17 - 2
+  localparam int ROUND_LIMIT = (1 << (OUT_W + 1)) - 2;
+
+  function automatic logic row_saturates(input elem_t [OFFDIAG+N_RX-1:0] row);
+    for (int col = 0; col < OFFDIAG + N_RX; col++) begin
+      if (int'(row[col].re) >= ROUND_LIMIT || int'(row[col].im) >= ROUND_LIMIT) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  logic input_known;
+  logic overflow_expected;
+
+  assign input_known = !$isunknown({i_row, i_overflow, i_carry});
+  assign overflow_expected = i_carry.overflow || i_overflow || row_saturates(i_row);
+
+  property p_merge_overflow;
+    @(posedge i_clk) input_known |=> o_carry.overflow == $past(
+        overflow_expected
+    );
+  endproperty
+  a_merge_overflow :
+  assert property (p_merge_overflow);
+
+  property p_merge_keeps_fields;
+    @(posedge i_clk) input_known |=> o_carry.record.perm == $past(
+        i_carry.record.perm
+    ) && o_carry.record.inv_noise == $past(
+        i_carry.record.inv_noise
+    );
+  endproperty
+  a_merge_keeps_fields :
+  assert property (p_merge_keeps_fields);
+`endif
+
 endmodule

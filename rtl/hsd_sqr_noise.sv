@@ -64,4 +64,49 @@ module hsd_sqr_noise
   assign o_noise = noise_r;
   assign o_inv_noise = inv_noise_r;
 
+`ifndef SYNTHESIS
+  // recip of 1 / nv_eff, normalized and within the error bounds of the qr chapter
+  function automatic logic recip_close(input recip_t recip, input logic [NV_W-1:0] nv_eff);
+    real error;
+    error = real'(recip.mantissa) * real'(nv_eff) / real'(longint'(1) << (int'(recip.exponent) + 12)) - 1.0;
+    return recip.mantissa[RECIP_MANT_W-1] && error >= -1.0 / 2048.0 - 5.0e-5 && error <= 1.6e-5;
+  endfunction
+
+  // sqrt(nv_eff) ~ s * 2^(-9 - t)
+  function automatic logic sigma_close(input logic [RS_S_W-1:0] mant, input logic [RS_T_W-1:0] exponent,
+                                       input logic [NV_W-1:0] nv_eff);
+    real sigma;
+    real expected;
+    sigma = real'(mant) / real'(longint'(1) << (int'(exponent) + 9));
+    expected = $sqrt(real'(nv_eff));
+    return sigma >= expected * (1.0 - 5.0e-5) && sigma <= expected * (1.0 + 5.0e-5);
+  endfunction
+
+  logic input_valid;
+
+  assign input_valid = !$isunknown(i_nv_eff) && i_nv_eff != '0;
+
+  /* verilator lint_off TICKCOUNT */
+  property p_noise_recip;
+    @(posedge i_clk) input_valid |-> ##NOISE_DEPTH recip_close(
+        o_inv_noise, $past(i_nv_eff, NOISE_DEPTH)
+    );
+  endproperty
+
+  property p_noise_sigma;
+    @(posedge i_clk) input_valid |-> ##NOISE_DEPTH o_noise.nv_eff == $past(
+        i_nv_eff, NOISE_DEPTH
+    ) && sigma_close(
+        o_noise.sqrt_mant, o_noise.sqrt_shift, $past(i_nv_eff, NOISE_DEPTH)
+    );
+  endproperty
+  /* verilator lint_on TICKCOUNT */
+
+  a_noise_recip :
+  assert property (p_noise_recip);
+
+  a_noise_sigma :
+  assert property (p_noise_sigma);
+`endif
+
 endmodule

@@ -59,4 +59,36 @@ module hsd_sqr_norm
     assign o_norm[col] = norm_r;
   end
 
+`ifndef SYNTHESIS
+  localparam int CHECK_DEPTH = norm_depth(N_RX);
+
+  // 256 |h|^2 + 4096 nv_eff of every column, summed directly
+  function automatic logic norms_exact(input logic [N_RX-1:0][N_STREAM-1:0][1:0][SAMPLE_W-1:0] h,
+                                       input logic [NV_W-1:0] nv_eff, input logic [N_STREAM-1:0][NORM_W-1:0] norm);
+    longint sum;
+    for (int col = 0; col < N_STREAM; col++) begin
+      sum = longint'(nv_eff) * 4096;
+      for (int row = 0; row < N_RX; row++) begin
+        for (int part = 0; part < 2; part++) begin
+          sum += 256 * longint'($signed(h[row][col][part])) * longint'($signed(h[row][col][part]));
+        end
+      end
+      if (longint'(norm[col]) != sum) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  logic input_known;
+
+  assign input_known = !$isunknown({i_h, i_nv_eff});
+
+  property p_norm_exact;
+    @(posedge i_clk) input_known |-> ##CHECK_DEPTH norms_exact(
+        $past(i_h, CHECK_DEPTH), $past(i_nv_eff, CHECK_DEPTH), o_norm
+    );
+  endproperty
+  a_norm_exact :
+  assert property (p_norm_exact);
+`endif
+
 endmodule

@@ -51,4 +51,49 @@ module hsd_sqr_round
   assign o_lower = lower_r;
   assign o_overflow = overflow_r;
 
+`ifndef SYNTHESIS
+  // rnd(x, 16) lies in (x / 2^16 - 1/2, x / 2^16 + 1/2]
+  function automatic logic rounded_close(input logic signed [IN_W-1:0] value, input logic signed [ELEM_W-1:0] result);
+    real difference;
+    difference = real'(int'(result)) - real'(longint'(value)) / real'(longint'(1) << COEF_FRAC);
+    return difference > -0.5 && difference <= 0.5;
+  endfunction
+
+  function automatic logic at_limit(input logic signed [ELEM_W-1:0] result);
+    return result == MAX[ELEM_W-1:0] || result == MIN[ELEM_W-1:0];
+  endfunction
+
+  logic input_known;
+
+  assign input_known = !$isunknown({i_upper_re, i_upper_im, i_lower_re, i_lower_im});
+
+  property p_round_close;
+    @(posedge i_clk) input_known |=> o_overflow || rounded_close(
+        $past(i_upper_re), o_upper.re
+    ) && rounded_close(
+        $past(i_upper_im), o_upper.im
+    ) && rounded_close(
+        $past(i_lower_re), o_lower.re
+    ) && rounded_close(
+        $past(i_lower_im), o_lower.im
+    );
+  endproperty
+  a_round_close :
+  assert property (p_round_close);
+
+  property p_round_saturated;
+    @(posedge i_clk) input_known |=> !o_overflow || at_limit(
+        o_upper.re
+    ) || at_limit(
+        o_upper.im
+    ) || at_limit(
+        o_lower.re
+    ) || at_limit(
+        o_lower.im
+    );
+  endproperty
+  a_round_saturated :
+  assert property (p_round_saturated);
+`endif
+
 endmodule

@@ -87,4 +87,34 @@ module hsd_sqr_rsqrt
   assign o_sqrt  = sqrt_r;
   assign o_shift = shift_8_r;
 
+`ifndef SYNTHESIS
+  // y and s in their ranges, and within 5e-5 of 2^(17 + W/2 - t) / sqrt(n) and 2^(18 + t - W/2) sqrt(n)
+  function automatic logic results_close(input logic [IN_W-1:0] value, input logic [RS_Y_W-1:0] inverse_mant,
+                                         input logic [RS_S_W-1:0] root_mant, input logic [RS_T_W-1:0] exponent);
+    real exact;
+    real inverse;
+    real square_root;
+    if (value == '0) return inverse_mant == '0 && root_mant == '0;
+    if (int'(inverse_mant) < (1 << 17) || int'(inverse_mant) > (1 << 18) - 6 || int'(root_mant) < 131069) return 1'b0;
+    if (int'(exponent) > IN_W / 2) return 1'b0;
+    exact = $sqrt(real'(value));
+    inverse = real'(inverse_mant) * real'(longint'(1) << int'(exponent)) / real'(longint'(1) << (17 + IN_W / 2));
+    square_root = real'(root_mant) * real'(longint'(1) << (IN_W / 2)) / real'(longint'(1) << (18 + int'(exponent)));
+    return inverse * exact >= 1.0 - 5.0e-5 && inverse * exact <= 1.0 + 5.0e-5 &&
+        square_root >= exact * (1.0 - 5.0e-5) && square_root <= exact * (1.0 + 5.0e-5);
+  endfunction
+
+  logic input_known;
+
+  assign input_known = !$isunknown(i_value);
+
+  property p_rsqrt_results;
+    @(posedge i_clk) input_known |-> ##RSQRT_DEPTH results_close(
+        $past(i_value, RSQRT_DEPTH), o_rsqrt, o_sqrt, o_shift
+    );
+  endproperty
+  a_rsqrt_results :
+  assert property (p_rsqrt_results);
+`endif
+
 endmodule

@@ -36,4 +36,36 @@ module hsd_sqr_scale
 
   assign o_coef = coef_r;
 
+`ifndef SYNTHESIS
+  // rnd(value * rsqrt, shift) lies in (exact - 1/2, exact + 1/2] whenever it fits the coefficient
+  function automatic logic scaled_close(input logic signed [VALUE_W-1:0] value, input logic [RS_Y_W-1:0] rsqrt,
+                                        input logic [5:0] shift, input logic signed [COEF_W-1:0] coef);
+    real exact;
+    real difference;
+    if (shift == '0 || shift > 6'd40) return 1'b1;
+    exact = real'(longint'(value)) * real'(longint'(rsqrt)) / real'(longint'(1) << shift);
+    if (exact >= real'(1 << (COEF_W - 1)) - 0.5 || exact < -real'(1 << (COEF_W - 1)) - 0.5) return 1'b1;
+    difference = real'(int'(coef)) - exact;
+    return difference > -0.5 && difference <= 0.5;
+  endfunction
+
+  logic input_known;
+
+  assign input_known = !$isunknown({i_value, i_rsqrt, i_shift, i_force});
+
+  property p_scale_forced;
+    @(posedge i_clk) input_known && i_force |-> ##SCALE_DEPTH o_coef == FORCE_VALUE;
+  endproperty
+  a_scale_forced :
+  assert property (p_scale_forced);
+
+  property p_scale_rounded;
+    @(posedge i_clk) input_known && !i_force |-> ##SCALE_DEPTH scaled_close(
+        $past(i_value, SCALE_DEPTH), $past(i_rsqrt, SCALE_DEPTH), $past(i_shift, SCALE_DEPTH), o_coef
+    );
+  endproperty
+  a_scale_rounded :
+  assert property (p_scale_rounded);
+`endif
+
 endmodule

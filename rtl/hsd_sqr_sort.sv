@@ -110,4 +110,97 @@ module hsd_sqr_sort
   assign o_norm  = norm_out_r;
   assign o_carry = carry_out_r;
 
+`ifndef SYNTHESIS
+  // first position of the smallest norm, found by a plain scan
+  function automatic int weakest(input logic [REMAIN-1:0][NORM_W-1:0] norm);
+    int best;
+    best = 0;
+    for (int position = 1; position < REMAIN; position++) begin
+      if (norm[position] < norm[best]) best = position;
+    end
+    return best;
+  endfunction
+
+  // each check reads only the fields that its part of the reorder moves
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic front_picked(input logic [REMAIN-1:0][NORM_W-1:0] norm, input carry_t carry_in,
+                                        input elem_t [N_RX-1:0][COLS-1:0] rows_in, input carry_t carry_out,
+                                        input elem_t [N_RX-1:0][COLS-1:0] rows_out);
+    int best;
+    best = weakest(norm);
+    if (carry_out.record.perm[COLUMN] != carry_in.record.perm[COLUMN+best]) return 1'b0;
+    for (int row = 0; row < N_RX; row++) begin
+      if (rows_out[row][0] != rows_in[row][best]) return 1'b0;
+    end
+    for (int row = 0; row < COLUMN; row++) begin
+      if (carry_out.record.r_offdiag[offdiag_index(
+              row, COLUMN
+          )] != carry_in.record.r_offdiag[offdiag_index(
+              row, COLUMN+best
+          )])
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic others_kept(input logic [REMAIN-1:0][NORM_W-1:0] norm, input carry_t carry_in,
+                                       input elem_t [N_RX-1:0][COLS-1:0] rows_in,
+                                       input logic [REMAIN-2:0][NORM_W-1:0] norm_out, input carry_t carry_out,
+                                       input elem_t [N_RX-1:0][COLS-1:0] rows_out);
+    int best;
+    int slot;
+    best = weakest(norm);
+    slot = 1;
+    for (int position = 0; position < REMAIN; position++) begin
+      if (position != best) begin
+        if (norm_out[slot-1] != norm[position]) return 1'b0;
+        if (carry_out.record.perm[COLUMN+slot] != carry_in.record.perm[COLUMN+position]) return 1'b0;
+        for (int row = 0; row < N_RX; row++) begin
+          if (rows_out[row][slot] != rows_in[row][position]) return 1'b0;
+        end
+        for (int row = 0; row < COLUMN; row++) begin
+          if (carry_out.record.r_offdiag[offdiag_index(
+                  row, COLUMN+slot
+              )] != carry_in.record.r_offdiag[offdiag_index(
+                  row, COLUMN+position
+              )])
+            return 1'b0;
+        end
+        slot++;
+      end
+    end
+    for (int row = 0; row < N_RX; row++) begin
+      for (int col = REMAIN; col < COLS; col++) begin
+        if (rows_out[row][col] != rows_in[row][col]) return 1'b0;
+      end
+    end
+    for (int position = 0; position < COLUMN; position++) begin
+      if (carry_out.record.perm[position] != carry_in.record.perm[position]) return 1'b0;
+    end
+    return carry_out.overflow == carry_in.overflow && carry_out.record.r_diag == carry_in.record.r_diag &&
+        carry_out.record.qh == carry_in.record.qh && carry_out.record.inv_noise == carry_in.record.inv_noise;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic input_known;
+
+  assign input_known = !$isunknown({i_norm, i_carry, i_rows});
+
+  property p_sort_front;
+    @(posedge i_clk) input_known |-> ##SORT_DEPTH front_picked(
+        $past(i_norm, SORT_DEPTH), $past(i_carry, SORT_DEPTH), $past(i_rows, SORT_DEPTH), o_carry, o_rows
+    );
+  endproperty
+  a_sort_front :
+  assert property (p_sort_front);
+
+  property p_sort_others;
+    @(posedge i_clk) input_known |-> ##SORT_DEPTH others_kept(
+        $past(i_norm, SORT_DEPTH), $past(i_carry, SORT_DEPTH), $past(i_rows, SORT_DEPTH), o_norm, o_carry, o_rows
+    );
+  endproperty
+  a_sort_others :
+  assert property (p_sort_others);
+`endif
+
 endmodule

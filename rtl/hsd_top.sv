@@ -370,4 +370,61 @@ module hsd_top
       .i_clip                 (clip_out)
   );
 
+`ifndef SYNTHESIS
+  localparam int QR_DEPTH = hsd_sqr_pkg::sqr_depth(N_RX, N_STREAM);
+  localparam int DETECT_DEPTH = ROTATE_DEPTH + N_LEVEL * LEVEL_DEPTH + LLR_DEPTH;
+
+  // the package's qr depth is exact for the shipped sizes and a bound for the reduced ones
+  initial begin
+`ifdef HSD_REDUCED_BUILD
+    assert (QR_DEPTH <= SQR_DEPTH)
+    else $fatal(1, "qr depth %0d exceeds SQR_DEPTH %0d", QR_DEPTH, SQR_DEPTH);
+`else
+    assert (QR_DEPTH == SQR_DEPTH)
+    else $fatal(1, "qr depth %0d differs from SQR_DEPTH %0d", QR_DEPTH, SQR_DEPTH);
+`endif
+  end
+
+  /* verilator lint_off TICKCOUNT */
+  property p_qr_tag;
+    @(posedge i_clk) disable iff (!i_rst_n) sqr_in_valid |-> ##QR_DEPTH sqr_out_valid && sqr_out_tag == $past(
+        sqr_in_tag, QR_DEPTH
+    );
+  endproperty
+  /* verilator lint_on TICKCOUNT */
+  a_qr_tag :
+  assert property (p_qr_tag);
+
+  // 12-bit channels never saturate in the qr
+  property p_qr_no_overflow;
+    @(posedge i_clk) disable iff (!i_rst_n) sqr_out_valid |-> !sqr_out_overflow;
+  endproperty
+  a_qr_no_overflow :
+  assert property (p_qr_no_overflow);
+
+  property p_freeze_copies_agree;
+    @(posedge i_clk) disable iff (!i_rst_n) freeze_ingress == freeze_rotate && freeze_llr == freeze_rotate &&
+        freeze_egress == freeze_rotate && freeze_tree == {N_LEVEL{freeze_rotate}};
+  endproperty
+  a_freeze_copies_agree :
+  assert property (p_freeze_copies_agree);
+
+  // jobs advance through rotate, tree and llr on every unfrozen cycle
+  logic [DETECT_DEPTH-1:0] detect_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      detect_valid_r <= '0;
+    end else if (!freeze_rotate) begin
+      detect_valid_r <= {detect_valid_r[DETECT_DEPTH-2:0], job_valid};
+    end
+  end
+
+  property p_detect_latency;
+    @(posedge i_clk) disable iff (!i_rst_n) llr_valid == detect_valid_r[DETECT_DEPTH-1];
+  endproperty
+  a_detect_latency :
+  assert property (p_detect_latency);
+`endif
+
 endmodule
