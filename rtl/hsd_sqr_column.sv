@@ -462,10 +462,6 @@ module hsd_sqr_column
   assign o_overflow = |step_overflow_late | |final_overflow;
 
 `ifndef SYNTHESIS
-  function automatic real energy(input elem_t value);
-    return real'(int'(value.re)) * real'(int'(value.re)) + real'(int'(value.im)) * real'(int'(value.im));
-  endfunction
-
   // n04 of the pivot, |a|^2 over the stored rows and 4096 nv_eff
   function automatic longint pivot_norm(input elem_t [N_RX-1:0][REMAIN+N_RX-1:0] rows, input longint nv_eff);
     longint sum;
@@ -493,10 +489,10 @@ module hsd_sqr_column
     real energy_out;
     for (int col = 0; col < OTHERS; col++) begin
       energy_in  = 0.0;
-      energy_out = energy(row_done[col]);
+      energy_out = elem_energy(row_done[col]);
       for (int row = 0; row < N_RX; row++) begin
-        energy_in += energy(rows_in[row][col+1]);
-        energy_out += energy(rows_out[row][col]);
+        energy_in += elem_energy(rows_in[row][col+1]);
+        energy_out += elem_energy(rows_out[row][col]);
       end
       if ($sqrt(energy_out) > $sqrt(energy_in) * 1.001 + 4.0) return 1'b0;
       if ($sqrt(energy_out) < $sqrt(energy_in) * 0.999 - 4.0) return 1'b0;

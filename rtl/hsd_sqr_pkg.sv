@@ -84,4 +84,21 @@ package hsd_sqr_pkg;
     return depth;
   endfunction
 
+`ifndef SYNTHESIS
+  // shared by the rotation checks
+  function automatic real elem_energy(input elem_t value);
+    return real'(int'(value.re)) * real'(int'(value.re)) + real'(int'(value.im)) * real'(int'(value.im));
+  endfunction
+
+  // the pair energy scales by the coefficient energy over 2^32, and rounding moves the pair by at most 1
+  function automatic logic pair_energy_kept(input real gain, input real energy_in, input elem_t upper,
+                                            input elem_t lower);
+    real expected;
+    real actual;
+    expected = $sqrt(gain * energy_in / 4294967296.0);
+    actual   = $sqrt(elem_energy(upper) + elem_energy(lower));
+    return actual <= expected + 1.001 && actual >= expected - 1.001;
+  endfunction
+`endif
+
 endpackage

@@ -97,25 +97,12 @@ module hsd_sqr_rot_complex
   );
 
 `ifndef SYNTHESIS
-  function automatic real energy(input elem_t value);
-    return real'(int'(value.re)) * real'(int'(value.re)) + real'(int'(value.im)) * real'(int'(value.im));
-  endfunction
-
-  // the pair energy scales by the coefficient energy over 2^32, and rounding moves the pair by at most 1
-  function automatic logic energy_kept(input real gain, input real energy_in, input elem_t upper, input elem_t lower);
-    real expected;
-    real actual;
-    expected = $sqrt(gain * energy_in / 4294967296.0);
-    actual   = $sqrt(energy(upper) + energy(lower));
-    return actual <= expected + 1.001 && actual >= expected - 1.001;
-  endfunction
-
   function automatic logic rotation_kept(input coef_t c, input coef_t s, input elem_t upper_in, input elem_t lower_in,
                                          input elem_t upper_out, input elem_t lower_out);
     real gain;
     gain = real'(int'(c.re)) * real'(int'(c.re)) + real'(int'(c.im)) * real'(int'(c.im)) +
         real'(int'(s.re)) * real'(int'(s.re)) + real'(int'(s.im)) * real'(int'(s.im));
-    return energy_kept(gain, energy(upper_in) + energy(lower_in), upper_out, lower_out);
+    return pair_energy_kept(gain, elem_energy(upper_in) + elem_energy(lower_in), upper_out, lower_out);
   endfunction
 
   logic input_known;

@@ -37,24 +37,12 @@ module hsd_sqr_rot_noise
   );
 
 `ifndef SYNTHESIS
-  function automatic real energy(input elem_t value);
-    return real'(int'(value.re)) * real'(int'(value.re)) + real'(int'(value.im)) * real'(int'(value.im));
-  endfunction
-
-  // the pair energy scales by the coefficient energy over 2^32, and rounding moves the pair by at most 1
-  function automatic logic energy_kept(input real gain, input real energy_in, input elem_t upper, input elem_t lower);
-    real expected;
-    real actual;
-    expected = $sqrt(gain * energy_in / 4294967296.0);
-    actual   = $sqrt(energy(upper) + energy(lower));
-    return actual <= expected + 1.001 && actual >= expected - 1.001;
-  endfunction
-
   // the lower row is zero, so only the upper element enters
   function automatic logic rotation_kept(input logic signed [COEF_W-1:0] c, input logic signed [COEF_W-1:0] s,
                                          input elem_t upper_in, input elem_t upper_out, input elem_t lower_out);
-    return energy_kept(real'(int'(c)) * real'(int'(c)) + real'(int'(s)) * real'(int'(s)), energy(upper_in), upper_out,
-                       lower_out);
+    real gain;
+    gain = real'(int'(c)) * real'(int'(c)) + real'(int'(s)) * real'(int'(s));
+    return pair_energy_kept(gain, elem_energy(upper_in), upper_out, lower_out);
   endfunction
 
   logic input_known;
