@@ -36,4 +36,26 @@ module hsd_sqr_rot_noise
       .o_overflow(o_overflow)
   );
 
+`ifndef SYNTHESIS
+  // the lower row is zero, so only the upper element enters
+  function automatic logic rotation_kept(input logic signed [COEF_W-1:0] c, input logic signed [COEF_W-1:0] s,
+                                         input elem_t upper_in, input elem_t upper_out, input elem_t lower_out);
+    real gain;
+    gain = real'(int'(c)) * real'(int'(c)) + real'(int'(s)) * real'(int'(s));
+    return pair_energy_kept(gain, elem_energy(upper_in), upper_out, lower_out);
+  endfunction
+
+  logic input_known;
+
+  assign input_known = !$isunknown({i_c, i_s_neg, i_upper});
+
+  property p_rot_noise_energy;
+    @(posedge i_clk) input_known |-> ##ROT_NOISE_DEPTH o_overflow || rotation_kept(
+        $past(i_c, ROT_NOISE_DEPTH), $past(i_s_neg, ROT_NOISE_DEPTH), $past(i_upper, ROT_NOISE_DEPTH), o_upper, o_lower
+    );
+  endproperty
+  a_rot_noise_energy :
+  assert property (p_rot_noise_energy);
+`endif
+
 endmodule

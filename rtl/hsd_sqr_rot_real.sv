@@ -59,4 +59,39 @@ module hsd_sqr_rot_real
       .o_overflow(o_overflow)
   );
 
+`ifndef SYNTHESIS
+  function automatic logic rotation_kept(input logic signed [COEF_W-1:0] c, input logic signed [COEF_W-1:0] s,
+                                         input elem_t upper_in, input elem_t lower_in, input elem_t upper_out,
+                                         input elem_t lower_out);
+    real gain;
+    gain = real'(int'(c)) * real'(int'(c)) + real'(int'(s)) * real'(int'(s));
+    return pair_energy_kept(gain, elem_energy(upper_in) + elem_energy(lower_in), upper_out, lower_out);
+  endfunction
+
+  logic input_known;
+
+  assign input_known = !$isunknown({i_c, i_s, i_upper, i_lower});
+
+  property p_rot_real_energy;
+    @(posedge i_clk) input_known |-> ##ROT_REAL_DEPTH o_overflow || rotation_kept(
+        $past(
+            i_c, ROT_REAL_DEPTH
+        ),
+        $past(
+            i_s, ROT_REAL_DEPTH
+        ),
+        $past(
+            i_upper, ROT_REAL_DEPTH
+        ),
+        $past(
+            i_lower, ROT_REAL_DEPTH
+        ),
+        o_upper,
+        o_lower
+    );
+  endproperty
+  a_rot_real_energy :
+  assert property (p_rot_real_energy);
+`endif
+
 endmodule
