@@ -257,8 +257,10 @@ module tb;
   // stall shapes
   initial begin
     int hold;
+    int offset;
     hold = 0;
-    process::self().srandom(7);
+    if (!$value$plusargs("stall_seed=%d", offset)) offset = 0;
+    process::self().srandom(7 + offset);
     forever begin
       @(posedge clk);
       if (sync_hold > 0) sync_hold--;
@@ -674,6 +676,7 @@ module tb;
     string directory;
     longint unsigned budget;
     bit loaded;
+    int offset;
 
     directory = phase.directory;
     if (phase.missing) begin
@@ -704,7 +707,9 @@ module tb;
     foreach (apb_items[i]) budget += longint'(apb_items[i].timing.gap);
     if (phase.ready == READY_LONG || phase.ready == READY_RANDOM) budget *= 3;
 
-    seed = 1000 * phase_index + 1;
+    // +stall_seed=N moves the gaps as well as the stalls
+    if (!$value$plusargs("stall_seed=%d", offset)) offset = 0;
+    seed = 1000 * phase_index + 1 + 100000 * offset;
     abort = 0;
     apb.abort = 0;
     ch_done = 0;
