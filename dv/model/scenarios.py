@@ -1008,6 +1008,191 @@ def reduced_ppdu(seed):
     return scenario
 
 
+
+# random traffic drawn from one seed, a few PPDUs of a few symbols each
+MIX_SHORT_MAX = tones_of(600)
+
+
+def mix_table(rng):
+    """A table of 1 to 24 entries with random boundaries, ties and runs of adjacent tones included."""
+    count = int(rng.integers(1, 25))
+    if rng.random() < 0.3:
+        base = int(rng.integers(0, N_TONE - count))
+        first = base + np.cumsum(rng.integers(0, 3, size=count))
+    else:
+        first = np.sort(rng.integers(0, N_TONE, size=count))
+    first[0] = int(rng.choice([0, 0, 0, first[0]]))
+    if REDUCED_BUILD and rng.random() < 0.2:
+        # first tone bits the build does not hold
+        first = first | (int(rng.integers(1, 16)) << (N_TONE - 1).bit_length())
+    codes = np.arange(8) if rng.random() < 0.1 else np.arange(7)
+    entries = []
+    for n in range(count):
+        if rng.random() < 0.5:
+            modulation = (int(rng.choice(codes)),) * 4
+        else:
+            modulation = tuple(int(code) for code in rng.choice(codes, size=4))
+        entries.append(hm.ru_entry(int(first[n]) & 0xFFF, bool(rng.random() < 0.85), n == count - 1,
+                                   int(rng.integers(1, 5)), tuple(int(v) for v in rng.integers(0, 256, size=4)),
+                                   modulation))
+    return entries
+
+
+def mix_channel(rng):
+    kind = rng.random()
+    if kind < 0.55:
+        h = rayleigh(rng, float(rng.uniform(80.0, 700.0)))
+    elif kind < 0.7:
+        h = clean_channel(rng, float(rng.uniform(300.0, 1500.0)))
+    elif kind < 0.85:
+        h = unitary_channel(rng, 200.0, 590.0)
+    else:
+        h = rayleigh(rng, 350.0)
+        h[:, :, 1] = h[:, :, 0]
+        h[:: int(rng.integers(2, 9)), :, N_STREAM - 1] = 0
+    nv = int(rng.choice([0, 1, int(rng.integers(2, 65)), int(rng.integers(65, 4000)), 0xFFFF]))
+    return h, nv
+
+
+def mix_config(scenario, ppdu_start):
+    """The tones' constellations and stream counts, or four QPSK streams when no table will be walked."""
+    model = scenario.model
+    applies = model.commit_pending and ppdu_start
+    if not (applies or model.ru_valid[model.active_ru]):
+        return np.full((N_TONE, N_STREAM), hm.MOD_QPSK), np.full(N_TONE, N_STREAM)
+    return tone_config(scenario, ppdu_start)
+
+
+def random_mix(seed, name="random_mix"):
+    rng = np.random.default_rng(seed)
+    scenario = Scenario(name)
+    model = scenario.model
+    filled = [False, False]
+    bank_h = [None, None]
+    spare_h = rayleigh(rng, 300.0)
+
+    def host_update():
+        if model.commit_pending:
+            # refused while the commit waits
+            if rng.random() < 0.5:
+                scenario.write(int(rng.choice([hm.A_GAIN, hm.A_CLIP, hm.A_DEADLINE, hm.A_RU_WINDOW])), 0x55)
+            return
+        if rng.random() < 0.6:
+            scenario.write(hm.A_GAIN, int(2 ** rng.uniform(0.0, 14.5)))
+        if rng.random() < 0.4:
+            scenario.write(hm.A_CLIP, int(rng.integers(1, 128)))
+        if rng.random() < 0.3:
+            deadline = 0 if rng.random() < 0.3 else N_TONE - 1 + LATENCY + int(rng.integers(-40, 600))
+            scenario.write(hm.A_DEADLINE, max(deadline, 0))
+        shadow = 1 - model.active_ru
+        if rng.random() < 0.85 or not filled[shadow]:
+            scenario.write_ru(mix_table(rng))
+            filled[shadow] = True
+        scenario.commit()
+        if rng.random() < 0.2:
+            scenario.read(hm.A_CTRL)
+            scenario.write(hm.A_RU_WINDOW + 8 * int(rng.integers(0, 256)), 0x1234)
+
+    def give_set(alongside=None):
+        h, nv = mix_channel(rng)
+        if alongside is None and rng.random() < 0.05:
+            # a short set that its early TLAST discards
+            scenario.channel(hm.ChannelBeats.channel_set(h[: int(rng.integers(1, N_TONE // 2))], nv))
+        if alongside is not None:
+            scenario.sync(2)
+            scenario.data(alongside)
+        scenario.channel(hm.ChannelBeats.channel_set(h, nv))
+        bank_h[model.target_bank] = h
+
+    def symbol(mark, ppdu, length, last):
+        other = 1 - model.active_bank
+        swaps = mark and model.banks[other].state in (hm.WRITING, hm.READY)
+        h = bank_h[other if swaps else model.active_bank]
+        h = spare_h if h is None else h
+        modulation, streams = mix_config(scenario, mark and ppdu)
+        x, _ = transmit(rng, modulation, streams)
+        if rng.random() < 0.05:
+            x = x * float(rng.choice([2.0, 6.0]))
+        phase, slope = int(rng.integers(0, 65536)), int(rng.integers(-400, 400))
+        y = received(rng, h, x, float(rng.choice([0.0, 4.0, 16.0, 48.0])), phase, slope)
+        skip = rng.random(N_TONE) < float(rng.choice([0.0, 0.03, 0.3]))
+        if rng.random() < 0.5:
+            skip = skip | SKIPPED
+        beats = hm.DataBeats.symbol(y[:length], skip[:length], mark=mark, ppdu=ppdu, phase=phase, slope=slope)
+        beats.last[-1] = last
+        return beats
+
+    scenario.write(hm.A_IRQ_ENABLE, int(rng.integers(0, 32)))
+    if rng.random() < 0.9:
+        host_update()
+    if rng.random() < 0.9:
+        give_set()
+
+    ppdus = int(rng.integers(1, 7 if REDUCED_BUILD else 4))
+    for number in range(ppdus):
+        # a PPDU start, then plain starts, midambles and starts with the PPDU flag alone
+        flags = [(True, True)]
+        for _ in range(int(rng.integers(0, 3))):
+            kind = rng.random()
+            flags.append((kind < 0.35, 0.35 <= kind < 0.45))
+        for index, (mark, ppdu) in enumerate(flags):
+            final = number == ppdus - 1 and index == len(flags) - 1
+            shape = rng.random()
+            if shape < 0.45 or final and shape < 0.8:
+                length, last = N_TONE, shape > 0.02
+            elif shape < 0.8 or final:
+                length, last = int(rng.integers(1, MIX_SHORT_MAX)), True
+            else:
+                length, last = int(rng.integers(1, MIX_SHORT_MAX)), False
+            beats = symbol(mark, ppdu, length, last)
+
+            # the next start is marked when it begins a PPDU or is a midamble
+            next_mark = not final and (index == len(flags) - 1 or flags[index + 1][0])
+            shadow_after = model.active_ru if model.commit_pending else 1 - model.active_ru
+            if index == 0 and filled[shadow_after] and rng.random() < 0.1:
+                # the COMMIT write meets the PPDU start, so it waits for the next one
+                scenario.sync(2)
+                scenario.data(beats)
+                scenario.commit()
+            elif next_mark and rng.random() < 0.4:
+                give_set(alongside=beats)
+            elif mark and rng.random() < 0.08:
+                # the first beat of a set meets the marked start
+                scenario.sync(2)
+                scenario.data(beats)
+                give_set()
+            else:
+                scenario.data(beats)
+
+            if index == 0 and length == N_TONE and rng.random() < 0.3:
+                # a whole symbol, so the PPDU-start tone has left and the output side has restarted
+                counter_reads(scenario)
+            if last and rng.random() < 0.04:
+                scenario.data(hm.DataBeats(y_stray(rng, 3), False, False, False, False, 0, 0, False))
+            if rng.random() < 0.3:
+                scenario.idle(int(rng.integers(1, 400)))
+            if rng.random() < 0.15:
+                scenario.drain()
+                register_checks(scenario)
+                if rng.random() < 0.5:
+                    scenario.write(hm.A_IRQ_STATUS, int(rng.integers(0, 32)))
+            if not final and index < len(flags) - 1 and rng.random() < 0.15:
+                host_update()
+            if next_mark and rng.random() < 0.5 and model.banks[1 - model.active_bank].state == hm.INVALID:
+                give_set()
+        if number < ppdus - 1 and rng.random() < 0.85:
+            host_update()
+
+    scenario.drain()
+    register_checks(scenario)
+    scenario.read(hm.A_STATUS)
+    return scenario
+
+
+def y_stray(rng, count):
+    return rng.integers(-400, 400, size=(count, N_RX, 2))
+
+
 SCENARIOS = {
     "qpsk_ppdu": qpsk_ppdu,
     "backpressure": backpressure,
@@ -1035,4 +1220,5 @@ SCENARIOS = {
     "start_inside_fresh": start_inside_fresh,
     "claim_meets_swap": claim_meets_swap,
     "reduced_ppdu": reduced_ppdu,
+    "random_mix": random_mix,
 }
