@@ -1144,12 +1144,26 @@ def random_mix(seed, name="random_mix"):
                 length, last = int(rng.integers(1, MIX_SHORT_MAX)), True
             else:
                 length, last = int(rng.integers(1, MIX_SHORT_MAX)), False
+            # a marked start between symbols that swaps in a set whose first beats are written, and its tones
+            # trail the writer; inside a symbol its pair 0 might not be written yet
+            trail = None
+            fresh = mark and not model.in_symbol and model.banks[1 - model.active_bank].state == hm.INVALID
+            if fresh and rng.random() < 0.3:
+                h, nv = mix_channel(rng)
+                written = int(rng.integers(2, min(300, N_TONE)))
+                scenario.channel(partial_set(h, nv, 0, written))
+                bank_h[model.target_bank] = h
+                trail = partial_set(h, nv, written, N_TONE - written, last=True)
             beats = symbol(mark, ppdu, length, last)
 
             # the next start is marked when it begins a PPDU or is a midamble
             next_mark = not final and (index == len(flags) - 1 or flags[index + 1][0])
             shadow_after = model.active_ru if model.commit_pending else 1 - model.active_ru
-            if index == 0 and filled[shadow_after] and rng.random() < 0.1:
+            if trail is not None:
+                scenario.meet(2)
+                scenario.channel(trail)
+                scenario.data(beats)
+            elif index == 0 and filled[shadow_after] and rng.random() < 0.1:
                 # the COMMIT write meets the PPDU start, so it waits for the next one
                 scenario.sync(2)
                 scenario.data(beats)
