@@ -1160,9 +1160,15 @@ def random_mix(seed, name="random_mix"):
             next_mark = not final and (index == len(flags) - 1 or flags[index + 1][0])
             shadow_after = model.active_ru if model.commit_pending else 1 - model.active_ru
             if trail is not None:
-                scenario.meet(2)
-                scenario.channel(trail)
-                scenario.data(beats)
+                # the start is taken before the set completes, so a PPDU start restarts the set counter first
+                split = min(length, written - written % 2)
+                scenario.data(hm.DataBeats.select(beats, slice(0, split)))
+                if split < length:
+                    scenario.meet(2)
+                    scenario.channel(trail)
+                    scenario.data(hm.DataBeats.select(beats, slice(split, None)))
+                else:
+                    scenario.channel(trail)
             elif index == 0 and filled[shadow_after] and rng.random() < 0.1:
                 # the COMMIT write meets the PPDU start, so it waits for the next one
                 scenario.sync(2)
