@@ -1078,11 +1078,12 @@ def random_mix(seed, name="random_mix"):
                 scenario.write(int(rng.choice([hm.A_GAIN, hm.A_CLIP, hm.A_DEADLINE, hm.A_RU_WINDOW])), 0x55)
             return
         if rng.random() < 0.6:
-            scenario.write(hm.A_GAIN, int(2 ** rng.uniform(0.0, 14.5)))
+            scenario.write(hm.A_GAIN, 0 if rng.random() < 0.05 else int(2 ** rng.uniform(0.0, 14.5)))
         if rng.random() < 0.4:
-            scenario.write(hm.A_CLIP, int(rng.integers(1, 128)))
+            scenario.write(hm.A_CLIP, 0 if rng.random() < 0.05 else int(rng.integers(1, 128)))
         if rng.random() < 0.3:
-            deadline = 0 if rng.random() < 0.3 else N_TONE - 1 + LATENCY + int(rng.integers(-40, 600))
+            deadline = int(rng.choice([0, N_TONE - 1 + LATENCY + int(rng.integers(-40, 600)),
+                                       LATENCY + int(rng.integers(0, 600))]))
             scenario.write(hm.A_DEADLINE, max(deadline, 0))
         shadow = 1 - model.active_ru
         if rng.random() < 0.85 or not filled[shadow]:
@@ -1092,12 +1093,25 @@ def random_mix(seed, name="random_mix"):
         if rng.random() < 0.2:
             scenario.read(hm.A_CTRL)
             scenario.write(hm.A_RU_WINDOW + 8 * int(rng.integers(0, 256)), 0x1234)
+        for _ in range(int(rng.integers(0, 3))):
+            scenario.read(hm.A_RU_WINDOW + 4 * int(rng.integers(0, 48)))
 
     def give_set(alongside=None):
         h, nv = mix_channel(rng)
-        if alongside is None and rng.random() < 0.05:
-            # a short set that its early TLAST discards
+        flaw = rng.random() if alongside is None else 1.0
+        if flaw < 0.05:
+            # a short set that its early TLAST discards, and beats after it that are dropped
             scenario.channel(hm.ChannelBeats.channel_set(h[: int(rng.integers(1, N_TONE // 2))], nv))
+            if rng.random() < 0.5:
+                scenario.channel(hm.ChannelBeats(h[:3], nv, False, False))
+        elif flaw < 0.09:
+            # a set that the next first beat cuts short
+            scenario.channel(partial_set(h, nv, 0, int(rng.integers(1, N_TONE // 2))))
+        elif flaw < 0.12:
+            # a whole set without TLAST on its last beat
+            missing = hm.ChannelBeats.channel_set(h, nv)
+            missing.last[-1] = False
+            scenario.channel(missing)
         if alongside is not None:
             scenario.sync(2)
             scenario.data(alongside)
@@ -1120,6 +1134,10 @@ def random_mix(seed, name="random_mix"):
             skip = skip | SKIPPED
         beats = hm.DataBeats.symbol(y[:length], skip[:length], mark=mark, ppdu=ppdu, phase=phase, slope=slope)
         beats.last[-1] = last
+        if length > 1 and rng.random() < 0.1:
+            # mark and ppdu bits on beats without start, which the port ignores
+            beats.mark[1:] = rng.random(length - 1) < 0.2
+            beats.ppdu[1:] = rng.random(length - 1) < 0.2
         return beats
 
     scenario.write(hm.A_IRQ_ENABLE, int(rng.integers(0, 32)))
@@ -1140,10 +1158,9 @@ def random_mix(seed, name="random_mix"):
             shape = rng.random()
             if shape < 0.45 or final and shape < 0.8:
                 length, last = N_TONE, shape > 0.02
-            elif shape < 0.8 or final:
-                length, last = int(rng.integers(1, MIX_SHORT_MAX)), True
             else:
-                length, last = int(rng.integers(1, MIX_SHORT_MAX)), False
+                length = int(rng.integers(1, 5 if rng.random() < 0.3 else MIX_SHORT_MAX))
+                last = shape < 0.8 or final
             # a marked start between symbols that swaps in a set whose first beats are written, and its tones
             # trail the writer; inside a symbol its pair 0 might not be written yet
             trail = None
@@ -1196,6 +1213,9 @@ def random_mix(seed, name="random_mix"):
                 register_checks(scenario)
                 if rng.random() < 0.5:
                     scenario.write(hm.A_IRQ_STATUS, int(rng.integers(0, 32)))
+                if rng.random() < 0.3:
+                    scenario.write(hm.A_IRQ_ENABLE, int(rng.integers(0, 32)))
+                    scenario.check_irq()
             if not final and index < len(flags) - 1 and rng.random() < 0.15:
                 host_update()
             if next_mark and rng.random() < 0.5 and model.banks[1 - model.active_bank].state == hm.INVALID:
