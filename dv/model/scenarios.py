@@ -1161,6 +1161,11 @@ def random_mix(seed, name="random_mix"):
             else:
                 length = int(rng.integers(1, 5 if rng.random() < 0.3 else MIX_SHORT_MAX))
                 last = shape < 0.8 or final
+            if index > 0 and rng.random() < 0.05:
+                # one-beat symbols, each cut by the next start, keep several deadline timers running
+                count = int(rng.integers(4, 9))
+                scenario.data(beats_of(rng, count, starts=range(count)))
+
             # a marked start between symbols that swaps in a set whose first beats are written, and its tones
             # trail the writer; inside a symbol its pair 0 might not be written yet
             trail = None
@@ -1171,6 +1176,7 @@ def random_mix(seed, name="random_mix"):
                 scenario.channel(partial_set(h, nv, 0, written))
                 bank_h[model.target_bank] = h
                 trail = partial_set(h, nv, written, N_TONE - written, last=True)
+                ending = rng.random()
             beats = symbol(mark, ppdu, length, last)
 
             # the next start is marked when it begins a PPDU or is a midamble
@@ -1180,12 +1186,33 @@ def random_mix(seed, name="random_mix"):
                 # the start is taken before the set completes, so a PPDU start restarts the set counter first
                 split = min(length, written - written % 2)
                 scenario.data(hm.DataBeats.select(beats, slice(0, split)))
-                if split < length:
+                following = None
+                if ending < 0.25:
+                    # the rest never comes, and the next set's first beat cuts the set short and releases the
+                    # tone that waits for it
+                    following = mix_channel(rng)
+                    if split < length:
+                        scenario.meet(2)
+                        model.hold_discard()
+                        scenario.data(hm.DataBeats.select(beats, slice(split, None)))
+                    scenario.channel(hm.ChannelBeats.channel_set(*following))
+                    split = length
+                elif ending < 0.5:
+                    # the next set follows at once, so its claim waits behind the trailing tones
+                    following = mix_channel(rng)
+                    trail = join_sets([trail, hm.ChannelBeats.channel_set(*following)])
+                    if split < length:
+                        scenario.meet(2)
+                    scenario.channel(trail)
+                elif split < length:
                     scenario.meet(2)
                     scenario.channel(trail)
-                    scenario.data(hm.DataBeats.select(beats, slice(split, None)))
                 else:
                     scenario.channel(trail)
+                if split < length:
+                    scenario.data(hm.DataBeats.select(beats, slice(split, None)))
+                if following is not None:
+                    bank_h[model.target_bank] = following[0]
             elif index == 0 and filled[shadow_after] and rng.random() < 0.1:
                 # the COMMIT write meets the PPDU start, so it waits for the next one
                 scenario.sync(2)
@@ -1227,6 +1254,11 @@ def random_mix(seed, name="random_mix"):
     register_checks(scenario)
     scenario.read(hm.A_STATUS)
     return scenario
+
+
+def join_sets(parts):
+    return hm.ChannelBeats(np.concatenate([part.h for part in parts]), np.concatenate([part.nv for part in parts]),
+                           np.concatenate([part.first for part in parts]), np.concatenate([part.last for part in parts]))
 
 
 def y_stray(rng, count):
