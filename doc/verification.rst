@@ -31,7 +31,19 @@ testbench takes the folder as ``+vecdir=DIR`` and runs every phase listed in
 its ``run.cfg``, or only those of one scenario with ``+scenario=NAME``. All
 phases of one run share one latency value. A scenario that the model cannot
 provide is listed in ``run.cfg`` without a folder, and the testbench counts
-it as a failure.
+it as a failure. ``+stall_seed=N`` moves the random stall patterns and gaps
+of every phase.
+
+``dv/tb/top/soak.py`` runs ``random_mix`` on many seeds (group ``soak``,
+which no test folder runs) against a built
+testbench (``--build full`` or ``reduced``, ``--first``, ``--count`` or
+``--minutes``, two runs at a time). Each seed gets two phases with stall
+settings drawn from the seed, in a quarter of the seeds a reset in
+mid-traffic before them, and ``+stall_seed`` set to the seed. One line per
+seed is appended to ``runs.tsv`` in the output folder (``build/soak`` by
+default), and the vectors of every seed that fails are kept there::
+
+   python3 dv/tb/top/soak.py --build full --minutes 30
 
 Phases
 ------
@@ -323,6 +335,31 @@ Test plan
        is stalled at random. The same scenario runs on the synthesized netlist of the
        reduced build (``make pnr-gates``).
      - the reduced build against the model, the two-chain QR
+   * - random_mix
+     - One to three PPDUs of one to three symbols, each feature below
+       drawn at random from a seed (15 in this test). RU tables of 1 to 24 entries with random, tied and adjacent first
+       tones, one to four streams, every constellation code and inactive
+       entries. Rayleigh, single-path, unitary and rank-deficient channels
+       with random noise codes, and sets cut short, ended early or without
+       TLAST. Gain (zero included), clip and deadline changes committed
+       before a PPDU start or mid-PPDU, a COMMIT write meeting a PPDU
+       start, and writes refused while a commit is pending. Midamble and
+       PPDU-start swaps to sets written alongside the symbol before, to
+       sets whose first beats are written while the tones trail the
+       writer (the set then completes, is followed at once by the next
+       set, or is cut short while a tone waits), and marks with nothing to
+       swap in. Symbols ended early by TLAST, cut by the next start or
+       without TLAST, bursts of one-beat symbols, mark and PPDU bits on
+       beats without start, stray beats, skipped tones, far points, and
+       counters and RU entries read during traffic and after each drain.
+       Run with stalls around the marked beats and with gaps.
+     - combinations of the features above on one tone
+   * - random_mix_reduced (``top_reduced``)
+     - ``random_mix`` on the reduced build from seed 44, with up to six
+       PPDUs, where the tables also name fields that the build drops or
+       saturates. Run with single-cycle stalls and gaps and with long
+       stalls.
+     - the same at the reduced sizes
 
 Invariants
 ----------

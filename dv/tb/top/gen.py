@@ -27,6 +27,7 @@ class Phase:
     hard: bool = False
     throughput: bool = False
     needs: str = "-"
+    seed: int = 0
 
 
 SCENARIOS = {
@@ -69,13 +70,18 @@ SCENARIOS = {
     "start_inside_fresh": [Phase("start_inside_fresh", needs="held_by_channel"), Phase("start_inside_fresh", ready="random")],
     "claim_meets_swap": [Phase("claim_meets_swap", needs="claim_behind_swap,slice_full")],
     "reduced_ppdu": [Phase("reduced_ppdu", ready="random", data_gap=1, regcheck=True)],
+    "random_mix": [Phase("random_mix", ready="boundary", data_gap=2, ch_gap=1, seed=15)],
+    "random_mix_reduced": [Phase("random_mix", ready="single", data_gap=1, ch_gap=1, seed=44),
+                           Phase("random_mix", ready="long", seed=44)],
+    "random_mix_soak": [Phase("random_mix")],
 }
 
 # scenarios run by each test folder that shares this testbench
 GROUPS = {
     "top_walk": ["framing_walk", "framing_random"],
     "top_ingress": ["short_sets_wait", "set_cut_running", "start_inside_fresh", "claim_meets_swap"],
-    "top_reduced": ["reduced_ppdu"],
+    "top_reduced": ["reduced_ppdu", "random_mix_reduced"],
+    "soak": ["random_mix_soak"],
 }
 
 # groups whose vectors come from the model at the reduced build sizes
@@ -267,7 +273,7 @@ def main(argv=None):
                     print(f"{name}: the model has no scenario {phase.source}")
                     written[phase.source] = None
                 else:
-                    scenario = available[phase.source](args.seed)
+                    scenario = available[phase.source](phase.seed or args.seed)
                     folder = scenario.write_files(out / "model")
                     translation = Translation(folder)
                     translation.run()
