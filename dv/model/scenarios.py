@@ -1055,7 +1055,7 @@ def mix_channel(rng):
 
 
 def mix_config(scenario, ppdu_start):
-    """The tones' constellations and stream counts, or four QPSK streams when no table will be walked."""
+    """The tones' constellations and stream counts, or QPSK on every stream when no table will be walked."""
     model = scenario.model
     applies = model.commit_pending and ppdu_start
     if not (applies or model.ru_valid[model.active_ru]):
