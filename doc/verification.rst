@@ -789,11 +789,15 @@ Status
 
 ``make test`` runs the testbench in both simulators against the design and
 the model, once for each of the three test folders. In ``top`` every phase
-passes in both, 1,247,571 checks in the four-state simulator and 1,247,565
+passes in both, 1,261,370 checks in the four-state simulator and 1,261,336
 in Verilator (the random stall patterns differ). Every LLR beat matched the
-model, every one of about 406,000 tones gave a latency of 322 cycles, 43 to
-44 symbols passed at full rate in ``4096 + L`` cycles, and no data beat
-waited. In the deadline phases the design's counter, flags and ``o_irq``
+model, every one of about 410,000 tones gave a latency of 322 cycles, 46 to
+47 symbols passed at full rate in ``4096 + L`` cycles, and no data beat
+waited. ``random_mix`` adds about 14 s to the Verilator run and 34 s to the
+four-state run of ``top``, and its reduced phases about 2 s to each run of
+``top_reduced``. The soak runner has played ``random_mix`` on 261 seeds of
+the shipped build (about 5.3 million tones, one hour of wall time on two
+runs at a time) and on 912 seeds of the reduced build without a mismatch. In the deadline phases the design's counter, flags and ``o_irq``
 agreed with the testbench's timers, with last LLR beats 1 cycle before, at
 and 1 cycle after a deadline and 4 timer overflows.
 
