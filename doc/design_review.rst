@@ -334,7 +334,9 @@ each was fixed in the change before the RTL.
      - Hold buffers that the fast corner needs on an APB input path take the
        slow corner's setup slack to -8.6 ps after routing.
      - medium
-     - Setup repair in the layout keeps 30 ps of margin.
+     - Setup repair in the layout keeps 80 ps of margin. A margin of 30 ps
+       held on one netlist and left -31.2 ps on the next, whose die is 10 um
+       wider.
      - layout step of ``make pnr``
    * - DR-41
      - The equivalence job of the QR unit gives no answer within 1,500 s on

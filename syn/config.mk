@@ -48,9 +48,9 @@ export MACRO_PLACE_HALO = 2 2
 # timing repair
 export HOLD_SLACK_MARGIN = 10
 # Hold buffers on the port paths are sized at the fast corner and cost about
-# three times their delay at the slow one. Setup repair keeps 30 ps in hand,
-# which the routed parasitics took from an APB input path with no margin.
-export SETUP_SLACK_MARGIN = 30
+# three times their delay at the slow one. Setup repair keeps 80 ps in hand,
+# since the routed parasitics took up to 61 ps from an APB input path.
+export SETUP_SLACK_MARGIN = 80
 
 # per-corner signoff figures for the report reader
 export POST_FINAL_REPORT_TCL = $(HSD_ROOT)/syn/pnr_signoff.tcl
