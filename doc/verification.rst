@@ -816,11 +816,11 @@ come from one run of ``make test`` on the four groups.
      - symbols at full rate
      - longest data wait
    * - ``top``
-     - 1,247,643 and 1,247,609
-     - 405,979 and 405,973
+     - 1,286,322 and 1,286,288
+     - 418,675 and 418,669
      - 322
-     - 47 and 46
-     - 0
+     - 48 and 47
+     - 123
    * - ``top_walk``
      - 12,757 and 12,757
      - 3,358
@@ -834,11 +834,11 @@ come from one run of ``make test`` on the four groups.
      - 0
      - 113
    * - ``top_reduced``
-     - 2,683 and 2,683
-     - 768
+     - 18,997 and 18,996
+     - 5,660
      - 178
-     - 0
-     - 0
+     - 5
+     - 12
 
 Every LLR beat matched the model, and every measured tone gave its build's
 single latency, which also equals the LATENCY register. Every symbol that
