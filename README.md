@@ -82,12 +82,23 @@ with `HSD_REDUCED_BUILD`, because the shipped build is far above the size the
 layout flow takes in one piece. Synthesis keeps the units listed in
 `syn/config.mk` as modules, so that the equivalence check proves the
 synthesized netlist against the RTL one unit at a time and then the routed
-netlist against the synthesized one register by register. The rotate unit is
-proved through a synthesis of the unit alone, paired register by register
-with its copy in the full netlist. `make pnr` then runs the synthesized
+netlist against the synthesized one register by register. The rotate unit
+and the QR's complex and noise rotations are proved through a synthesis of
+their own, paired register by register with their copies in the full
+netlist. `make pnr` then runs the synthesized
 netlist from X in the four-state simulator, once through reset with every
 control output checked and once through the `reduced_ppdu` scenario against
 the model.
+
+## Release
+
+This version is release 1.0. It has every feature of the requirements, and
+the known issues below hold no missing feature, no known data corruption
+and no hang. Every sign-off check passes on it: `make lint test elab
+coverage formal mutants` in CI, and outside CI `make pnr` (layout of the
+reduced build, equivalence of the routed netlist with its RTL, and the two
+gate-level runs), `make synth` of the shipped build and `make accuracy`.
+The measured results below are those of this version.
 
 ## Measured results
 
@@ -96,21 +107,24 @@ the model.
 | latency, every tone of every top-level phase | 322 cycles (one value) | one value, at most 400 | `test` (top) |
 | 4,096-tone 4x4 symbols with TREADY high | 4,096 + 322 cycles | 4,096 + L | `test` (top) |
 | QR depth, every tone | 118 cycles | at most 300 | `test` (sqr) |
+| full QR refresh, 4,096 tones in consecutive cycles, first beat to last record | 4,214 cycles (4,096 + 118) | 4,096 + QR depth | `test` (sqr) |
 | QR accuracy, R against NumPy on the same column order, 1,018 channels with condition number up to 100 | worst -74.4 dB, mean -82.7 dB | below -50 dB | `test` (sqr) |
 | data wait behind a channel set, QR depth D | worst D + 4 at D = 41 and 301, bound W = D + 8 | about the QR depth | `test` (chstore) |
 | 16-QAM BER at 21.92 dB, where exhaustive max-log gives 9.91e-4 | RTL 1.178e-3 (model 1.178e-3) | at most 1.6e-3 | `accuracy` |
 | 64-QAM BER at 28.96 dB against float K-best 9.96e-4 | RTL 1.004e-3 (model 1.004e-3) | within 10 percent | `accuracy` |
 | 1024-QAM BER at 42.37 dB against float K-best 9.86e-4 | RTL 9.725e-4 (model 9.725e-4) | within 10 percent | `accuracy` |
-| full build at the ASAP7 slow corner, 1,876 ps | worst setup slack +158 ps by the synthesis layout estimate | 533 MHz | `synth` |
-| full build size | 5.55 million cells, 1.16 million flip-flops, 1.08 mm2 with 82 + 4 macros | about 1.2 million flip-flops planned | `synth` |
+| full build at the ASAP7 slow corner, 1,876 ps | worst setup slack +137 ps by the synthesis layout estimate | 533 MHz | `synth` |
+| full build size | 5.54 million cells, 1.16 million flip-flops, 1.08 mm2 with 82 + 4 macros | about 1.2 million flip-flops planned | `synth` |
 | paths from an input port to an output port | APB only (PADDR to PSLVERR, PENABLE to PREADY), besides the reset gate | stream outputs from registers | `synth` |
-| layout of the reduced build at 533 MHz, slow and fast corners | setup +17.1 and +659.1 ps, hold +39.2 and +16.6 ps, no router DRC violation, no unrouted net, 537,678 cells on 478 x 478 um | no negative slack, no violation | `pnr` |
-| equivalence of the routed reduced netlist with its RTL | the routed netlist equal to the synthesized one register by register, and 11 of the 12 unit jobs equal to the RTL; the hsd_sqr job gave no answer in 1,486 s | an answer, equal | `pnr` |
+| layout of the reduced build at 533 MHz, slow and fast corners | setup +68.4 and +678.8 ps, hold +32.9 and +13.1 ps, no router DRC violation, no unrouted net, 590,153 cells on 488 x 488 um | no negative slack, no violation | `pnr` |
+| equivalence of the routed reduced netlist with its RTL | all 17 jobs equal: the routed netlist with the synthesized one register by register, 10 kept units against the RTL with the others boxed, and three chained units (rotate and the QR's two rotations) against the RTL through their own syntheses and paired with their copies | an answer, equal | `pnr` |
 | synthesized reduced netlist from X in the four-state simulator | reset leaves every control output known; `reduced_ppdu` matches the model | pass | `pnr` |
 | reduced build against the model at its own sizes | top_reduced, regs_reduced and model_reduced pass | pass | `test` |
 
-The accuracy figures come from the RTL run over 20,000 tones each, with the
-model's beside them, and every LLR beat of those runs matched the model.
+The accuracy figures come from the RTL run over 20,480 tones each, with the
+model's beside them. Every LLR beat of those runs matched the model, and
+every tone left 322 cycles after its data beat, equal to the LATENCY
+register (`accuracy`).
 
 Flip-flops of the full build by unit (`synth`):
 
@@ -128,12 +142,13 @@ Flip-flops of the full build by unit (`synth`):
 
 Line and branch coverage of the RTL over all Verilator runs is 99.5 and
 100.0 percent after the exclusions in `dv/coverage/exclusions.txt`, each with
-its reason, and 92.9 and 97.4 percent per instance before them. Every cover
+its reason, and 93.8 and 97.5 percent per instance before them. Every cover
 point of the testbenches (63) and of the RTL (21) is hit (`coverage`).
 Of the 30 mutants in `dv/mutants/table.tsv` (deliberate test bugs), 28 are
 caught by their tests and two survive as waived, each with its reason in the
 table (`mutants`). Six rows whose lines were rewritten left the table, and
-six more were drawn in their place.
+six more were drawn in their place. Four rows that had been chosen by hand,
+not drawn by the script, were taken out.
 
 `make formal` proves four properties with SymbiYosys, each also written as a
 concurrent assertion that the simulations run (see *Verification*, *Formal
@@ -141,23 +156,13 @@ proofs*). The run times are those of a CI run, beside the other targets:
 
 | proof | configuration | depth | run time |
 | --- | --- | --- | --- |
-| K-selection returns exactly the K least children, in order | hsd_kbest, K = 4 | bounded, 23 cycles | 30 s |
-| every child list comes out complete and in non-decreasing distance | hsd_enum with hsd_list_advance, 2 streams, K = 4, PAM 4 | bounded, 19 cycles | 867 s |
-| every accepted tone leaves exactly L non-stall cycles later, in order, under any stall pattern | hsd_timing and hsd_egress, shipped freeze delay and FIFO, segments of 2 stages | unbounded | 9 s |
-| a tone gets the whole record of its bank's current set | hsd_chstore, 4 tones | unbounded | 36 s |
+| K-selection returns exactly the K least children, in order | hsd_kbest, K = 4 | bounded, 23 cycles | 47 s |
+| every child list comes out complete and in non-decreasing distance | hsd_enum with hsd_list_advance, 2 streams, K = 4, PAM 4 | bounded, 19 cycles | 1,129 s |
+| every accepted tone leaves exactly L non-stall cycles later, in order, under any stall pattern | hsd_timing and hsd_egress, shipped freeze delay and FIFO, segments of 2 stages | unbounded | 11 s |
+| a tone gets the whole record of its bank's current set | hsd_chstore, 4 tones | unbounded | 55 s |
 
 ## Known issues
 
-- The equivalence job of the QR unit (`hsd_sqr`) in `make pnr` gave no
-  answer within its 1,486 s budget on this version, and again in a rerun
-  with six threads, which left six compare points of one QR word undecided
-  and 14,980 registers without a partner. So `make pnr` fails and no
-  release is stated. The same job answered EQUIVALENT in 122 s on the
-  version before the channel store's control copies, whose QR RTL is the
-  same. Proving the QR through a synthesis of the unit alone, as the rotate
-  unit is, was refused because that netlist writes the tag port with
-  another range. Every other unit job, the layout job and both gate-level
-  runs pass.
 - The tree holds 0.91 million flip-flops against the 0.5 million planned
   (the QR holds 0.17 million against 0.5 million, and the total of 1.16
   million is within the 1.2 million planned).
@@ -165,7 +170,8 @@ proofs*). The run times are those of a CI run, beside the other targets:
   narrowed value ranges, the latency proof runs on two-stage segments (L = 14)
   with the valid lines inside the rotate, tree and LLR units taken equal to the
   tag line, and the channel-store proof covers the store's ports only, at 4
-  tones. The data wait bound W is measured, not proved.
+  tones, so the ingress's choice of bank and tone is checked in simulation
+  only. The data wait bound W is measured, not proved.
 - The top-level wait check cannot exclude cycles in which two record pairs
   wait to be written, since they are not visible at the ports. A channel
   source that pauses inside a set delays the data beats that need that set,
@@ -174,23 +180,44 @@ proofs*). The run times are those of a CI run, beside the other targets:
   netlist as its middle step. The unit jobs compare one way from two reset
   cycles (registers that synthesis removed, merged or found constant have no
   partner), read the RTL's operators as word-level cells, and compare the
-  macros at their pins only. The rotate unit is proved through a synthesis
-  of the unit alone, which must build every operator as the full synthesis
-  did, or its paired job fails.
-- Keeping the units apart for the equivalence check costs about 5 percent
-  more cells in the reduced build's synthesis.
+  macros at their pins only. The rotate unit and the QR's complex and noise
+  rotations are proved through a synthesis of their own, which must build
+  every operator and register as the full synthesis did, or their paired
+  jobs fail.
+- Keeping the units apart for the equivalence check costs cells in the
+  reduced build: about 5 percent for the eleven units, and 5.7 percent more
+  (502,940 to 531,556 cells in synthesis) for the QR's two rotation modules,
+  which also widened the die from 478 to 488 um.
+- The APB input ports reach their registers through long chains of hold
+  buffers that the fast corner needs (the minimum input delay is 5 percent
+  of the period, against the clock tree's insertion delay), and at the slow
+  corner these chains take most of the paths' slack. The layout's setup
+  repair keeps 80 ps of margin for them, after 30 ps left -31.2 ps on one
+  run.
+- The generated constant tables (`hsd_rsqrt_table`, `hsd_sincos_table`)
+  carry no assertions.
 - The gate-level run of the reduced netlist leaves out the latency check
   that binds to nets inside `hsd_top`, which a flat netlist does not keep.
   Latency is still checked at the ports. It runs one scenario.
-- The top group does not lower `o_ch_tready` in a phase that checks
-  same-cycle input perturbation, so a fault that makes channel TREADY follow
-  that cycle's TVALID passes it and is caught only by top_ingress.
-- `make accuracy` takes about 15 minutes and does not run in CI.
-- `.ci/run` took 33.5 minutes on a clean clone with an empty HOME, and a
-  minute more to rerun six mutant rows whose builds had failed when the disk
-  filled. That is above the half-hour aim, with a layout run sharing the
-  machine. Verilator's C++ compiles share make's job pool with the long
-  simulation runs, which then wait for free slots.
+- `make accuracy` takes about 15 minutes and does not run in CI, and
+  neither does the random soak of `dv/tb/top/soak.py`. The soak never puts
+  a set's first beat one cycle before a marked start, nor a start inside a
+  symbol on a set whose first pair may not be written yet, because their
+  outcome depends on a gap's length. The directed scenarios
+  `claim_meets_swap` and `start_inside_fresh` cover those two cases.
+- `make mutants` runs each mutant's test in Verilator only, while `make
+  test` runs every testbench in both simulators.
+- Nine of the ten units have a testbench of their own, where the
+  requirements keep unit testbenches for the hardest units.
+- `rtl/hsd_enum.sv` holds about 630 lines of logic, past the split point of
+  about 600 lines.
+- Verilator 5.052 takes `$past` of a signal inside a generate loop from the
+  loop's first pass, so the QR's checks keep `$past` outside generate loops.
+- `.ci/run` took 37.9 minutes on a clean clone with an empty HOME, while a
+  layout and its equivalence check shared the machine. That is above the
+  half-hour aim. Verilator's C++ compiles share make's job pool with the
+  long simulation runs, which then wait for free slots, and the enumerator
+  proof alone takes about 19 minutes beside them.
 - Verilator 5.052 never counts the taken side of an `if` whose body is a
   `return`, so both clamps of the enumerator's distance saturation are
   reached by the enum testbench but excluded from branch coverage with that
