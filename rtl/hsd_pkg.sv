@@ -1,12 +1,18 @@
 package hsd_pkg;
 
-  // build sizes, the reduced set only for layout
+  // build sizes: the 4-chain build by default, the 8-chain build, and the reduced set only for layout
 `ifdef HSD_REDUCED_BUILD
   localparam int N_RX = 2;
   localparam int N_STREAM = 2;
   localparam int K_BEST = 4;
   localparam int N_TONE = 256;
   localparam int PAM_MAX = 4;
+`elsif HSD_RX8_BUILD
+  localparam int N_RX = 8;
+  localparam int N_STREAM = 4;
+  localparam int K_BEST = 16;
+  localparam int N_TONE = 4096;
+  localparam int PAM_MAX = 64;
 `else
   localparam int N_RX = 4;
   localparam int N_STREAM = 4;
@@ -65,6 +71,10 @@ package hsd_pkg;
 
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
+
+  // chain-count code read back by software, 0 on the 4-chain build as on parts that predate the field
+  localparam int CHAINS_W = 2;
+  localparam logic [CHAINS_W-1:0] CHAINS_CODE = N_RX == 8 ? 2'd1 : N_RX == 2 ? 2'd2 : 2'd0;
 
   // constellations
   typedef enum logic [2:0] {
@@ -189,8 +199,8 @@ package hsd_pkg;
       6'd32
   };
 
-  // channel record
-  localparam int R_W = 16;
+  // channel record, r one bit wider at eight chains, where two equal full-scale columns reach 2^15 lsb/4
+  localparam int R_W = N_RX > 4 ? 17 : 16;
   localparam int R_FRAC = 2;
   localparam int Q_W = 16;
   localparam int Q_FRAC = 14;
@@ -237,7 +247,7 @@ package hsd_pkg;
   localparam int STORE_MACROS_PER_BANK =
       ((STORE_WORD_W + MACRO_WIDTH - 1) / MACRO_WIDTH) * ((STORE_DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH);
   // floorplan budget of one bank, the record must not outgrow it
-  localparam int STORE_MACRO_BUDGET = 41;
+  localparam int STORE_MACRO_BUDGET = N_RX > 4 ? 68 : 41;
 
   // detection fixed point, in units of the input sample lsb
   localparam int D_FRAC = 8;
@@ -453,7 +463,7 @@ package hsd_pkg;
   localparam int EGRESS_FIFO_DEPTH = FREEZE_DELAY + 1;
   localparam int LATENCY = INGRESS_DEPTH + ROTATE_DEPTH + N_LEVEL * LEVEL_DEPTH + LLR_DEPTH + EGRESS_DEPTH;
   localparam int LATENCY_MAX = 400;
-  localparam int SQR_DEPTH = 118;
+  localparam int SQR_DEPTH = N_RX > 4 ? 130 : 118;
   localparam int SQR_DEPTH_MAX = 300;
 
 endpackage

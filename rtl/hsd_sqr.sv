@@ -33,8 +33,8 @@ module hsd_sqr
     $error("record_t is sized by hsd_pkg, so N_RX and N_STREAM must match it");
   end
 
-  if (N_RX < 2 || N_RX > 4 || (N_RX & (N_RX - 1)) != 0 || N_STREAM > N_RX) begin : g_shape_check
-    $error("the rotation tree takes 2 or 4 receive chains and at most as many streams");
+  if (N_RX < 2 || N_RX > 8 || (N_RX & (N_RX - 1)) != 0 || N_STREAM > N_RX) begin : g_shape_check
+    $error("the rotation tree takes 2, 4 or 8 receive chains and at most as many streams");
   end
 
   if (SQR_DEPTH > hsd_pkg::SQR_DEPTH_MAX) begin : g_depth_check

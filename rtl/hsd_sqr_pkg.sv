@@ -2,14 +2,14 @@ package hsd_sqr_pkg;
 
   import hsd_pkg::*;
 
-  // working formats
-  localparam int ELEM_W = 18;
+  // working formats, elements and column norms one bit wider at eight chains
+  localparam int ELEM_W = N_RX > 4 ? 19 : 18;
   localparam int ELEM_FRAC = 4;
   localparam int COEF_W = 18;
   localparam int COEF_FRAC = 16;
   localparam int COEF_ONE = 1 << COEF_FRAC;
   localparam int PROD_W = ELEM_W + COEF_W;
-  localparam int NORM_W = 34;
+  localparam int NORM_W = N_RX > 4 ? 35 : 34;
   localparam int PAIR_W = 38;
 
   // reciprocal square root

@@ -5,14 +5,22 @@ from pathlib import Path
 
 import numpy as np
 
-# build sizes, the reduced set where HSD_REDUCED_BUILD is set as in the RTL
+# build sizes as in the RTL: the reduced set where HSD_REDUCED_BUILD is set, else the 8-chain build where
+# HSD_RX8_BUILD is set, else the 4-chain build
 REDUCED_BUILD = os.environ.get("HSD_REDUCED_BUILD", "") not in ("", "0")
+RX8_BUILD = not REDUCED_BUILD and os.environ.get("HSD_RX8_BUILD", "") not in ("", "0")
 if REDUCED_BUILD:
     N_RX = 2
     N_STREAM = 2
     K_BEST = 4
     N_TONE = 256
     PAM_MAX = 4
+elif RX8_BUILD:
+    N_RX = 8
+    N_STREAM = 4
+    K_BEST = 16
+    N_TONE = 4096
+    PAM_MAX = 64
 else:
     N_RX = 4
     N_STREAM = 4
@@ -47,6 +55,9 @@ SYMCNT_W = 16
 USER_W = 8
 RU_ENTRIES = 256
 
+# chain-count code in the LATENCY register
+CHAINS_CODE = {8: 1, 2: 2}.get(N_RX, 0)
+
 # llr tuser fields
 LU_TONE = 0
 LU_SYMBOL = LU_TONE + TONE_W
@@ -57,8 +68,8 @@ LU_PPDU = LU_RU_IDX + (RU_ENTRIES - 1).bit_length()
 LU_NO_CHANNEL = LU_PPDU + 1
 LLR_TUSER_W = LU_NO_CHANNEL + 1
 
-# record formats
-R_W = 16
+# record formats, r one bit wider at eight chains
+R_W = 17 if N_RX > 4 else 16
 R_FRAC = 2
 Q_W = 16
 Q_FRAC = 14
@@ -203,14 +214,16 @@ def read_package(path=None):
 
 def _select_build(text):
     # keep the branch of the build-size ifdef that the RTL compiles
-    pattern = re.compile(r"`ifdef\s+HSD_REDUCED_BUILD\b(.*?)`else\b(.*?)`endif", re.S)
-    return pattern.sub(lambda m: m.group(1) if REDUCED_BUILD else m.group(2), text)
+    pattern = re.compile(r"`ifdef\s+HSD_REDUCED_BUILD\b(.*?)`elsif\s+HSD_RX8_BUILD\b(.*?)`else\b(.*?)`endif", re.S)
+    return pattern.sub(lambda m: m.group(1) if REDUCED_BUILD else m.group(2) if RX8_BUILD else m.group(3), text)
 
 
 def eval_package_int(params, name, _depth=0):
     expr = params[name]
     expr = re.sub(r"\$clog2\(([^)]*)\)", r"__clog2(\1)", expr)
-    names = set(re.findall(r"[A-Za-z_]\w*", expr)) - {"__clog2"}
+    # one conditional of the form a ? b : c
+    expr = re.sub(r"^(.+?)\?(.+?):(.+)$", r"((\2) if (\1) else (\3))", expr)
+    names = set(re.findall(r"[A-Za-z_]\w*", expr)) - {"__clog2", "if", "else"}
     env = {"__clog2": lambda v: max(int(v) - 1, 0).bit_length()}
     for other in names:
         env[other] = eval_package_int(params, other, _depth + 1)
