@@ -2,16 +2,24 @@ import math
 
 import numpy as np
 
-from dv.model.pkg import N_OFFDIAG, N_RX, N_STREAM, bl, rnd, sat, vbl, vrnd, vsat
+from dv.model.pkg import N_OFFDIAG, N_RX, N_STREAM, Q_W, R_W, bl, rnd, sat, vbl, vrnd, vsat
 from dv.model.record import Records, offdiag_index
 
-ELEMENT_W = 18
-SQR_DEPTH = 118
+# element and norm formats one bit wider at eight chains
+ELEMENT_W = 19 if N_RX > 4 else 18
+NORM_W = 35 if N_RX > 4 else 34
+SQR_DEPTH = 130 if N_RX > 4 else 118
+PAIR_NORM_W = 38
 
-# two receive chains take G1a and then G3 with n01 in place of n03
-if N_RX not in (2, 4):
-    raise ImportError(f"the QR schedule is defined for 2 or 4 receive chains, not {N_RX}")
-FOUR_ROWS = N_RX == 4
+if N_RX not in (2, 4, 8):
+    raise ImportError(f"the rotation tree is defined for 2, 4 or 8 receive chains, not {N_RX}")
+TREE_STEPS = N_RX.bit_length() - 1
+
+
+def tree_nodes(step):
+    """(base, width) of every node rotated in a step, 1 .. TREE_STEPS."""
+    width = 1 << step
+    return [(base, width) for base in range(0, N_RX, width)]
 
 
 def _seed(i):
@@ -57,20 +65,19 @@ def inv_noise_recip(y_nv, t_nv):
     return big >> 23, 17 - 2 * t_nv
 
 
-# column norms with their reciprocal roots
-def column_norms(m, noise, root):
-    """m: squared magnitudes of the column by row, either ints or arrays over tones; root: rsqrt or vrsqrt."""
-    n01 = m[0] + m[1]
-    root01 = root(n01, 38)
-    if FOUR_ROWS:
-        n23 = m[2] + m[3]
-        n03 = n01 + n23
-        root23 = root(n23, 38)
-        root03 = root(n03, 38)
-    else:
-        n23, root23 = None, (None, None, None)
-        n03, root03 = n01, root01
-    return n01, n23, n03, root01, root23, root03, root(n03 + noise, 38)
+# pair norms of the rotation tree with their reciprocal roots
+def node_norms(m):
+    """m: squared magnitudes by local row, ints or arrays over tones. Returns the norm of every node by (base, width)."""
+    norms = {(row, 1): m[row] for row in range(N_RX)}
+    for step in range(1, TREE_STEPS + 1):
+        for base, width in tree_nodes(step):
+            half = width // 2
+            norms[(base, width)] = norms[(base, half)] + norms[(base + half, half)]
+    return norms
+
+
+def node_roots(norms, root):
+    return {node: root(value, PAIR_NORM_W) for node, value in norms.items() if node[1] > 1}
 
 
 # one tone on python ints, written for clarity
@@ -91,7 +98,7 @@ def qr_tone(h, nv):
             -s[0] * x[1] - s[1] * x[0] + c[0] * y[1] + c[1] * y[0],
         ):
             rounded = rnd(value, 16)
-            clamped = sat(rounded, 18)
+            clamped = sat(rounded, ELEMENT_W)
             overflow |= clamped != rounded
             out.append(clamped)
         return (out[0], out[1]), (out[2], out[3])
@@ -103,9 +110,11 @@ def qr_tone(h, nv):
         row += [(65536 if k == r else 0, 0) for k in range(N_RX)]
         stored.append(row)
     norms = [256 * sum(h[r][c][0] ** 2 + h[r][c][1] ** 2 for r in range(N_RX)) + noise for c in range(N_STREAM)]
+    assert max(norms) < 1 << NORM_W
     order = list(range(N_STREAM))
     finished = []
     r_diag = []
+    identity = ((65536, 0), (0, 0))
 
     for k in range(N_STREAM):
         if k < N_STREAM - 1:
@@ -122,62 +131,60 @@ def qr_tone(h, nv):
             finished = [reorder(row[:N_STREAM]) + row[N_STREAM:] for row in finished]
 
         a = [row[k] for row in stored]
-        m = [x[0] ** 2 + x[1] ** 2 for x in a]
-        roots = column_norms(m, noise, rsqrt)
-        n01, n23, n03, (y01, s01, t01), (y23, s23, t23), (y03, s03, t03), (y04, s04, t04) = roots
-
-        identity = ((65536, 0), (0, 0))
-        if n01:
-            g1a = (tuple(rnd(v * y01, 20 - t01) for v in a[0]), tuple(rnd(v * y01, 20 - t01) for v in a[1]))
-        else:
-            g1a = identity
-        if FOUR_ROWS and n23:
-            g1b = (tuple(rnd(v * y23, 20 - t23) for v in a[2]), tuple(rnd(v * y23, 20 - t23) for v in a[3]))
-        else:
-            g1b = identity
-        if FOUR_ROWS and n03:
-            g2 = ((rnd(s01 * y03, 19 + t01 - t03), 0), (rnd(s23 * y03, 19 + t23 - t03), 0))
-        else:
-            g2 = identity
-        g3 = ((rnd(s03 * y04, 19 + t03 - t04), 0), (rnd(s_nv * y04, 23 + t_nv - t04), 0))
-
+        pair = node_norms([x[0] ** 2 + x[1] ** 2 for x in a])
+        roots = node_roots(pair, rsqrt)
         rows = [list(row) for row in stored]
         noise_row = [(0, 0)] * (N_STREAM + N_RX)
         columns = [c for c in range(N_STREAM + N_RX) if c != k]
+
+        # tree steps, each on the results of the step before
+        for step in range(1, TREE_STEPS + 1):
+            for base, width in tree_nodes(step):
+                half = width // 2
+                y_node, _, t_node = roots[(base, width)]
+                if not pair[(base, width)]:
+                    coefficients = identity
+                elif step == 1:
+                    shift = 20 - t_node
+                    coefficients = (tuple(rnd(v * y_node, shift) for v in a[base]), tuple(rnd(v * y_node, shift) for v in a[base + 1]))
+                else:
+                    _, s_left, t_left = roots[(base, half)]
+                    _, s_right, t_right = roots[(base + half, half)]
+                    coefficients = ((rnd(s_left * y_node, 19 + t_left - t_node), 0), (rnd(s_right * y_node, 19 + t_right - t_node), 0))
+                for column in columns:
+                    rows[base][column], rows[base + half][column] = rotate(*coefficients, rows[base][column], rows[base + half][column])
+
+        # noise row
+        _, s_root, t_root = roots[(0, N_RX)]
+        y_all, s_all, t_all = rsqrt(pair[(0, N_RX)] + noise, PAIR_NORM_W)
+        coefficients = ((rnd(s_root * y_all, 19 + t_root - t_all), 0), (rnd(s_nv * y_all, 23 + t_nv - t_all), 0))
         for column in columns:
-            rows[0][column], rows[1][column] = rotate(*g1a, rows[0][column], rows[1][column])
-            if FOUR_ROWS:
-                rows[2][column], rows[3][column] = rotate(*g1b, rows[2][column], rows[3][column])
-        if FOUR_ROWS:
-            for column in columns:
-                rows[0][column], rows[2][column] = rotate(*g2, rows[0][column], rows[2][column])
-        for column in columns:
-            rows[0][column], noise_row[column] = rotate(*g3, rows[0][column], noise_row[column])
+            rows[0][column], noise_row[column] = rotate(*coefficients, rows[0][column], noise_row[column])
         for row in rows[1:] + [noise_row]:
             row[k] = (0, 0)
         rows[0][k] = (0, 0)
 
         finished.append(rows[0])
         stored = rows[1:] + [noise_row]
-        r_diag.append(rnd(s04, t04 + 1))
+        r_diag.append(rnd(s_all, t_all + 1))
 
         if k < N_STREAM - 2:
             for j in range(k + 1, N_STREAM):
                 element = rows[0][j]
                 norms[j] = max(norms[j] - element[0] ** 2 - element[1] ** 2, 0)
 
-    def narrow(value):
+    def narrow(value, width):
         nonlocal overflow
         rounded = rnd(value, 2)
-        clamped = sat(rounded, 16)
+        clamped = sat(rounded, width)
         overflow |= clamped != rounded
         return clamped
 
     r_off = [[0, 0] for _ in range(N_OFFDIAG)]
     for i in range(N_STREAM):
         for j in range(i + 1, N_STREAM):
-            r_off[offdiag_index(i, j)] = [narrow(finished[i][j][0]), narrow(finished[i][j][1])]
-    qh = [[[narrow(finished[i][N_STREAM + c][0]), narrow(finished[i][N_STREAM + c][1])] for c in range(N_RX)] for i in range(N_STREAM)]
+            r_off[offdiag_index(i, j)] = [narrow(part, R_W) for part in finished[i][j]]
+    qh = [[[narrow(part, Q_W) for part in finished[i][N_STREAM + c]] for c in range(N_RX)] for i in range(N_STREAM)]
     return {
         "r_diag": r_diag,
         "r_off": r_off,
@@ -232,12 +239,16 @@ def qr(h, nv):
     for r in range(N_RX):
         stored[:, r, N_STREAM + r, 0] = 65536
     norms = 256 * (h * h).sum(axis=(1, 3)) + noise[:, None]
+    assert tones == 0 or norms.max() < 1 << NORM_W
     order = np.tile(np.arange(N_STREAM), (tones, 1))
     finished = np.zeros((tones, N_STREAM, width, 2), dtype=np.int64)
     r_diag = np.zeros((tones, N_STREAM), dtype=np.int64)
     identity = np.zeros((tones, 2), dtype=np.int64)
     identity[:, 0] = 65536
     zero = np.zeros((tones, 2), dtype=np.int64)
+
+    def real(value):
+        return np.stack([value, np.zeros_like(value)], axis=1)
 
     for k in range(N_STREAM):
         if k < N_STREAM - 1:
@@ -256,61 +267,61 @@ def qr(h, nv):
 
         a = stored[:, :, k, :]
         m = (a * a).sum(axis=2)
-        roots = column_norms(m.T, noise, vrsqrt)
-        n01, n23, n03, (y01, s01, t01), (y23, s23, t23), (y03, s03, t03), (y04, s04, t04) = roots
-
-        def coefficient(element, y, t):
-            return vrnd(element * y[:, None], (20 - t)[:, None])
-
-        def real(value):
-            return np.stack([value, np.zeros_like(value)], axis=1)
-
-        g1a_c = np.where((n01 > 0)[:, None], coefficient(a[:, 0], y01, t01), identity)
-        g1a_s = np.where((n01 > 0)[:, None], coefficient(a[:, 1], y01, t01), zero)
-        g3_c = real(vrnd(s03 * y04, 19 + t03 - t04))
-        g3_s = real(vrnd(s_nv * y04, 23 + t_nv - t04))
-
+        pair = node_norms(m.T)
+        roots = node_roots(pair, vrsqrt)
         columns = np.array([c for c in range(width) if c != k])
         rows = stored.copy()
         noise_row = np.zeros((tones, width, 2), dtype=np.int64)
-        x, y, f1 = _vrotate(g1a_c, g1a_s, rows[:, 0, columns], rows[:, 1, columns])
-        rows[:, 0, columns], rows[:, 1, columns] = x, y
-        overflow |= f1
-        if FOUR_ROWS:
-            g1b_c = np.where((n23 > 0)[:, None], coefficient(a[:, 2], y23, t23), identity)
-            g1b_s = np.where((n23 > 0)[:, None], coefficient(a[:, 3], y23, t23), zero)
-            g2_c = np.where((n03 > 0)[:, None], real(vrnd(s01 * y03, 19 + t01 - t03)), identity)
-            g2_s = np.where((n03 > 0)[:, None], real(vrnd(s23 * y03, 19 + t23 - t03)), zero)
-            x, y, f2 = _vrotate(g1b_c, g1b_s, rows[:, 2, columns], rows[:, 3, columns])
-            rows[:, 2, columns], rows[:, 3, columns] = x, y
-            x, y, f3 = _vrotate(g2_c, g2_s, rows[:, 0, columns], rows[:, 2, columns])
-            rows[:, 0, columns], rows[:, 2, columns] = x, y
-            overflow |= f2 | f3
-        x, y, f4 = _vrotate(g3_c, g3_s, rows[:, 0, columns], noise_row[:, columns])
+
+        for step in range(1, TREE_STEPS + 1):
+            for base, node_width in tree_nodes(step):
+                half = node_width // 2
+                y_node, _, t_node = roots[(base, node_width)]
+                live = (pair[(base, node_width)] > 0)[:, None]
+                if step == 1:
+                    shift = (20 - t_node)[:, None]
+                    c = vrnd(a[:, base] * y_node[:, None], shift)
+                    s = vrnd(a[:, base + 1] * y_node[:, None], shift)
+                else:
+                    _, s_left, t_left = roots[(base, half)]
+                    _, s_right, t_right = roots[(base + half, half)]
+                    c = real(vrnd(s_left * y_node, 19 + t_left - t_node))
+                    s = real(vrnd(s_right * y_node, 19 + t_right - t_node))
+                c = np.where(live, c, identity)
+                s = np.where(live, s, zero)
+                x, y, flag = _vrotate(c, s, rows[:, base, columns], rows[:, base + half, columns])
+                rows[:, base, columns], rows[:, base + half, columns] = x, y
+                overflow |= flag
+
+        _, s_root, t_root = roots[(0, N_RX)]
+        y_all, s_all, t_all = vrsqrt(pair[(0, N_RX)] + noise, PAIR_NORM_W)
+        c = real(vrnd(s_root * y_all, 19 + t_root - t_all))
+        s = real(vrnd(s_nv * y_all, 23 + t_nv - t_all))
+        x, y, flag = _vrotate(c, s, rows[:, 0, columns], noise_row[:, columns])
         rows[:, 0, columns], noise_row[:, columns] = x, y
-        overflow |= f4
+        overflow |= flag
         rows[:, :, k] = 0
         noise_row[:, k] = 0
 
         finished[:, k] = rows[:, 0]
         stored = np.concatenate([rows[:, 1:], noise_row[:, None]], axis=1)
-        r_diag[:, k] = vrnd(s04, t04 + 1)
+        r_diag[:, k] = vrnd(s_all, t_all + 1)
 
         if k < N_STREAM - 2:
             element = finished[:, k, k + 1 : N_STREAM]
             norms[:, k + 1 :] = np.maximum(norms[:, k + 1 :] - (element * element).sum(axis=2), 0)
 
-    def narrow(value):
-        clamped, flag = vsat(vrnd(value, 2), 16)
+    def narrow(value, field_width):
+        clamped, flag = vsat(vrnd(value, 2), field_width)
         return clamped, flag.reshape(tones, -1).any(axis=1)
 
     r_off = np.zeros((tones, N_OFFDIAG, 2), dtype=np.int64)
     for i in range(N_STREAM):
         for j in range(i + 1, N_STREAM):
-            value, flag = narrow(finished[:, i, j])
+            value, flag = narrow(finished[:, i, j], R_W)
             r_off[:, offdiag_index(i, j)] = value
             overflow |= flag
-    qh, flag = narrow(finished[:, :, N_STREAM:])
+    qh, flag = narrow(finished[:, :, N_STREAM:], Q_W)
     overflow |= flag
     big = y_nv * y_nv
     inv_noise = np.stack(

@@ -128,7 +128,7 @@ def qr_against_numpy():
     channels = []
     while len(channels) < 1000:
         hc = rng.standard_normal((N_RX, N_STREAM)) + 1j * rng.standard_normal((N_RX, N_STREAM))
-        u, _, vh = np.linalg.svd(hc)
+        u, _, vh = np.linalg.svd(hc, full_matrices=False)
         singular = np.geomspace(1, 1 / 10 ** rng.uniform(0, 2), N_STREAM)
         hc = u @ np.diag(singular) @ vh
         channels.append(hc / np.abs(np.concatenate([hc.real, hc.imag])).max() * rng.uniform(200, 2047))
@@ -158,16 +158,60 @@ def qr_noise_recip():
 
 
 @test
+def qr_identical_columns_at_full_scale():
+    # every coefficient -2048 - 2048j, and two equal columns among full-scale ones of other phases
+    nv = np.array([0, 1, 2, 16, 1000, 0xFFFF])
+    h = np.full((len(nv), N_RX, N_STREAM, 2), -2048, dtype=np.int64)
+    mixed = h.copy()
+    for column in range(2, N_STREAM):
+        mixed[:, :, column] = [[2047, -2048], [-2048, 2047]][column % 2]
+    mixed[:, ::2, 1] = mixed[:, ::2, 0] = [2047, 2047]
+    for channel in (h, mixed):
+        records, overflow = qr.qr(channel, nv)
+        scalar, scalar_overflow = qr.qr_tones(channel, nv)
+        assert records.equal(scalar) and not overflow.any() and not scalar_overflow.any()
+        assert (np.abs(records.r_off) < 1 << (pkg.R_W - 1)).all() and (records.r_diag < 1 << pkg.R_W).all()
+        values = [records.pack(t) for t in range(len(nv))]
+        assert all(v < 1 << REC_W for v in values) and Records.unpack(values).equal(records)
+    # R against NumPy on the same column order
+    r_db, _ = float_ref.qr_error_db(records, mixed, nv)
+    assert r_db.max() < -50, r_db.max()
+
+
+@test
+def rotation_tree_shape():
+    steps = [len(qr.tree_nodes(step)) for step in range(1, qr.TREE_STEPS + 1)]
+    assert steps == {2: [1], 4: [2, 1], 8: [4, 2, 1]}[N_RX]
+    assert qr.SQR_DEPTH == {2: 118, 4: 118, 8: 130}[N_RX]
+    assert (qr.ELEMENT_W, qr.NORM_W, pkg.R_W) == ((19, 35, 17) if N_RX == 8 else (18, 34, 16))
+    # the largest legal column norm fits its format
+    assert 256 * N_RX * 2 * 2048**2 + 4096 * 0xFFFF < 1 << qr.NORM_W
+
+
+@test
 def record_pack_roundtrip():
-    # record_t of the package: 792 bits shipped, 212 at two chains and two streams
-    assert REC_W == (212 if pkg.REDUCED_BUILD else 792)
+    # record_t of the package: 792 bits at four chains, 1,320 at eight, 212 at two chains and two streams
+    assert REC_W == {2: 212, 4: 792, 8: 1320}[N_RX]
+    assert -(-2 * REC_W // 39) == {2: 11, 4: 41, 8: 68}[N_RX]
     rng = np.random.default_rng(4)
     records, _ = qr.qr(random_channels(rng, 20), rng.integers(0, 1000, size=20))
     values = [records.pack(t) for t in range(20)]
     assert all(v < 1 << REC_W for v in values)
     assert Records.unpack(values).equal(records)
-    assert values[0] & 0xFFFF == records.r_diag[0, 0]
+    assert values[0] & ((1 << pkg.R_W) - 1) == records.r_diag[0, 0]
     assert values[0] >> (REC_W - 4) == records.inv_noise[0, 1]
+
+    # field positions of the record layout
+    one = Records.empty(1)
+    one.perm[:] = 0
+    one.qh[0, 0, 0, 0] = -1
+    one.r_off[0, 0, 1] = 1
+    one.qh[0, N_STREAM - 1, N_RX - 1, 1] = 1
+    qh_base = N_STREAM * pkg.R_W + pkg.N_OFFDIAG * 2 * pkg.R_W
+    assert qh_base == {2: 64, 4: 256, 8: 272}[N_RX]
+    last = qh_base + 32 * (N_RX * (N_STREAM - 1) + N_RX - 1) + 16
+    value = one.pack(0)
+    assert value == 0xFFFF << qh_base | 1 << (N_STREAM + 1) * pkg.R_W | 1 << last, hex(value)
 
 
 # rotate
