@@ -17,27 +17,32 @@ module hsd_sqr_merge
 );
 
   localparam int OFFDIAG = N_STREAM - COLUMN - 1;
-  localparam int OUT_W = 16;
-  localparam logic signed [ELEM_W-2:0] OUT_MAX = (ELEM_W - 1)'((1 << (OUT_W - 1)) - 1);
+  localparam int ROUND_W = ELEM_W - 1;
 
-  // sat(rnd(x, 2), 16) with its overflow flag on top
-  function automatic logic [OUT_W:0] round_sat(input logic signed [ELEM_W-1:0] value);
-    logic signed [ELEM_W-2:0] rounded;
-    rounded = (ELEM_W - 1)'(((ELEM_W + 1)'(value) + (ELEM_W + 1)'(2)) >>> 2);
-    // rnd(x, 2) of an 18-bit x is at least -2^15, so only the top end can saturate
-    if (rounded > OUT_MAX) round_sat = {1'b1, OUT_MAX[OUT_W-1:0]};
-    else round_sat = {1'b0, OUT_W'(rounded)};
+  // sat(rnd(x, 2), width) with its overflow flag on top
+  function automatic logic [R_W:0] round_sat(input logic signed [ELEM_W-1:0] value, input int width);
+    logic signed [ROUND_W-1:0] rounded;
+    logic signed [ROUND_W-1:0] high;
+    logic signed [ROUND_W-1:0] low;
+    rounded = ROUND_W'(((ELEM_W + 1)'(value) + (ELEM_W + 1)'(2)) >>> 2);
+    high = ROUND_W'((1 << (width - 1)) - 1);
+    low = -ROUND_W'(1 << (width - 1));
+    if (rounded > high) round_sat = {1'b1, R_W'(high)};
+    else if (rounded < low) round_sat = {1'b1, R_W'(low)};
+    else round_sat = {1'b0, R_W'(rounded)};
   endfunction
 
-  carry_t                                  carry_r;
-  logic   [OFFDIAG+N_RX-1:0][1:0][OUT_W:0] rounded;
-  logic   [OFFDIAG+N_RX-1:0][1:0]          saturated;
+  carry_t                                carry_r;
+  logic   [OFFDIAG+N_RX-1:0][1:0][R_W:0] rounded;
+  logic   [OFFDIAG+N_RX-1:0][1:0]        saturated;
 
   for (genvar col = 0; col < OFFDIAG + N_RX; col++) begin : g_round
-    assign rounded[col][0]   = round_sat(i_row[col].re);
-    assign rounded[col][1]   = round_sat(i_row[col].im);
-    assign saturated[col][0] = rounded[col][0][OUT_W];
-    assign saturated[col][1] = rounded[col][1][OUT_W];
+    localparam int WIDTH = (col < OFFDIAG) ? R_W : Q_W;
+
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      assign rounded[col][part]   = round_sat(part == 0 ? i_row[col].re : i_row[col].im, WIDTH);
+      assign saturated[col][part] = rounded[col][part][R_W];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -57,12 +62,15 @@ module hsd_sqr_merge
   assign o_carry = carry_r;
 
 `ifndef SYNTHESIS
-  // rnd(x, 2) passes 2^15 - 1 exactly for x >= 2^17 - 2
-  localparam int ROUND_LIMIT = (1 << (OUT_W + 1)) - 2;
+  // rnd(x, 2) passes 2^(w-1) - 1 for x >= 2^(w+1) - 2 and passes -2^(w-1) for x < -2^(w+1) - 2
+  function automatic logic element_saturates(input elem_t value, input int width);
+    return int'(value.re) >= (1 << (width + 1)) - 2 || int'(value.im) >= (1 << (width + 1)) - 2 ||
+        int'(value.re) < -(1 << (width + 1)) - 2 || int'(value.im) < -(1 << (width + 1)) - 2;
+  endfunction
 
   function automatic logic row_saturates(input elem_t [OFFDIAG+N_RX-1:0] row);
     for (int col = 0; col < OFFDIAG + N_RX; col++) begin
-      if (int'(row[col].re) >= ROUND_LIMIT || int'(row[col].im) >= ROUND_LIMIT) return 1'b1;
+      if (element_saturates(row[col], (col < OFFDIAG) ? R_W : Q_W)) return 1'b1;
     end
     return 1'b0;
   endfunction
