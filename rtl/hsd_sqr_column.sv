@@ -16,6 +16,9 @@ module hsd_sqr_column
 
   localparam int LEVELS = $clog2(N_RX);
   localparam int OTHERS = REMAIN + N_RX - 1;
+  localparam int COMPLEX_COPIES = coef_copies(OTHERS, COMPLEX_LOADS);
+  localparam int REAL_COPIES = coef_copies(OTHERS, REAL_LOADS);
+  localparam int NOISE_COPIES = coef_copies(OTHERS, NOISE_LOADS);
 
   // schedule, in cycles after the input
   localparam int LEAF_AT = 2;
@@ -122,14 +125,18 @@ module hsd_sqr_column
       .o_data(pivot_late)
   );
 
-  coef_t pair_c[N_RX/2];
-  coef_t pair_s[N_RX/2];
+  coef_t [COMPLEX_COPIES-1:0] pair_c[N_RX/2];
+  coef_t [COMPLEX_COPIES-1:0] pair_s[N_RX/2];
 
   for (genvar pair = 0; pair < N_RX / 2; pair++) begin : g_pair_coef
     localparam int NODE = N_RX / 2 + pair;
 
-    logic       zero;
-    logic [5:0] shift_amount;
+    logic                                  zero;
+    logic [               5:0]             shift_amount;
+    logic [COMPLEX_COPIES-1:0][COEF_W-1:0] c_re;
+    logic [COMPLEX_COPIES-1:0][COEF_W-1:0] c_im;
+    logic [COMPLEX_COPIES-1:0][COEF_W-1:0] s_re;
+    logic [COMPLEX_COPIES-1:0][COEF_W-1:0] s_im;
 
     hsd_sqr_delay #(
         .WIDTH(1),
@@ -144,48 +151,57 @@ module hsd_sqr_column
 
     hsd_sqr_scale #(
         .VALUE_W    (ELEM_W),
-        .FORCE_VALUE(COEF_W'(COEF_ONE))
+        .FORCE_VALUE(COEF_W'(COEF_ONE)),
+        .COPIES     (COMPLEX_COPIES)
     ) u_c_re (
         .i_clk  (i_clk),
         .i_value(pivot_late[2*pair].re),
         .i_rsqrt(rsqrt[NODE]),
         .i_shift(shift_amount),
         .i_force(zero),
-        .o_coef (pair_c[pair].re)
+        .o_coef (c_re)
     );
 
     hsd_sqr_scale #(
-        .VALUE_W(ELEM_W)
+        .VALUE_W(ELEM_W),
+        .COPIES (COMPLEX_COPIES)
     ) u_c_im (
         .i_clk  (i_clk),
         .i_value(pivot_late[2*pair].im),
         .i_rsqrt(rsqrt[NODE]),
         .i_shift(shift_amount),
         .i_force(zero),
-        .o_coef (pair_c[pair].im)
+        .o_coef (c_im)
     );
 
     hsd_sqr_scale #(
-        .VALUE_W(ELEM_W)
+        .VALUE_W(ELEM_W),
+        .COPIES (COMPLEX_COPIES)
     ) u_s_re (
         .i_clk  (i_clk),
         .i_value(pivot_late[2*pair+1].re),
         .i_rsqrt(rsqrt[NODE]),
         .i_shift(shift_amount),
         .i_force(zero),
-        .o_coef (pair_s[pair].re)
+        .o_coef (s_re)
     );
 
     hsd_sqr_scale #(
-        .VALUE_W(ELEM_W)
+        .VALUE_W(ELEM_W),
+        .COPIES (COMPLEX_COPIES)
     ) u_s_im (
         .i_clk  (i_clk),
         .i_value(pivot_late[2*pair+1].im),
         .i_rsqrt(rsqrt[NODE]),
         .i_shift(shift_amount),
         .i_force(zero),
-        .o_coef (pair_s[pair].im)
+        .o_coef (s_im)
     );
+
+    for (genvar copy = 0; copy < COMPLEX_COPIES; copy++) begin : g_copy
+      assign pair_c[pair][copy] = '{re: c_re[copy], im: c_im[copy]};
+      assign pair_s[pair][copy] = '{re: s_re[copy], im: s_im[copy]};
+    end
   end
 
   // step rows, stage_rows[v] leaves step v
@@ -213,8 +229,8 @@ module hsd_sqr_column
     for (genvar col = 0; col < OTHERS; col++) begin : g_col
       hsd_sqr_rot_complex u_rot (
           .i_clk     (i_clk),
-          .i_c       (pair_c[pair]),
-          .i_s       (pair_s[pair]),
+          .i_c       (pair_c[pair][copy_of(col, OTHERS, COMPLEX_COPIES)]),
+          .i_s       (pair_s[pair][copy_of(col, OTHERS, COMPLEX_COPIES)]),
           .i_upper   (stage_rows[0][2*pair][col]),
           .i_lower   (stage_rows[0][2*pair+1][col]),
           .o_upper   (stage_rows[1][2*pair][col]),
@@ -238,15 +254,14 @@ module hsd_sqr_column
       localparam int COEF_IN = RSQRT_DEPTH + LEAF_AT + level;
       localparam int TOP = node * SPAN - N_RX;
 
-      logic                     zero;
-      logic        [RS_S_W-1:0] root_left;
-      logic        [RS_S_W-1:0] root_right;
-      logic        [RS_T_W-1:0] shift_left;
-      logic        [RS_T_W-1:0] shift_right;
-      logic signed [COEF_W-1:0] coef_c;
-      logic signed [COEF_W-1:0] coef_s;
-      logic signed [COEF_W-1:0] coef_c_late;
-      logic signed [COEF_W-1:0] coef_s_late;
+      logic                                        zero;
+      logic        [     RS_S_W-1:0]               root_left;
+      logic        [     RS_S_W-1:0]               root_right;
+      logic        [     RS_T_W-1:0]               shift_left;
+      logic        [     RS_T_W-1:0]               shift_right;
+      logic signed [     COEF_W-1:0]               coef_c;
+      logic signed [     COEF_W-1:0]               coef_s;
+      logic        [REAL_COPIES-1:0][2*COEF_W-1:0] coef_late;
 
       hsd_sqr_delay #(
           .WIDTH(1),
@@ -290,19 +305,22 @@ module hsd_sqr_column
       );
 
       hsd_sqr_delay #(
-          .WIDTH(2 * COEF_W),
-          .DEPTH(step_at(level) - COEF_IN - SCALE_DEPTH)
+          .WIDTH (2 * COEF_W),
+          .DEPTH (step_at(level) - COEF_IN - SCALE_DEPTH),
+          .COPIES(REAL_COPIES)
       ) u_coef_delay (
           .i_clk (i_clk),
           .i_data({coef_c, coef_s}),
-          .o_data({coef_c_late, coef_s_late})
+          .o_data(coef_late)
       );
 
       for (genvar col = 0; col < OTHERS; col++) begin : g_col
+        localparam int COPY = copy_of(col, OTHERS, REAL_COPIES);
+
         hsd_sqr_rot_real u_rot (
             .i_clk     (i_clk),
-            .i_c       (coef_c_late),
-            .i_s       (coef_s_late),
+            .i_c       (coef_late[COPY][2*COEF_W-1:COEF_W]),
+            .i_s       (coef_late[COPY][COEF_W-1:0]),
             .i_upper   (stage_rows[level-1][TOP][col]),
             .i_lower   (stage_rows[level-1][TOP+HALF][col]),
             .o_upper   (stage_rows[level][TOP][col]),
@@ -330,15 +348,15 @@ module hsd_sqr_column
   end
 
   // last step against the noise row
-  logic        [RS_S_W-1:0] root_top;
-  logic        [RS_T_W-1:0] shift_top;
-  logic        [RS_S_W-1:0] sigma_mant;
-  logic        [RS_T_W-1:0] sigma_shift;
-  logic signed [COEF_W-1:0] final_c;
-  logic signed [COEF_W-1:0] final_s;
-  logic signed [COEF_W-1:0] final_s_neg_r;
-  logic signed [COEF_W-1:0] final_c_late;
-  logic signed [COEF_W-1:0] final_s_neg_late;
+  logic        [      RS_S_W-1:0]             root_top;
+  logic        [      RS_T_W-1:0]             shift_top;
+  logic        [      RS_S_W-1:0]             sigma_mant;
+  logic        [      RS_T_W-1:0]             sigma_shift;
+  logic signed [      COEF_W-1:0]             final_c;
+  logic signed [      COEF_W-1:0]             final_s;
+  logic signed [      COEF_W-1:0]             final_s_neg_r;
+  logic        [NOISE_COPIES-1:0][COEF_W-1:0] final_c_late;
+  logic        [NOISE_COPIES-1:0][COEF_W-1:0] final_s_neg_late;
 
   hsd_sqr_delay #(
       .WIDTH(RS_S_W + RS_T_W),
@@ -385,8 +403,9 @@ module hsd_sqr_column
   end
 
   hsd_sqr_delay #(
-      .WIDTH(COEF_W),
-      .DEPTH(FINAL_AT - FINAL_COEF_AT)
+      .WIDTH (COEF_W),
+      .DEPTH (FINAL_AT - FINAL_COEF_AT),
+      .COPIES(NOISE_COPIES)
   ) u_final_c_delay (
       .i_clk (i_clk),
       .i_data(final_c),
@@ -394,8 +413,9 @@ module hsd_sqr_column
   );
 
   hsd_sqr_delay #(
-      .WIDTH(COEF_W),
-      .DEPTH(FINAL_AT - FINAL_COEF_AT - 1)
+      .WIDTH (COEF_W),
+      .DEPTH (FINAL_AT - FINAL_COEF_AT - 1),
+      .COPIES(NOISE_COPIES)
   ) u_final_s_delay (
       .i_clk (i_clk),
       .i_data(final_s_neg_r),
@@ -405,10 +425,12 @@ module hsd_sqr_column
   logic [OTHERS-1:0] final_overflow;
 
   for (genvar col = 0; col < OTHERS; col++) begin : g_final
+    localparam int COPY = copy_of(col, OTHERS, NOISE_COPIES);
+
     hsd_sqr_rot_noise u_rot (
         .i_clk     (i_clk),
-        .i_c       (final_c_late),
-        .i_s_neg   (final_s_neg_late),
+        .i_c       (final_c_late[COPY]),
+        .i_s_neg   (final_s_neg_late[COPY]),
         .i_upper   (stage_rows[LEVELS][0][col]),
         .o_upper   (o_row[col]),
         .o_lower   (o_rows[N_RX-1][col]),

@@ -35,6 +35,20 @@ package hsd_sqr_pkg;
   localparam int SORT_DEPTH = 2;
   localparam int DOWNDATE_DEPTH = 3;
 
+  // register copies of the rotation coefficients, each loading at most COPY_LOADS multipliers
+  localparam int COPY_LOADS = 16;
+  localparam int COMPLEX_LOADS = 4;
+  localparam int REAL_LOADS = 4;
+  localparam int NOISE_LOADS = 2;
+
+  function automatic int coef_copies(input int rotations, input int loads);
+    return (rotations * loads + COPY_LOADS - 1) / COPY_LOADS;
+  endfunction
+
+  function automatic int copy_of(input int rotation, input int rotations, input int copies);
+    return rotation * copies / rotations;
+  endfunction
+
   // squares, pair norms, rsqrt, coefficients, the rotation steps and the noise row
   function automatic int column_depth(input int n_rx);
     return 3 + RSQRT_DEPTH + SCALE_DEPTH + ROT_COMPLEX_DEPTH + ($clog2(n_rx) - 1) * ROT_REAL_DEPTH + ROT_NOISE_DEPTH;
