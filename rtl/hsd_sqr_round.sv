@@ -17,7 +17,7 @@ module hsd_sqr_round
   localparam logic signed [ROUND_W-1:0] MAX = ROUND_W'((1 << (ELEM_W - 1)) - 1);
   localparam logic signed [ROUND_W-1:0] MIN = -ROUND_W'(1 << (ELEM_W - 1));
 
-  // sat(rnd(x, 16), 18) with its overflow flag on top
+  // sat(rnd(x, 16), ELEM_W) with its overflow flag on top
   function automatic logic [ELEM_W:0] round_sat(input logic signed [IN_W-1:0] value);
     logic signed [ROUND_W-1:0] rounded;
     rounded = ROUND_W'(((IN_W + 1)'(value) + (IN_W + 1)'(1 << (COEF_FRAC - 1))) >>> COEF_FRAC);
