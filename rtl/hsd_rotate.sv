@@ -28,22 +28,24 @@ module hsd_rotate
   localparam int DEROT_SHIFT = TRIG_FRAC - YD_FRAC;
   localparam int DEROT_ROUND_W = DEROT_SUM_W - DEROT_SHIFT;
 
-  // q^h y
+  // q^h y, one adder level a stage and at least two levels, so that a smaller build keeps the stage count
   localparam int QY_PRODUCT_W = Q_W + YD_W;
   localparam int QY_TERM_W = QY_PRODUCT_W + 1;
-  localparam int HALF_RX = (N_RX + 1) / 2;
-  localparam int QY_PAIR_W = QY_TERM_W + 1;
-  localparam int Z_SUM_W = QY_TERM_W + $clog2(N_RX);
+  localparam int RX_LEVELS = $clog2(N_RX);
+  localparam int SUM_LEVELS = RX_LEVELS > 2 ? RX_LEVELS : 2;
+  localparam int Z_SUM_W = QY_TERM_W + RX_LEVELS;
   localparam int Z_SHIFT = Q_FRAC + YD_FRAC - D_FRAC;
   localparam int Z_ROUND_W = Z_SUM_W - Z_SHIFT;
 
   // stages holding each result
+  localparam int YD_STAGE = 7;
   localparam int QH_STAGE = 8;
-  localparam int Z_STAGE = 12;
+  localparam int TERM_STAGE = QH_STAGE + 1;
+  localparam int Z_STAGE = TERM_STAGE + SUM_LEVELS + 1;
   localparam int OUT_PAD = ROTATE_DEPTH - Z_STAGE;
   localparam int Y_DELAY = 4;
   localparam int QH_DELAY = QH_STAGE - 1;
-  localparam int OVF_Y_DELAY = 5;
+  localparam int OVF_Y_DELAY = Z_STAGE - YD_STAGE;
 
   typedef struct packed {
     logic signed [SAMPLE_W-1:0] im;
@@ -87,10 +89,10 @@ module hsd_rotate
   logic signed [         TRIG_W-1:0]             sin_r;
 
   sample_t     [           N_RX-1:0]             y_pipe_r          [ Y_DELAY];
-  logic signed [DEROT_PRODUCT_W-1:0]             derot_product_nxt [    N_RX] [      4];
-  logic signed [DEROT_PRODUCT_W-1:0]             derot_product_r   [    N_RX] [      4];
-  logic signed [    DEROT_SUM_W-1:0]             derot_sum_nxt     [    N_RX] [      2];
-  logic signed [    DEROT_SUM_W-1:0]             derot_sum_r       [    N_RX] [      2];
+  logic signed [DEROT_PRODUCT_W-1:0]             derot_product_nxt [    N_RX] [   4];
+  logic signed [DEROT_PRODUCT_W-1:0]             derot_product_r   [    N_RX] [   4];
+  logic signed [    DEROT_SUM_W-1:0]             derot_sum_nxt     [    N_RX] [   2];
+  logic signed [    DEROT_SUM_W-1:0]             derot_sum_r       [    N_RX] [   2];
   derotated_t  [           N_RX-1:0]             yd_nxt;
   derotated_t  [           N_RX-1:0]             yd_r;
   logic                                          overflow_y_nxt;
@@ -98,14 +100,11 @@ module hsd_rotate
 
   q_cplx_t     [       N_STREAM-1:0][  N_RX-1:0] qh_pipe_r         [QH_DELAY];
   q_cplx_t     [       N_STREAM-1:0][  N_RX-1:0] qh;
-  logic signed [   QY_PRODUCT_W-1:0]             qy_product_nxt    [N_STREAM] [   N_RX] [4];
-  logic signed [   QY_PRODUCT_W-1:0]             qy_product_r      [N_STREAM] [   N_RX] [4];
-  logic signed [      QY_TERM_W-1:0]             qy_term_nxt       [N_STREAM] [   N_RX] [2];
-  logic signed [      QY_TERM_W-1:0]             qy_term_r         [N_STREAM] [   N_RX] [2];
-  logic signed [      QY_PAIR_W-1:0]             qy_pair_nxt       [N_STREAM] [HALF_RX] [2];
-  logic signed [      QY_PAIR_W-1:0]             qy_pair_r         [N_STREAM] [HALF_RX] [2];
-  logic signed [        Z_SUM_W-1:0]             z_sum_nxt         [N_STREAM] [      2];
-  logic signed [        Z_SUM_W-1:0]             z_sum_r           [N_STREAM] [      2];
+  logic signed [   QY_PRODUCT_W-1:0]             qy_product_nxt    [N_STREAM] [N_RX] [4];
+  logic signed [   QY_PRODUCT_W-1:0]             qy_product_r      [N_STREAM] [N_RX] [4];
+  logic signed [      QY_TERM_W-1:0]             qy_term_nxt       [N_STREAM] [N_RX] [2];
+  logic signed [      QY_TERM_W-1:0]             qy_term_r         [N_STREAM] [N_RX] [2];
+  logic signed [        Z_SUM_W-1:0]             z_sum             [N_STREAM] [   2];
   z_cplx_t     [       N_STREAM-1:0]             z_nxt;
   z_cplx_t     [       N_STREAM-1:0]             z_r;
   logic                                          overflow_nxt;
@@ -314,52 +313,74 @@ module hsd_rotate
     end
   end
 
-  // stage 10: pairs of receive chains
-  always_comb begin
-    for (int i = 0; i < N_STREAM; i++) begin
-      for (int h = 0; h < HALF_RX; h++) begin
-        for (int p = 0; p < 2; p++) begin
-          qy_pair_nxt[i][h][p] = QY_PAIR_W'(qy_term_r[i][2*h][p]);
-          if (2 * h + 1 < N_RX) begin
-            qy_pair_nxt[i][h][p] = qy_pair_nxt[i][h][p] + QY_PAIR_W'(qy_term_r[i][2*h+1][p]);
+  // stages 10 on: pairs, quads, then the full sum, each level one bit wider until it holds N_RX terms
+  for (genvar level = 1; level <= SUM_LEVELS; level++) begin : g_sum
+    localparam int WIDTH = QY_TERM_W + (level < RX_LEVELS ? level : RX_LEVELS);
+    localparam int COUNT = (N_RX + 2 ** level - 1) / 2 ** level;
+    localparam int INPUTS = (N_RX + 2 ** (level - 1) - 1) / 2 ** (level - 1);
+
+    logic signed [WIDTH-1:0] part[N_STREAM][INPUTS][2];
+    logic signed [WIDTH-1:0] sum_nxt[N_STREAM][COUNT][2];
+    logic signed [WIDTH-1:0] sum_r[N_STREAM][COUNT][2];
+
+    if (level == 1) begin : g_terms
+      always_comb begin
+        for (int i = 0; i < N_STREAM; i++) begin
+          for (int k = 0; k < N_RX; k++) begin
+            for (int p = 0; p < 2; p++) begin
+              part[i][k][p] = WIDTH'(qy_term_r[i][k][p]);
+            end
+          end
+        end
+      end
+    end else begin : g_partial
+      always_comb begin
+        for (int i = 0; i < N_STREAM; i++) begin
+          for (int k = 0; k < INPUTS; k++) begin
+            for (int p = 0; p < 2; p++) begin
+              part[i][k][p] = WIDTH'(g_sum[level-1].sum_r[i][k][p]);
+            end
           end
         end
       end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (enable) begin
-      qy_pair_r <= qy_pair_nxt;
-    end
-  end
-
-  // stage 11: full sums
-  always_comb begin
-    for (int i = 0; i < N_STREAM; i++) begin
-      for (int p = 0; p < 2; p++) begin
-        z_sum_nxt[i][p] = '0;
-        for (int h = 0; h < HALF_RX; h++) begin
-          z_sum_nxt[i][p] = z_sum_nxt[i][p] + Z_SUM_W'(qy_pair_r[i][h][p]);
+    always_comb begin
+      for (int i = 0; i < N_STREAM; i++) begin
+        for (int h = 0; h < COUNT; h++) begin
+          for (int p = 0; p < 2; p++) begin
+            sum_nxt[i][h][p] = part[i][2*h][p];
+            if (2 * h + 1 < INPUTS) begin
+              sum_nxt[i][h][p] = sum_nxt[i][h][p] + part[i][2*h+1][p];
+            end
+          end
         end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (enable) begin
+        sum_r <= sum_nxt;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (enable) begin
-      z_sum_r <= z_sum_nxt;
+  always_comb begin
+    for (int i = 0; i < N_STREAM; i++) begin
+      for (int p = 0; p < 2; p++) begin
+        z_sum[i][p] = Z_SUM_W'(g_sum[SUM_LEVELS].sum_r[i][0][p]);
+      end
     end
   end
 
-  // stage 12: round and saturate z
+  // last stage: round and saturate z
   always_comb begin
     logic signed [Z_ROUND_W-1:0] rounded;
     logic signed [Z_W-1:0] part[2];
     overflow_nxt = overflow_y_r[OVF_Y_DELAY-1];
     for (int i = 0; i < N_STREAM; i++) begin
       for (int p = 0; p < 2; p++) begin
-        rounded = Z_ROUND_W'((z_sum_r[i][p] + Z_SUM_W'(2 ** (Z_SHIFT - 1))) >>> Z_SHIFT);
+        rounded = Z_ROUND_W'((z_sum[i][p] + Z_SUM_W'(2 ** (Z_SHIFT - 1))) >>> Z_SHIFT);
         if (rounded > Z_ROUND_W'(2 ** (Z_W - 1) - 1)) begin
           part[p] = {1'b0, {(Z_W - 1) {1'b1}}};
           overflow_nxt = 1'b1;
