@@ -290,6 +290,11 @@ module hsd_rotate_setup
   assign o_scale = scale_r[REFF_DELAY-1];
   assign o_cfg = cfg_r[CFG_DELAY-1];
 
+  // kmod is at most 2^KMOD_FRAC, so scaled r needs R_W + KMOD_FRAC - REFF_SHIFT bits, signed or not
+  if (R_W + KMOD_FRAC - REFF_SHIFT > REFF_W) begin : g_reff_check
+    $error("hsd_rotate_setup: %0d-bit r does not fit %0d-bit reff after scaling", R_W, REFF_W);
+  end
+
   if (2 ** STREAM_W != N_STREAM) begin : g_stream_check
     $error("hsd_rotate_setup: %0d streams cannot be indexed by %0d bits", N_STREAM, STREAM_W);
   end
