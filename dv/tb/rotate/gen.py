@@ -9,13 +9,12 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
+from dv.model.pkg import N_LEVEL, N_OFFDIAG, N_RX, N_STREAM, N_TONE, R_W  # noqa: E402
 from dv.tb.common.gen_util import Draws, Packer, arguments, put_llr_side, rnd  # noqa: E402
 
-N_RX = 4
-N_STREAM = 4
-N_LEVEL = 2 * N_STREAM
-N_OFFDIAG = N_STREAM * (N_STREAM - 1) // 2
-N_TONE = 4096
+# width of a packed tone job
+RECORD_W = 16 + 2 * N_STREAM + 32 * N_STREAM * N_RX + 2 * R_W * N_OFFDIAG + R_W * N_STREAM
+JOB_W = RECORD_W + 1 + 7 + 16 + N_STREAM + 2 + 3 * N_STREAM + 16 + 16 + 12 + 24 * N_RX
 
 
 def sat(value, width):
@@ -196,10 +195,10 @@ def pack_job(job):
             p.put(record["qh"][i][k][1], 16)
             p.put(record["qh"][i][k][0], 16)
     for k in reversed(range(N_OFFDIAG)):
-        p.put(record["r_offdiag"][k][1], 16)
-        p.put(record["r_offdiag"][k][0], 16)
+        p.put(record["r_offdiag"][k][1], R_W)
+        p.put(record["r_offdiag"][k][0], R_W)
     for i in reversed(range(N_STREAM)):
-        p.put(record["r_diag"][i], 16)
+        p.put(record["r_diag"][i], R_W)
     p.put(job["no_channel"], 1)
     p.put(job["clip"], 7)
     p.put(job["gain"], 16)
@@ -213,7 +212,7 @@ def pack_job(job):
     for r in reversed(range(N_RX)):
         p.put(job["y"][r][1], 12)
         p.put(job["y"][r][0], 12)
-    assert p.width == 974
+    assert p.width == JOB_W
     return p
 
 
@@ -261,8 +260,8 @@ class Stimulus(Draws):
             perm = [self.integer(0, N_STREAM - 1) for _ in range(N_STREAM)]
         qh_bits = 16 if self.chance(0.2) else 15
         return {
-            "r_diag": [max(1, self.integer(0, (1 << self.integer(1, 16)) - 1)) for _ in range(N_STREAM)],
-            "r_offdiag": [(self.log_signed(16), self.log_signed(16)) for _ in range(N_OFFDIAG)],
+            "r_diag": [max(1, self.integer(0, (1 << self.integer(1, R_W)) - 1)) for _ in range(N_STREAM)],
+            "r_offdiag": [(self.log_signed(R_W), self.log_signed(R_W)) for _ in range(N_OFFDIAG)],
             "qh": [[(self.log_signed(qh_bits), self.log_signed(qh_bits)) for _ in range(N_RX)]
                    for _ in range(N_STREAM)],
             "perm": perm,
@@ -322,8 +321,8 @@ def build_jobs(stim, count):
             jobs.append(job)
 
     # diagonal edges at every constellation: zero, tiny, powers of two and the largest
-    edges = [0, 1, 2, 3, 4, 15, 16, 17, 65535]
-    edges += [v for k in range(5, 16) for v in ((1 << k) - 1, 1 << k, (1 << k) + 1)]
+    edges = [0, 1, 2, 3, 4, 15, 16, 17, (1 << R_W) - 1]
+    edges += [v for k in range(5, R_W) for v in ((1 << k) - 1, 1 << k, (1 << k) + 1)]
     for code in range(8):
         for first in range(0, len(edges), N_STREAM):
             job = stim.job()
@@ -349,13 +348,24 @@ def build_jobs(stim, count):
         job["record"]["r_diag"] = diagonal
         jobs.append(job)
 
-    # z at the positive limit, reached with the most negative q and y
+    # z at both limits on every chain, the largest sums the adder tree can hold
     for row in range(N_STREAM):
-        job = stim.job(phase=0, slope=0)
+        for sample in ((-2048, -2048), (2047, -2048)):
+            job = stim.job(phase=0, slope=0)
+            job["no_channel"] = 0
+            job["record"] = stim.record()
+            job["record"]["qh"][row] = [(-32768, -32768)] * N_RX
+            job["y"] = [sample] * N_RX
+            jobs.append(job)
+
+    # the off-diagonal at the ends of its field at every constellation
+    for code in range(8):
+        job = stim.job()
+        job["modulation"] = [code] * N_STREAM
         job["no_channel"] = 0
         job["record"] = stim.record()
-        job["record"]["qh"][row] = [(-32768, -32768)] * N_RX
-        job["y"] = [(-2048, -2048)] * N_RX
+        low = -(1 << (R_W - 1))
+        job["record"]["r_offdiag"] = [(low, -low - 1) if k % 2 else (-low - 1, low) for k in range(N_OFFDIAG)]
         jobs.append(job)
 
     while len(jobs) < count:
