@@ -91,6 +91,8 @@ module hsd_regs
   localparam int STATUS_ACTIVE_BANK = 8;
   localparam int STATUS_RU_COPY = 9;
   localparam int STATUS_PENDING = 10;
+  localparam int LATENCY_VALUE_W = 16;
+  localparam int LATENCY_CHAINS = 16;
 
   // interrupt flags
   localparam int IRQ_FRAMING = 0;
@@ -239,7 +241,10 @@ module hsd_regs
     end
     if (sel_irq_status) read_data[IRQ_W-1:0] = irq_status_r;
     if (sel_irq_enable) read_data[IRQ_W-1:0] = irq_enable_r;
-    if (sel_latency) read_data = APB_DATA_W'(LATENCY);
+    if (sel_latency) begin
+      read_data[LATENCY_VALUE_W-1:0] = LATENCY_VALUE_W'(LATENCY);
+      read_data[LATENCY_CHAINS+:CHAINS_W] = CHAINS_CODE;
+    end
     if (sel_gain) read_data[GAIN_W-1:0] = shadow_gain_r;
     if (sel_clip) read_data[CLIP_W-1:0] = shadow_clip_r;
     if (sel_deadline) read_data[DEADLINE_W-1:0] = shadow_deadline_r;
@@ -395,6 +400,8 @@ module hsd_regs
     else $fatal(1, "counters wider than the bus");
     assert (RU_ENTRY_LSB + RU_IDX_W == RU_WINDOW_BIT)
     else $fatal(1, "ru window does not fit the address map");
+    assert (LATENCY < 2 ** LATENCY_VALUE_W && LATENCY_CHAINS >= LATENCY_VALUE_W)
+    else $fatal(1, "latency does not fit its field");
   end
 
   property p_ready_low_in_reset;
@@ -452,6 +459,15 @@ module hsd_regs
   endproperty
   a_irq_event_sticks :
   assert property (p_irq_event_sticks);
+
+  // the chain-count field reads 0 on the 4-chain build, as on parts that predate it
+  property p_latency_word;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        sel_latency |-> read_data[APB_DATA_W-1:LATENCY_CHAINS+CHAINS_W] == '0 &&
+        (N_RX != 4 || read_data[LATENCY_CHAINS+:CHAINS_W] == '0);
+  endproperty
+  a_latency_word :
+  assert property (p_latency_word);
 
   property p_apb_known;
     @(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

@@ -39,6 +39,17 @@
 #define HSD_STATUS_PENDING_SHIFT 10
 #define HSD_STATUS_PENDING_MASK 0x00000400u
 
+/* LATENCY */
+#define HSD_LATENCY_CYCLES_SHIFT 0
+#define HSD_LATENCY_CYCLES_MASK 0x0000FFFFu
+#define HSD_LATENCY_CHAINS_SHIFT 16
+#define HSD_LATENCY_CHAINS_MASK 0x00030000u
+
+/* chain-count codes in LATENCY, release 1.0 parts read 0 */
+#define HSD_CHAINS_4 0u
+#define HSD_CHAINS_8 1u
+#define HSD_CHAINS_REDUCED 2u
+
 /* bank state codes in STATUS */
 #define HSD_BANK_INVALID 0u
 #define HSD_BANK_WRITING 1u

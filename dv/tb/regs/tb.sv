@@ -21,6 +21,11 @@ module tb;
   localparam logic [11:0] A_COUNT = 12'h100;
   localparam logic [11:0] A_LAST_COUNT = 12'h140;
   localparam logic [11:0] A_RU = 12'h800;
+
+  // LATENCY holds the latency and the chain-count code, 0 for four chains, 1 for eight, 2 for the reduced build
+  localparam logic [1:0] CHAINS = N_RX == 8 ? 2'd1 : N_RX == 2 ? 2'd2 : 2'd0;
+  localparam logic [31:0] LATENCY_WORD = {14'b0, CHAINS, 16'(LATENCY)};
+
   localparam logic [11:0] PLAIN_REGISTERS[9] = '{
       A_IRQ_ENABLE,
       A_GAIN,
@@ -281,7 +286,7 @@ module tb;
       A_STATUS: return {21'b0, model.pending, model.active_copy, active_bank, 1'b0, bank_state[1], 1'b0, bank_state[0]};
       A_IRQ_STATUS: return model.irq_status;
       A_IRQ_ENABLE: return model.irq_enable;
-      A_LATENCY: return 32'(LATENCY);
+      A_LATENCY: return LATENCY_WORD;
       A_GAIN: return {16'b0, model.shadow_gain};
       A_CLIP: return {25'b0, model.shadow_clip};
       A_DEADLINE: return {16'b0, model.shadow_deadline};
@@ -688,7 +693,17 @@ module tb;
     // setup phase in the first cycle after a reset
     do_reset(3);
     transfer_now(1'b0, A_LATENCY);
-    check(last_done_cycle == cycle - 1 && last_read[0] == 32'(LATENCY), "read starting in the first cycle after reset");
+    check(last_done_cycle == cycle - 1 && last_read[0] == LATENCY_WORD, "read starting in the first cycle after reset");
+
+    // chain count and latency fields, unchanged by a write of all ones
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      transfer_now(1'b0, A_LATENCY);
+      check(last_read[0][17:16] == CHAINS && last_read[1][17:16] == CHAINS, $sformatf(
+            "chain-count field reads %0d, expected %0d for %0d chains", last_read[0][17:16], CHAINS, N_RX));
+      check(last_read[0][15:0] == 16'(LATENCY) && last_read[0][31:18] == '0, $sformatf(
+            "LATENCY reads %h, expected latency %0d and zero above the chain count", last_read[0], LATENCY));
+      transfer_now(1'b1, A_LATENCY, '1);
+    end
 
     // reset values and the whole map, low address bits ignored
     for (logic [11:0] address = 12'h000; address < 12'h180; address += 4)
