@@ -207,9 +207,11 @@ module chstore_env
   endfunction
 
   // channel beat of a set and tone, set id and tone are readable from it
+  localparam int BEAT_CHUNKS = (CH_TDATA_W + 63) / 64;
+
   function automatic logic [CH_TDATA_W-1:0] channel_beat(input int set_id, input int tone);
-    logic [447:0] bits;
-    for (int chunk = 0; chunk < 7; chunk++) begin
+    logic [BEAT_CHUNKS*64-1:0] bits;
+    for (int chunk = 0; chunk < BEAT_CHUNKS; chunk++) begin
       bits[chunk*64+:64] = mix({32'(set_id), 20'(tone), 12'(chunk)});
     end
     bits[15:0]  = 16'(set_id);
@@ -1445,6 +1447,12 @@ module chstore_env
     // the record pair fits the macro tiling
     if (STORE_WORD_W <= STORE_MACROS_PER_BANK * MACRO_WIDTH) pass();
     else fail("record pair wider than the macro tiling");
+
+    // record width and macros a bank as the specification gives them for four and eight chains
+    if (N_RX == 4 || N_RX == 8) begin
+      if (REC_W == (N_RX == 8 ? 1320 : 792) && STORE_MACROS_PER_BANK == (N_RX == 8 ? 68 : 41)) pass();
+      else fail($sformatf("%0d chains: record of %0d bits in %0d macros a bank", N_RX, REC_W, STORE_MACROS_PER_BANK));
+    end
 
     // tones before any channel set
     symbol_queue.push_back(symbol(1, 0, 0));
