@@ -2,7 +2,7 @@ import numpy as np
 
 from dv.model import llr as llr_unit
 from dv.model import rotate, search
-from dv.model.pkg import BITS_IM, BITS_RE, K_BEST, LANE_LLR, N_STREAM
+from dv.model.pkg import BITS_IM, BITS_RE, K_BEST, LANE_LLR, N_RX, N_STREAM
 
 CHUNK = 4096
 
@@ -13,7 +13,7 @@ class ToneJob:
     def __init__(self, records, y, phase, slope, tone, modulation, streams, gain, clip, lane_valid, no_channel=None):
         count = len(records)
         self.records = records
-        self.y = np.asarray(y, dtype=np.int64).reshape(count, N_STREAM, 2)
+        self.y = np.asarray(y, dtype=np.int64).reshape(count, N_RX, 2)
         self.phase = np.broadcast_to(np.asarray(phase, dtype=np.int64), (count,))
         self.slope = np.broadcast_to(np.asarray(slope, dtype=np.int64), (count,))
         self.tone = np.broadcast_to(np.asarray(tone, dtype=np.int64), (count,))

@@ -25,7 +25,7 @@ def rotation_index(phase, slope, tone):
 
 
 def derotate(y, phase, slope, tone):
-    """y: (T, 4, 2) samples in LSB. Returns y' in LSB/16 and a saturation flag per tone."""
+    """y: (T, N_RX, 2) samples in LSB. Returns y' in LSB/16 and a saturation flag per tone."""
     y = np.asarray(y, dtype=np.int64)
     angle = rotation_index(phase, slope, tone)
     c = ROT_COS[angle][:, None]
@@ -38,7 +38,7 @@ def derotate(y, phase, slope, tone):
 
 
 def compute_z(qh, y_rot):
-    """qh: (T, 4, 4, 2) Q1.14, y_rot: (T, 4, 2) in LSB/16. Returns z (T, 4, 2) in LSB/256 and a flag."""
+    """qh: (T, N_STREAM, N_RX, 2) Q1.14, y_rot: (T, N_RX, 2) in LSB/16. Returns z (T, N_STREAM, 2) in LSB/256 and a flag."""
     q_re, q_im = qh[..., 0], qh[..., 1]
     y_re, y_im = y_rot[:, None, :, 0], y_rot[:, None, :, 1]
     acc_re = (q_re * y_re - q_im * y_im).sum(axis=2)

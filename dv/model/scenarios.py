@@ -103,9 +103,10 @@ def register_checks(scenario):
 
 
 def clean_channel(rng, gain=1100.0, tones=N_TONE):
-    """One coefficient per row and column with a random phase, so noise-free decoding is exact at every size."""
+    """One coefficient per row with a random phase, the rows shared evenly among the columns, so noise-free
+    decoding is exact at every size."""
     h = np.zeros((tones, N_RX, N_STREAM), dtype=complex)
-    order = np.argsort(rng.random((tones, N_RX)), axis=1)
+    order = np.argsort(rng.random((tones, N_RX)), axis=1) % N_STREAM
     phase = np.exp(2j * np.pi * rng.random((tones, N_RX)))
     h[np.arange(tones)[:, None], np.arange(N_RX)[None, :], order] = gain * phase
     return to_ints(h)
@@ -254,6 +255,47 @@ def identical_columns(seed):
     register_checks(scenario)
     return scenario
 
+
+
+def full_scale_channel(rng, tones=N_TONE):
+    """Two equal columns with every coefficient at -2048 - 2048j, the others at random full-scale corners.
+    The pair moves from tone to tone, so that each sorted position sees it."""
+    h = np.where(rng.random((tones, N_RX, N_STREAM, 2)) < 0.5, -2048, 2047)
+    pairs = [(0, 1), (2, 3), (1, 3), (0, 2)] if N_STREAM == 4 else [(0, 1)]
+    for tone in range(tones):
+        first, second = pairs[tone % len(pairs)]
+        h[tone, :, first] = h[tone, :, second] = -2048
+    return h
+
+
+def full_scale_columns(seed):
+    rng = np.random.default_rng(seed)
+    entries = [
+        hm.ru_entry(0, True, False, N_STREAM, (1, 2, 3, 4), (1, 1, 1, 1)),
+        hm.ru_entry(tones_of(2048), True, True, N_STREAM, (1, 2, 3, 4), (2, 2, 2, 2)),
+    ]
+
+    # gain 0 leaves LLR magnitudes of 1 and the clip value, because any other gain saturates the LLRs of
+    # a full-scale channel at the smallest noise code
+    scenario = new_scenario("full_scale_columns", entries, 0x0000)
+    for nv, gain in ((0, 0x0000), (0xFFFF, 0x0400)):
+        if gain:
+            scenario.write(hm.A_GAIN, gain)
+            scenario.write_ru(entries)
+            scenario.commit()
+        h = full_scale_channel(rng)
+        scenario.channel(hm.ChannelBeats.channel_set(h, nv))
+        full_scale = np.where(rng.random((N_TONE, N_RX, 2)) < 0.5, -2048, 2047)
+        scenario.data(hm.DataBeats.symbol(full_scale, SKIPPED, mark=True, ppdu=True))
+        scenario.data(hm.DataBeats.symbol(rng.integers(-2048, 2048, size=(N_TONE, N_RX, 2)), SKIPPED))
+        scenario.read(hm.A_IRQ_STATUS)
+        scenario.read(hm.A_COUNT + 4 * hm.C_SATURATIONS)
+    scenario.drain()
+    register_checks(scenario)
+    model = scenario.model
+    if model.irq_status >> hm.IRQ_SATURATION & 1 or model.counters[hm.C_SATURATIONS] or model.last_counters[hm.C_SATURATIONS]:
+        raise hm.ModelError("full_scale_columns: the model saturates, so the scenario no longer shows an empty overflow flag")
+    return scenario
 
 def min_noise(seed):
     rng = np.random.default_rng(seed)
@@ -1327,6 +1369,7 @@ SCENARIOS = {
     "far_point": far_point,
     "ru_switch": ru_switch,
     "identical_columns": identical_columns,
+    "full_scale_columns": full_scale_columns,
     "min_noise": min_noise,
     "midamble_swap_frozen": midamble_swap_frozen,
     "commit_midamble": commit_midamble,

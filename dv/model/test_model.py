@@ -1,3 +1,4 @@
+import re
 import sys
 import tempfile
 import time
@@ -33,10 +34,10 @@ def random_channels(rng, count, low=20.0, high=600.0):
 
 
 def clean_channel(rng, count, gain=1100.0):
-    """One nonzero coefficient per row and column, with a random phase: noise-free decoding is exact."""
+    """One nonzero coefficient per row, every column alike, with a random phase: noise-free decoding is exact."""
     h = np.zeros((count, N_RX, N_STREAM), dtype=complex)
     for t in range(count):
-        order = rng.permutation(N_STREAM)
+        order = rng.permutation(N_RX) % N_STREAM
         h[t, np.arange(N_RX), order] = gain * np.exp(2j * np.pi * rng.random(N_RX))
     return scenarios.to_ints(h)
 
@@ -57,9 +58,18 @@ def package_tables_match():
         "LATENCY", "CH_TDATA_W", "DATA_TDATA_W", "DATA_TUSER_W", "LLR_TDATA_W", "LLR_TKEEP_W", "LLR_TUSER_W",
         "LU_SYMBOL", "LU_USER", "LU_LANE_VALID", "LU_RU_IDX", "LU_PPDU", "LU_NO_CHANNEL", "DU_PHASE", "DU_SLOPE",
         "Z_W", "REFF_W", "B_W", "PD_W", "D_FRAC", "SYM_W", "LLR_SCALE_BIAS", "INVR_EXP_W", "GAIN_W", "CLIP_W",
+        "N_RX", "N_STREAM", "K_BEST", "N_TONE", "R_W",
     ):
         assert pkg.eval_package_int(params, name) == getattr(pkg, name), name
     assert pkg.eval_package_int(params, "SQR_DEPTH") == qr.SQR_DEPTH
+    assert -(-2 * REC_W // 39) * -(-N_TONE // 2 // 2048) <= pkg.eval_package_int(params, "STORE_MACRO_BUDGET")
+
+    # the chain code, a nested conditional on N_RX
+    text = pkg._select_build((pkg.repo_root() / "rtl" / "hsd_pkg.sv").read_text())
+    expression = re.search(r"CHAINS_CODE\s*=\s*([^;]+);", text).group(1)
+    cases = {int(count): int(code) for count, code in re.findall(r"N_RX\s*==\s*(\d+)\s*\?\s*\d+'d(\d+)", expression)}
+    default = int(re.search(r":\s*\d+'d(\d+)\s*$", expression.strip()).group(1))
+    assert cases.get(N_RX, default) == pkg.CHAINS_CODE == {2: 2, 4: 0, 8: 1}[N_RX], (expression, pkg.CHAINS_CODE)
 
 
 @test
@@ -218,7 +228,8 @@ def record_pack_roundtrip():
 @test
 def derotation_cases():
     rng = np.random.default_rng(5)
-    y = rng.integers(-2048, 2048, size=(64, 4, 2))
+    y = rng.integers(-2048, 2048, size=(64, N_RX, 2))
+    y[0] = -2048
     out, flag = rotate.derotate(y, 0, 0, np.arange(64))
     assert np.array_equal(out, 16 * y) and not flag.any()
     out, _ = rotate.derotate(y, 0x4000, 0, np.arange(64))
@@ -239,10 +250,22 @@ def derotation_cases():
 def z_and_scaling():
     rng = np.random.default_rng(6)
     records = Records.empty(32)
-    records.qh[:, np.arange(N_STREAM), np.arange(N_RX), 0] = 16384
+    records.qh[:, np.arange(N_STREAM), np.arange(N_STREAM), 0] = 16384
     y = rng.integers(-30000, 30000, size=(32, N_RX, 2))
     z, flag = rotate.compute_z(records.qh, y)
-    assert np.array_equal(z, 16 * y) and not flag.any()
+    assert np.array_equal(z, 16 * y[:, :N_STREAM]) and not flag.any()
+    # exact sums over every chain, then one rounding
+    qh = rng.integers(-32768, 32768, size=(32, N_STREAM, N_RX, 2))
+    y_rot = rng.integers(-(1 << 15), 1 << 15, size=(32, N_RX, 2))
+    z, _ = rotate.compute_z(qh, y_rot)
+    for tone in range(4):
+        for i in range(N_STREAM):
+            terms = [complex(*qh[tone, i, k]) * complex(*y_rot[tone, k]) for k in range(N_RX)]
+            real = sum(int(qh[tone, i, k, 0]) * int(y_rot[tone, k, 0]) - int(qh[tone, i, k, 1]) * int(y_rot[tone, k, 1]) for k in range(N_RX))
+            imag = sum(int(qh[tone, i, k, 0]) * int(y_rot[tone, k, 1]) + int(qh[tone, i, k, 1]) * int(y_rot[tone, k, 0]) for k in range(N_RX))
+            assert abs(sum(terms) - complex(real, imag)) < 1
+            assert z[tone, i].tolist() == [pkg.sat(pkg.rnd(real, 10), pkg.Z_W), pkg.sat(pkg.rnd(imag, 10), pkg.Z_W)]
+
     records.qh[:, :, :, :] = 32767
     big, flag = rotate.compute_z(records.qh, np.full((32, N_RX, 2), 46000 * 4 // N_RX))
     assert flag.all() and (np.abs(big) <= 1 << 23).all() and (big[..., 1] == (1 << 23) - 1).all()
@@ -605,7 +628,8 @@ def entries_beyond_the_build_saturate():
 def registers_and_errors():
     block = hm.Block()
     assert block.read(hm.A_ID) == (0x48534401, False)
-    assert block.read(hm.A_LATENCY) == (pkg.LATENCY, False)
+    assert block.read(hm.A_LATENCY) == (pkg.LATENCY | pkg.CHAINS_CODE << 16, False)
+    assert (pkg.LATENCY == 322 or pkg.REDUCED_BUILD) and pkg.CHAINS_CODE == {2: 2, 4: 0, 8: 1}[N_RX]
     assert block.read(hm.A_GAIN) == (0x400, False) and block.read(hm.A_CLIP) == (0x7F, False)
     assert block.read(hm.A_STATUS) == (0, False)
     for address in (0x018, 0x02C, 0x124, 0x164, 0x7FC):
@@ -846,8 +870,41 @@ def vector_files_roundtrip():
         data = (path / "data_beats.hex").read_text().split("\n")[0].split()
         assert int(data[0], 16) == 0x1234 << 4 | (0x10000 - 5) << 20 | 0b1110
         ch = (path / "ch_beats.hex").read_text().split("\n")[0].split()
-        assert ch[0] == "1" and len(ch[2]) == (28 if pkg.REDUCED_BUILD else 100)
+        assert ch[0] == "1" and len(ch[2]) == {2: 28, 4: 100, 8: 196}[N_RX]
+        assert len(data[2]) == {2: 12, 4: 24, 8: 48}[N_RX]
         assert (path / "apb.txt").read_text().split("\n")[-2] == "end"
+
+
+@test
+def beat_layouts():
+    # channel beat: H[r][c] at bits 24 (N_STREAM r + c), real part low, noise code on top; data beat: sample r at 24 r
+    assert (pkg.CH_TDATA_W, pkg.DATA_TDATA_W) == {2: (112, 48), 4: (400, 96), 8: (784, 192)}[N_RX]
+    h = np.zeros((1, N_RX, N_STREAM, 2), dtype=np.int64)
+    h[0, N_RX - 1, N_STREAM - 1] = [-2048, 1]
+    h[0, 1, 0] = [5, -1]
+    beats = hm.ChannelBeats(h, 0xBEEF, True, True)
+    value = beats.tdata(0)
+    assert value >> pkg.CH_TDATA_W == 0 and value >> (pkg.CH_TDATA_W - 16) == 0xBEEF
+    assert value & ((1 << (pkg.CH_TDATA_W - 16)) - 1) == 0x001800 << 24 * (N_RX * N_STREAM - 1) | 0xFFF005 << 24 * N_STREAM
+    y = np.zeros((1, N_RX, 2), dtype=np.int64)
+    y[0, N_RX - 1] = [-1, -2048]
+    y[0, 0] = [7, 0]
+    value = hm.DataBeats.symbol(y).tdata(0)
+    assert value == 0x800FFF << 24 * (N_RX - 1) | 7 and value >> pkg.DATA_TDATA_W == 0
+
+
+@test
+def full_scale_columns_keep_the_flag_low():
+    scenario = scenarios.full_scale_columns(1)
+    model = scenario.model
+    assert not model.irq_status >> hm.IRQ_SATURATION & 1 and model.counters[hm.C_SATURATIONS] == 0
+    assert model.last_counters[hm.C_SATURATIONS] == 0 and model.last_counters[hm.C_SETS] == 1
+    channels = [beats.h for beats in scenario.channel_beats]
+    assert all(((h == -2048).all(axis=(1, 3)).sum(axis=1) >= 2).all() for h in channels)
+    reads = [line for line in scenario.commands if line.startswith("read 00c") or line.startswith("read 11c")]
+    assert len(reads) >= 4 and all(line.split()[2] == "00000000" for line in reads)
+    out = scenario.outputs()
+    assert len(out) == 4 * N_TONE and not out.no_channel.any()
 
 
 @test
@@ -1051,6 +1108,8 @@ def control_scenarios():
     assert "write 828 11223344 7 1" in lines and f"read 828 {low:08x} ffffffff 0 0" in lines
     assert f"read 82c {high:08x} ffffffff 0 0" in lines and f"read ffc {last:08x} ffffffff 0 0" in lines
     assert "read 004 00000001 ffffffff 0 0" in lines and lines[-1].startswith("irq")
+    latency = pkg.LATENCY | pkg.CHAINS_CODE << 16
+    assert f"read 014 {latency:08x} ffffffff 0 0" in lines and "write 014 00000000 f 0" in lines
     scenario = scenarios.framing(1)
     model = scenario.model
     tones = 3 * N_TONE + scenarios.CUT_TONES + scenarios.EARLY_TONES
