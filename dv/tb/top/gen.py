@@ -6,7 +6,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
-from dv.model.pkg import DU_START, N_TONE, REDUCED_BUILD  # noqa: E402
+from dv.model.pkg import DU_START, N_TONE, REDUCED_BUILD, RX8_BUILD  # noqa: E402
 
 # cycles between a stream command and the next register access, so that the access sees the stream's
 # events; after a channel set this covers the QR depth as well
@@ -53,6 +53,7 @@ SCENARIOS = {
     "far_point": [Phase("far_point")],
     "ru_switch": [Phase("ru_switch", ready="random", data_gap=1)],
     "identical_columns": [Phase("identical_columns")],
+    "full_scale_columns": [Phase("full_scale_columns", regcheck=True)],
     "min_noise": [Phase("min_noise", ready="boundary")],
     "midamble_swap_frozen": [
         Phase("midamble_swap_frozen", ready="boundary"),
@@ -76,6 +77,8 @@ SCENARIOS = {
     "random_mix_reduced": [Phase("random_mix", ready="single", data_gap=1, ch_gap=1, seed=44),
                            Phase("random_mix", ready="long", seed=44)],
     "random_mix_soak": [Phase("random_mix")],
+    "random_mix_rx8": [Phase("random_mix", ready="boundary", data_gap=2, ch_gap=1, seed=15),
+                       Phase("random_mix", ready="single", data_gap=1, seed=15)],
 }
 
 # scenarios run by each test folder that shares this testbench
@@ -86,12 +89,20 @@ GROUPS = {
     "soak": ["random_mix_soak"],
 }
 
-# groups whose vectors come from the model at the reduced build sizes
+# groups whose vectors come from the model at the reduced or the 8-chain build sizes
 REDUCED_GROUPS = {"top_reduced"}
+RX8_GROUPS = {"top_rx8"}
 GROUPS["top"] = [name for name in SCENARIOS if not any(name in names for names in GROUPS.values())]
+GROUPS["top"].remove("random_mix_rx8")
+
+# the corner cases and the acceptance runs again at eight chains, kept short enough for CI
+GROUPS["top_rx8"] = [
+    "qpsk_ppdu", "backpressure", "qam4096", "far_point", "ru_switch", "full_scale_columns", "min_noise",
+    "midamble_swap_frozen", "reset", "registers", "random_mix_rx8",
+]
 
 # groups checked under registered port readiness, whose TREADYs depend on no input of the same cycle
-REGISTERED_GROUPS = {"top", "top_walk", "top_ingress", "top_reduced"}
+REGISTERED_GROUPS = {"top", "top_walk", "top_ingress", "top_reduced", "top_rx8"}
 
 
 class Translation:
@@ -255,6 +266,9 @@ def main(argv=None):
 
     if args.group in REDUCED_GROUPS and not REDUCED_BUILD:
         print(f"group {args.group} needs HSD_REDUCED_BUILD=1 in the environment")
+        return 2
+    if args.group in RX8_GROUPS and not RX8_BUILD:
+        print(f"group {args.group} needs HSD_RX8_BUILD=1 in the environment")
         return 2
 
     names = GROUPS[args.group] if args.scenario == "all" else args.scenario.split(",")

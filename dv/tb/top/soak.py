@@ -11,7 +11,8 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
-BINARIES = {"full": "build/test/top/verilator/Vtb", "reduced": "build/test/top_reduced/verilator/Vtb"}
+BINARIES = {"full": "build/test/top/verilator/Vtb", "reduced": "build/test/top_reduced/verilator/Vtb",
+            "rx8": "build/test/top_rx8/verilator/Vtb"}
 
 # output ready pattern, data gap and channel gap of a phase
 SETTINGS = [
@@ -47,6 +48,8 @@ def run_seed(args, seed):
     env = dict(os.environ)
     if args.build == "reduced":
         env["HSD_REDUCED_BUILD"] = "1"
+    if args.build == "rx8":
+        env["HSD_RX8_BUILD"] = "1"
     start = time.time()
     generated = subprocess.run([sys.executable, "dv/tb/top/gen.py", "--group", "soak", "--seed", str(seed),
                                 "--out", str(folder)], cwd=ROOT, env=env, capture_output=True, text=True)

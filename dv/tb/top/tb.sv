@@ -521,7 +521,7 @@ module tb;
     bit completed;
     longint unsigned started;
     started = cycle;
-    apb_access(0, REG_LATENCY, '0, '0, 0, 32'(LATENCY), '1, "LATENCY", value, completed);
+    apb_access(0, REG_LATENCY, '0, '0, 0, 32'(LATENCY) | 32'(CHAINS_CODE) << 16, '1, "LATENCY", value, completed);
     if (abort || !completed) return;
     if (phase.overlap)
       check(cycle == release_cycle + 2, $sformatf(
@@ -530,11 +530,11 @@ module tb;
             cycle - release_cycle,
             2
             ));
-    check(value <= LATENCY_MAX, $sformatf("LATENCY register %0d exceeds %0d", value, LATENCY_MAX));
-    if (scoreboard.meter.latency < 0) scoreboard.meter.latency = int'(value);
+    check(value[15:0] <= LATENCY_MAX, $sformatf("LATENCY register %0d exceeds %0d", value[15:0], LATENCY_MAX));
+    if (scoreboard.meter.latency < 0) scoreboard.meter.latency = int'(value[15:0]);
     else
-      check(int'(value) == scoreboard.meter.latency, $sformatf(
-            "LATENCY register read %0d, earlier %0d", value, scoreboard.meter.latency));
+      check(int'(value[15:0]) == scoreboard.meter.latency, $sformatf(
+            "LATENCY register read %0d, earlier %0d", value[15:0], scoreboard.meter.latency));
   endtask
 
   // reset values and field widths, written back to the reset values afterwards

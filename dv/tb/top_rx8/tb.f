@@ -1,0 +1,2 @@
++define+HSD_RX8_BUILD
+-f dv/tb/top/tb.f
