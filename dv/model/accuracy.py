@@ -11,7 +11,7 @@ import numpy as np
 
 from dv.model import detect, float_ref, qr
 from dv.model import hsd_model as hm
-from dv.model.pkg import LATENCY, N_TONE
+from dv.model.pkg import LATENCY, N_RX, N_TONE
 from dv.model.vectors import Scenario, unpack_llr
 
 SCALE = 256.0
@@ -25,14 +25,15 @@ class Trial:
         rng = np.random.default_rng(seed)
         self.modulation = modulation
         self.tones = tones
-        hc = (rng.standard_normal((tones, 4, 4)) + 1j * rng.standard_normal((tones, 4, 4))) * SCALE / np.sqrt(2)
+        shape = (tones, N_RX, STREAMS)
+        hc = (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) * SCALE / np.sqrt(2)
         self.h = np.clip(np.round(np.stack([hc.real, hc.imag], axis=-1)), -2048, 2047).astype(np.int64)
         self.hc = self.h[..., 0] + 1j * self.h[..., 1]
         points, labels = float_ref.stream_points(modulation)
         index = rng.integers(0, len(points), size=(tones, STREAMS))
         self.x = points[index]
         self.bits = labels[index]
-        self.noise = (rng.standard_normal((tones, 4)) + 1j * rng.standard_normal((tones, 4))) / np.sqrt(2)
+        self.noise = (rng.standard_normal((tones, N_RX)) + 1j * rng.standard_normal((tones, N_RX))) / np.sqrt(2)
         self.clean = np.einsum("trc,tc->tr", self.hc, self.x)
 
     def at(self, snr_db):
@@ -94,6 +95,12 @@ def find_snr(trial, detector, target=1e-3, low=10.0, high=40.0, steps=7, log=pri
 
 CASES = {"qam16": hm.MOD_QAM16, "qam64": hm.MOD_QAM64, "qam1k": hm.MOD_QAM1K}
 BER_LIMIT_16QAM = 1.6e-3
+
+# SNR brackets of the search in dB, lower at eight chains for the receive diversity
+SEARCH_RANGES = {
+    4: {"qam16": (12.0, 30.0), "qam64": (18.0, 40.0), "qam1k": (26.0, 50.0)},
+    8: {"qam16": (0.0, 20.0), "qam64": (6.0, 28.0), "qam1k": (14.0, 38.0)},
+}
 KBEST_MARGIN = 1.1
 
 
@@ -109,8 +116,8 @@ def write_vectors(trial, snr_db, folder, name):
     scenario.read(hm.A_LATENCY)
     for number in range(symbols):
         part = slice(number * N_TONE, (number + 1) * N_TONE)
-        h = np.zeros((N_TONE, 4, 4, 2), dtype=np.int64)
-        y = np.zeros((N_TONE, 4, 2), dtype=np.int64)
+        h = np.zeros((N_TONE, N_RX, STREAMS, 2), dtype=np.int64)
+        y = np.zeros((N_TONE, N_RX, 2), dtype=np.int64)
         used = trial.h[part].shape[0]
         h[:used], y[:used] = trial.h[part], y_int[part]
         scenario.channel(hm.ChannelBeats.channel_set(h, nv[0]))
@@ -179,13 +186,13 @@ def within_rule(name, measured, reference):
 
 def search(name, trial, args):
     """Operating SNR of a case and the reference BER there."""
+    low, high = SEARCH_RANGES[N_RX][name]
     if name == "qam16":
         print(f"{name}: SNR search with exhaustive max-log, {trial.tones} tones")
-        snr = args.snr if args.snr is not None else find_snr(trial, exhaustive_llr, low=12.0, high=30.0)
+        snr = args.snr if args.snr is not None else find_snr(trial, exhaustive_llr, low=low, high=high)
         reference = ber(trial, snr, exhaustive_llr)
         return snr, reference, ber(trial, snr, kbest_llr)
     print(f"{name}: SNR search with float K-best (K = 16), {trial.tones} tones")
-    low, high = (18.0, 40.0) if name == "qam64" else (26.0, 50.0)
     snr = args.snr if args.snr is not None else find_snr(trial, kbest_llr, low=low, high=high)
     reference = ber(trial, snr, kbest_llr)
     return snr, reference, reference

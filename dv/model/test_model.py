@@ -10,7 +10,7 @@ if __package__ in (None, ""):
 
 import numpy as np
 
-from dv.model import detect, float_ref, llr, pkg, qr, rotate, scenarios, search, vectors
+from dv.model import accuracy, detect, float_ref, llr, pkg, qr, rotate, scenarios, search, vectors
 from dv.model import hsd_model as hm
 from dv.model.record import REC_W, Records
 
@@ -568,14 +568,30 @@ def exhaustive_reference_matches_brute_force():
     rng = np.random.default_rng(14)
     for modulation, streams in ((0, 4), (1, 4), (2, 3), (2, 4), (3, 2), (1, 1)):
         count = 60
-        h = (rng.standard_normal((count, 4, 4)) + 1j * rng.standard_normal((count, 4, 4))) * 200
+        rows = max(N_RX, 4)
+        h = (rng.standard_normal((count, rows, 4)) + 1j * rng.standard_normal((count, rows, 4))) * 200
         points, _ = float_ref.stream_points(modulation)
         x = points[rng.integers(0, len(points), size=(count, streams))]
-        y = np.einsum("trc,tc->tr", h[:, :, :streams], x) + (rng.standard_normal((count, 4)) + 1j * rng.standard_normal((count, 4))) * 50
+        y = np.einsum("trc,tc->tr", h[:, :, :streams], x) + (rng.standard_normal((count, rows)) + 1j * rng.standard_normal((count, rows))) * 50
         nv = np.full(count, 150)
         fast = float_ref.exhaustive_maxlog(h, y, nv, modulation, streams)
         direct = float_ref.exhaustive_direct(h, y, nv, modulation, streams)
         assert np.abs(fast - direct).max() < 1e-6 * max(1.0, np.abs(direct).max())
+
+
+
+@test
+def accuracy_trial_at_the_build():
+    # the accuracy run's channel size follows the build, and its three detectors agree at high SNR
+    if pkg.REDUCED_BUILD:
+        return
+    trial = accuracy.Trial(hm.MOD_QAM16, 200, 5)
+    assert trial.h.shape == (200, N_RX, 4, 2) and trial.noise.shape == (200, N_RX)
+    snr = accuracy.SEARCH_RANGES[N_RX]["qam16"][1]
+    for detector in (accuracy.model_llr, accuracy.exhaustive_llr, accuracy.kbest_llr):
+        assert accuracy.ber(trial, snr, detector) < 1e-3, (detector.__name__, snr)
+    low = accuracy.SEARCH_RANGES[N_RX]["qam16"][0]
+    assert accuracy.ber(trial, low, accuracy.exhaustive_llr) > 1e-3
 
 
 # block
