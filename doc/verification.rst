@@ -22,8 +22,11 @@ Without ``--scenario`` every scenario of the test folder's group is written
 ``dv/tb/top_ingress`` run the same testbench on their own groups, so that
 ``make test`` reports them apart. ``dv/tb/top_reduced`` compiles it on the
 reduced build (``+define+HSD_REDUCED_BUILD``) with vectors that the model
-writes at the reduced sizes (``HSD_REDUCED_BUILD=1`` in the environment). The
-model's self-tests run at both sizes (``model`` and ``model_reduced``), and
+writes at the reduced sizes (``HSD_REDUCED_BUILD=1`` in the environment).
+``dv/tb/top_rx8`` compiles it on the 8-chain build
+(``+define+HSD_RX8_BUILD``) with vectors written at eight receive chains
+(``HSD_RX8_BUILD=1``). The model's self-tests run at all three sizes
+(``model``, ``model_reduced`` and ``model_rx8``), and
 ``dv/tb/regs_reduced`` runs the register testbench on the reduced build,
 where the RU table drops and saturates the fields that the build does not
 hold. The
@@ -36,7 +39,7 @@ of every phase.
 
 ``dv/tb/top/soak.py`` runs ``random_mix`` on many seeds (group ``soak``,
 which no test folder runs) against a built
-testbench (``--build full`` or ``reduced``, ``--first``, ``--count`` or
+testbench (``--build full``, ``reduced`` or ``rx8``, ``--first``, ``--count`` or
 ``--minutes``, two runs at a time). Each seed gets two phases with stall
 settings drawn from the seed, in a quarter of the seeds a reset in
 mid-traffic before them, and ``+stall_seed`` set to the seed. One line per
@@ -174,7 +177,7 @@ Test plan
      - what it checks
      - covers
    * - qpsk_ppdu
-     - A 4x4 QPSK PPDU of four symbols after one channel set, with an RU
+     - A QPSK PPDU with four streams, of four symbols after one channel set, with an RU
        table and a commit before the PPDU start, derotation phase and slope
        on every symbol, skipped tones and the counters after the drain. The
        output is never stalled. Register reset values are checked first.
@@ -214,7 +217,9 @@ Test plan
      - Noise-free and noisy PPDUs at 16-QAM and 64-QAM.
      - DR-2, requirement 3 (labels, scaling)
    * - qam4096
-     - A noise-free 4x4 4096-QAM PPDU with the output never stalled.
+     - A noise-free 4096-QAM PPDU with four streams and the output never
+       stalled. Each receive chain carries one stream, and every stream
+       reaches the same number of chains.
      - throughput acceptance at 4096-QAM, DR-2
    * - far_point
      - Received samples at full scale for every constellation, and points
@@ -227,6 +232,19 @@ Test plan
    * - identical_columns
      - Channels with two identical columns and zero columns.
      - corner case identical columns
+   * - full_scale_columns
+     - Two channel sets in which two columns are identical with every
+       coefficient at -2048 - 2048j, and every other coefficient at a
+       full-scale corner. The identical pair moves between the sorted
+       positions from tone to tone. The first set has noise code 0 and gain
+       0, the second noise code 65,535 and the reset gain, and each is
+       detected on a symbol of full-scale samples and a symbol of random
+       samples. IRQ_STATUS and the saturation counter are read after each
+       set and must stay 0, as must every counter and flag that the model
+       predicts at the end. Gain 0 is used with the smallest noise code
+       because any other gain saturates the LLRs of such a channel.
+     - corner case identical columns at full scale, the widened QR formats
+       of the 8-chain build
    * - min_noise
      - Noise-variance codes 0, 1 and 65,535, each with its own channel set
        and marked symbol.
@@ -369,12 +387,27 @@ Test plan
        counters and RU entries read during traffic and after each drain.
        Run with stalls around the marked beats and with gaps.
      - combinations of the features above on one tone
+   * - random_mix_rx8 (``top_rx8``)
+     - ``random_mix`` on the 8-chain build from seed 15, run with stalls
+       around the marked beats and gaps, and with single-cycle stalls.
+     - the same at eight receive chains
    * - random_mix_reduced (``top_reduced``)
      - ``random_mix`` on the reduced build from seed 44, with up to six
        PPDUs, where the tables also name fields that the build drops or
        saturates. Run with single-cycle stalls and gaps and with long
        stalls.
      - the same at the reduced sizes
+
+The group ``top_rx8`` runs these scenarios of ``top`` again on the 8-chain
+build, with the same phases: ``qpsk_ppdu``, ``backpressure``, ``qam4096``,
+``far_point``, ``ru_switch``, ``full_scale_columns``, ``min_noise``,
+``midamble_swap_frozen``, ``reset``, ``registers`` and ``random_mix_rx8``.
+They hold the corner cases of the requirements, the throughput
+acceptance, resets and the register map. The other scenarios exercise
+framing, tables and timing that do not depend on the chain count and run
+on the 4-chain build only. Every scenario reads the LATENCY register,
+whose CHAINS field (bits 17:16) must read 0 on the 4-chain build, 1 on the
+8-chain build and 2 on the reduced build.
 
 Invariants
 ----------
