@@ -92,14 +92,14 @@ GROUPS = {
 # groups whose vectors come from the model at the reduced or the 8-chain build sizes
 REDUCED_GROUPS = {"top_reduced"}
 RX8_GROUPS = {"top_rx8"}
-GROUPS["top"] = [name for name in SCENARIOS if not any(name in names for names in GROUPS.values())]
-GROUPS["top"].remove("random_mix_rx8")
+RX8_ONLY = ["random_mix_rx8"]
+GROUPS["top"] = [name for name in SCENARIOS if name not in RX8_ONLY and not any(name in names for names in GROUPS.values())]
 
 # the corner cases and the acceptance runs again at eight chains, kept short enough for CI
 GROUPS["top_rx8"] = [
     "qpsk_ppdu", "backpressure", "qam4096", "far_point", "ru_switch", "full_scale_columns", "min_noise",
-    "midamble_swap_frozen", "reset", "registers", "random_mix_rx8",
-]
+    "midamble_swap_frozen", "reset", "registers",
+] + RX8_ONLY
 
 # groups checked under registered port readiness, whose TREADYs depend on no input of the same cycle
 REGISTERED_GROUPS = {"top", "top_walk", "top_ingress", "top_reduced", "top_rx8"}
