@@ -1,3 +1,4 @@
+import re
 import sys
 import tempfile
 import time
@@ -9,7 +10,7 @@ if __package__ in (None, ""):
 
 import numpy as np
 
-from dv.model import detect, float_ref, llr, pkg, qr, rotate, scenarios, search, vectors
+from dv.model import accuracy, detect, float_ref, llr, pkg, qr, rotate, scenarios, search, vectors
 from dv.model import hsd_model as hm
 from dv.model.record import REC_W, Records
 
@@ -33,10 +34,10 @@ def random_channels(rng, count, low=20.0, high=600.0):
 
 
 def clean_channel(rng, count, gain=1100.0):
-    """One nonzero coefficient per row and column, with a random phase: noise-free decoding is exact."""
+    """One nonzero coefficient per row, every column alike, with a random phase: noise-free decoding is exact."""
     h = np.zeros((count, N_RX, N_STREAM), dtype=complex)
     for t in range(count):
-        order = rng.permutation(N_STREAM)
+        order = rng.permutation(N_RX) % N_STREAM
         h[t, np.arange(N_RX), order] = gain * np.exp(2j * np.pi * rng.random(N_RX))
     return scenarios.to_ints(h)
 
@@ -57,9 +58,18 @@ def package_tables_match():
         "LATENCY", "CH_TDATA_W", "DATA_TDATA_W", "DATA_TUSER_W", "LLR_TDATA_W", "LLR_TKEEP_W", "LLR_TUSER_W",
         "LU_SYMBOL", "LU_USER", "LU_LANE_VALID", "LU_RU_IDX", "LU_PPDU", "LU_NO_CHANNEL", "DU_PHASE", "DU_SLOPE",
         "Z_W", "REFF_W", "B_W", "PD_W", "D_FRAC", "SYM_W", "LLR_SCALE_BIAS", "INVR_EXP_W", "GAIN_W", "CLIP_W",
+        "N_RX", "N_STREAM", "K_BEST", "N_TONE", "R_W",
     ):
         assert pkg.eval_package_int(params, name) == getattr(pkg, name), name
     assert pkg.eval_package_int(params, "SQR_DEPTH") == qr.SQR_DEPTH
+    assert -(-2 * REC_W // 39) * -(-N_TONE // 2 // 2048) <= pkg.eval_package_int(params, "STORE_MACRO_BUDGET")
+
+    # the chain code, a nested conditional on N_RX
+    text = pkg._select_build((pkg.repo_root() / "rtl" / "hsd_pkg.sv").read_text())
+    expression = re.search(r"CHAINS_CODE\s*=\s*([^;]+);", text).group(1)
+    cases = {int(count): int(code) for count, code in re.findall(r"N_RX\s*==\s*(\d+)\s*\?\s*\d+'d(\d+)", expression)}
+    default = int(re.search(r":\s*\d+'d(\d+)\s*$", expression.strip()).group(1))
+    assert cases.get(N_RX, default) == pkg.CHAINS_CODE == {2: 2, 4: 0, 8: 1}[N_RX], (expression, pkg.CHAINS_CODE)
 
 
 @test
@@ -128,7 +138,7 @@ def qr_against_numpy():
     channels = []
     while len(channels) < 1000:
         hc = rng.standard_normal((N_RX, N_STREAM)) + 1j * rng.standard_normal((N_RX, N_STREAM))
-        u, _, vh = np.linalg.svd(hc)
+        u, _, vh = np.linalg.svd(hc, full_matrices=False)
         singular = np.geomspace(1, 1 / 10 ** rng.uniform(0, 2), N_STREAM)
         hc = u @ np.diag(singular) @ vh
         channels.append(hc / np.abs(np.concatenate([hc.real, hc.imag])).max() * rng.uniform(200, 2047))
@@ -158,23 +168,68 @@ def qr_noise_recip():
 
 
 @test
+def qr_identical_columns_at_full_scale():
+    # every coefficient -2048 - 2048j, and two equal columns among full-scale ones of other phases
+    nv = np.array([0, 1, 2, 16, 1000, 0xFFFF])
+    h = np.full((len(nv), N_RX, N_STREAM, 2), -2048, dtype=np.int64)
+    mixed = h.copy()
+    for column in range(2, N_STREAM):
+        mixed[:, :, column] = [[2047, -2048], [-2048, 2047]][column % 2]
+    mixed[:, ::2, 1] = mixed[:, ::2, 0] = [2047, 2047]
+    for channel in (h, mixed):
+        records, overflow = qr.qr(channel, nv)
+        scalar, scalar_overflow = qr.qr_tones(channel, nv)
+        assert records.equal(scalar) and not overflow.any() and not scalar_overflow.any()
+        assert (np.abs(records.r_off) < 1 << (pkg.R_W - 1)).all() and (records.r_diag < 1 << pkg.R_W).all()
+        values = [records.pack(t) for t in range(len(nv))]
+        assert all(v < 1 << REC_W for v in values) and Records.unpack(values).equal(records)
+    # R against NumPy on the same column order
+    r_db, _ = float_ref.qr_error_db(records, mixed, nv)
+    assert r_db.max() < -50, r_db.max()
+
+
+@test
+def rotation_tree_shape():
+    steps = [len(qr.tree_nodes(step)) for step in range(1, qr.TREE_STEPS + 1)]
+    assert steps == {2: [1], 4: [2, 1], 8: [4, 2, 1]}[N_RX]
+    assert qr.SQR_DEPTH == {2: 118, 4: 118, 8: 130}[N_RX]
+    assert (qr.ELEMENT_W, qr.NORM_W, pkg.R_W) == ((19, 35, 17) if N_RX == 8 else (18, 34, 16))
+    # the largest legal column norm fits its format
+    assert 256 * N_RX * 2 * 2048**2 + 4096 * 0xFFFF < 1 << qr.NORM_W
+
+
+@test
 def record_pack_roundtrip():
-    # record_t of the package: 792 bits shipped, 212 at two chains and two streams
-    assert REC_W == (212 if pkg.REDUCED_BUILD else 792)
+    # record_t of the package: 792 bits at four chains, 1,320 at eight, 212 at two chains and two streams
+    assert REC_W == {2: 212, 4: 792, 8: 1320}[N_RX]
+    assert -(-2 * REC_W // 39) == {2: 11, 4: 41, 8: 68}[N_RX]
     rng = np.random.default_rng(4)
     records, _ = qr.qr(random_channels(rng, 20), rng.integers(0, 1000, size=20))
     values = [records.pack(t) for t in range(20)]
     assert all(v < 1 << REC_W for v in values)
     assert Records.unpack(values).equal(records)
-    assert values[0] & 0xFFFF == records.r_diag[0, 0]
+    assert values[0] & ((1 << pkg.R_W) - 1) == records.r_diag[0, 0]
     assert values[0] >> (REC_W - 4) == records.inv_noise[0, 1]
+
+    # field positions of the record layout
+    one = Records.empty(1)
+    one.perm[:] = 0
+    one.qh[0, 0, 0, 0] = -1
+    one.r_off[0, 0, 1] = 1
+    one.qh[0, N_STREAM - 1, N_RX - 1, 1] = 1
+    qh_base = N_STREAM * pkg.R_W + pkg.N_OFFDIAG * 2 * pkg.R_W
+    assert qh_base == {2: 64, 4: 256, 8: 272}[N_RX]
+    last = qh_base + 32 * (N_RX * (N_STREAM - 1) + N_RX - 1) + 16
+    value = one.pack(0)
+    assert value == 0xFFFF << qh_base | 1 << (N_STREAM + 1) * pkg.R_W | 1 << last, hex(value)
 
 
 # rotate
 @test
 def derotation_cases():
     rng = np.random.default_rng(5)
-    y = rng.integers(-2048, 2048, size=(64, 4, 2))
+    y = rng.integers(-2048, 2048, size=(64, N_RX, 2))
+    y[0] = -2048
     out, flag = rotate.derotate(y, 0, 0, np.arange(64))
     assert np.array_equal(out, 16 * y) and not flag.any()
     out, _ = rotate.derotate(y, 0x4000, 0, np.arange(64))
@@ -195,10 +250,22 @@ def derotation_cases():
 def z_and_scaling():
     rng = np.random.default_rng(6)
     records = Records.empty(32)
-    records.qh[:, np.arange(N_STREAM), np.arange(N_RX), 0] = 16384
+    records.qh[:, np.arange(N_STREAM), np.arange(N_STREAM), 0] = 16384
     y = rng.integers(-30000, 30000, size=(32, N_RX, 2))
     z, flag = rotate.compute_z(records.qh, y)
-    assert np.array_equal(z, 16 * y) and not flag.any()
+    assert np.array_equal(z, 16 * y[:, :N_STREAM]) and not flag.any()
+    # exact sums over every chain, then one rounding
+    qh = rng.integers(-32768, 32768, size=(32, N_STREAM, N_RX, 2))
+    y_rot = rng.integers(-(1 << 15), 1 << 15, size=(32, N_RX, 2))
+    z, _ = rotate.compute_z(qh, y_rot)
+    for tone in range(4):
+        for i in range(N_STREAM):
+            terms = [complex(*qh[tone, i, k]) * complex(*y_rot[tone, k]) for k in range(N_RX)]
+            real = sum(int(qh[tone, i, k, 0]) * int(y_rot[tone, k, 0]) - int(qh[tone, i, k, 1]) * int(y_rot[tone, k, 1]) for k in range(N_RX))
+            imag = sum(int(qh[tone, i, k, 0]) * int(y_rot[tone, k, 1]) + int(qh[tone, i, k, 1]) * int(y_rot[tone, k, 0]) for k in range(N_RX))
+            assert abs(sum(terms) - complex(real, imag)) < 1
+            assert z[tone, i].tolist() == [pkg.sat(pkg.rnd(real, 10), pkg.Z_W), pkg.sat(pkg.rnd(imag, 10), pkg.Z_W)]
+
     records.qh[:, :, :, :] = 32767
     big, flag = rotate.compute_z(records.qh, np.full((32, N_RX, 2), 46000 * 4 // N_RX))
     assert flag.all() and (np.abs(big) <= 1 << 23).all() and (big[..., 1] == (1 << 23) - 1).all()
@@ -501,14 +568,30 @@ def exhaustive_reference_matches_brute_force():
     rng = np.random.default_rng(14)
     for modulation, streams in ((0, 4), (1, 4), (2, 3), (2, 4), (3, 2), (1, 1)):
         count = 60
-        h = (rng.standard_normal((count, 4, 4)) + 1j * rng.standard_normal((count, 4, 4))) * 200
+        rows = max(N_RX, 4)
+        h = (rng.standard_normal((count, rows, 4)) + 1j * rng.standard_normal((count, rows, 4))) * 200
         points, _ = float_ref.stream_points(modulation)
         x = points[rng.integers(0, len(points), size=(count, streams))]
-        y = np.einsum("trc,tc->tr", h[:, :, :streams], x) + (rng.standard_normal((count, 4)) + 1j * rng.standard_normal((count, 4))) * 50
+        y = np.einsum("trc,tc->tr", h[:, :, :streams], x) + (rng.standard_normal((count, rows)) + 1j * rng.standard_normal((count, rows))) * 50
         nv = np.full(count, 150)
         fast = float_ref.exhaustive_maxlog(h, y, nv, modulation, streams)
         direct = float_ref.exhaustive_direct(h, y, nv, modulation, streams)
         assert np.abs(fast - direct).max() < 1e-6 * max(1.0, np.abs(direct).max())
+
+
+
+@test
+def accuracy_trial_at_the_build():
+    # the accuracy run's channel size follows the build, and its three detectors agree at high SNR
+    if pkg.REDUCED_BUILD:
+        return
+    trial = accuracy.Trial(hm.MOD_QAM16, 200, 5)
+    assert trial.h.shape == (200, N_RX, 4, 2) and trial.noise.shape == (200, N_RX)
+    snr = accuracy.SEARCH_RANGES[N_RX]["qam16"][1]
+    for detector in (accuracy.model_llr, accuracy.exhaustive_llr, accuracy.kbest_llr):
+        assert accuracy.ber(trial, snr, detector) < 1e-3, (detector.__name__, snr)
+    low = accuracy.SEARCH_RANGES[N_RX]["qam16"][0]
+    assert accuracy.ber(trial, low, accuracy.exhaustive_llr) > 1e-3
 
 
 # block
@@ -561,7 +644,8 @@ def entries_beyond_the_build_saturate():
 def registers_and_errors():
     block = hm.Block()
     assert block.read(hm.A_ID) == (0x48534401, False)
-    assert block.read(hm.A_LATENCY) == (pkg.LATENCY, False)
+    assert block.read(hm.A_LATENCY) == (pkg.LATENCY | pkg.CHAINS_CODE << 16, False)
+    assert (pkg.LATENCY == 322 or pkg.REDUCED_BUILD) and pkg.CHAINS_CODE == {2: 2, 4: 0, 8: 1}[N_RX]
     assert block.read(hm.A_GAIN) == (0x400, False) and block.read(hm.A_CLIP) == (0x7F, False)
     assert block.read(hm.A_STATUS) == (0, False)
     for address in (0x018, 0x02C, 0x124, 0x164, 0x7FC):
@@ -802,8 +886,41 @@ def vector_files_roundtrip():
         data = (path / "data_beats.hex").read_text().split("\n")[0].split()
         assert int(data[0], 16) == 0x1234 << 4 | (0x10000 - 5) << 20 | 0b1110
         ch = (path / "ch_beats.hex").read_text().split("\n")[0].split()
-        assert ch[0] == "1" and len(ch[2]) == (28 if pkg.REDUCED_BUILD else 100)
+        assert ch[0] == "1" and len(ch[2]) == {2: 28, 4: 100, 8: 196}[N_RX]
+        assert len(data[2]) == {2: 12, 4: 24, 8: 48}[N_RX]
         assert (path / "apb.txt").read_text().split("\n")[-2] == "end"
+
+
+@test
+def beat_layouts():
+    # channel beat: H[r][c] at bits 24 (N_STREAM r + c), real part low, noise code on top; data beat: sample r at 24 r
+    assert (pkg.CH_TDATA_W, pkg.DATA_TDATA_W) == {2: (112, 48), 4: (400, 96), 8: (784, 192)}[N_RX]
+    h = np.zeros((1, N_RX, N_STREAM, 2), dtype=np.int64)
+    h[0, N_RX - 1, N_STREAM - 1] = [-2048, 1]
+    h[0, 1, 0] = [5, -1]
+    beats = hm.ChannelBeats(h, 0xBEEF, True, True)
+    value = beats.tdata(0)
+    assert value >> pkg.CH_TDATA_W == 0 and value >> (pkg.CH_TDATA_W - 16) == 0xBEEF
+    assert value & ((1 << (pkg.CH_TDATA_W - 16)) - 1) == 0x001800 << 24 * (N_RX * N_STREAM - 1) | 0xFFF005 << 24 * N_STREAM
+    y = np.zeros((1, N_RX, 2), dtype=np.int64)
+    y[0, N_RX - 1] = [-1, -2048]
+    y[0, 0] = [7, 0]
+    value = hm.DataBeats.symbol(y).tdata(0)
+    assert value == 0x800FFF << 24 * (N_RX - 1) | 7 and value >> pkg.DATA_TDATA_W == 0
+
+
+@test
+def full_scale_columns_keep_the_flag_low():
+    scenario = scenarios.full_scale_columns(1)
+    model = scenario.model
+    assert not model.irq_status >> hm.IRQ_SATURATION & 1 and model.counters[hm.C_SATURATIONS] == 0
+    assert model.last_counters[hm.C_SATURATIONS] == 0 and model.last_counters[hm.C_SETS] == 1
+    channels = [beats.h for beats in scenario.channel_beats]
+    assert all(((h == -2048).all(axis=(1, 3)).sum(axis=1) >= 2).all() for h in channels)
+    reads = [line for line in scenario.commands if line.startswith("read 00c") or line.startswith("read 11c")]
+    assert len(reads) >= 4 and all(line.split()[2] == "00000000" for line in reads)
+    out = scenario.outputs()
+    assert len(out) == 4 * N_TONE and not out.no_channel.any()
 
 
 @test
@@ -1007,6 +1124,8 @@ def control_scenarios():
     assert "write 828 11223344 7 1" in lines and f"read 828 {low:08x} ffffffff 0 0" in lines
     assert f"read 82c {high:08x} ffffffff 0 0" in lines and f"read ffc {last:08x} ffffffff 0 0" in lines
     assert "read 004 00000001 ffffffff 0 0" in lines and lines[-1].startswith("irq")
+    latency = pkg.LATENCY | pkg.CHAINS_CODE << 16
+    assert f"read 014 {latency:08x} ffffffff 0 0" in lines and "write 014 00000000 f 0" in lines
     scenario = scenarios.framing(1)
     model = scenario.model
     tones = 3 * N_TONE + scenarios.CUT_TONES + scenarios.EARLY_TONES
