@@ -9,6 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
+from dv.model import rotate as reference  # noqa: E402
 from dv.model.pkg import N_LEVEL, N_OFFDIAG, N_RX, N_STREAM, N_TONE, R_W  # noqa: E402
 from dv.tb.common.gen_util import Draws, Packer, arguments, put_llr_side, rnd  # noqa: E402
 
@@ -120,6 +121,13 @@ def rotate_model(job):
         im, sat_im = sat(rnd(sum_im, 10), 24)
         overflow |= sat_re or sat_im
         z.append((re, im))
+
+    # the reference model must give the same y', z and flag
+    y_model, y_flag = reference.derotate([job["y"]], [job["phase"]], [job["slope"]], [job["tone"]])
+    z_model, z_flag = reference.compute_z(np.array([record["qh"]], dtype=np.int64), y_model)
+    assert y_model[0].tolist() == [list(pair) for pair in derotated], job
+    assert z_model[0].tolist() == [list(pair) for pair in z], job
+    assert bool(y_flag[0] or z_flag[0]) == overflow, job
 
     if job["no_channel"]:
         column_stream = list(range(N_STREAM))
