@@ -7,6 +7,13 @@ Channel estimates and data samples arrive on two AXI4-Stream slave ports,
 LLRs leave on one AXI4-Stream master port, and the host reaches the
 registers and RU tables through an APB4 slave.
 
+Two builds ship from the same RTL. The 4-chain build has four receive
+chains and the 8-chain build eight, selected at build time with the define
+``HSD_RX8_BUILD`` (file list ``rtl/hsd_rx8.f``). Both carry up to four
+streams, and they differ at the ports only in the widths of the channel and
+data TDATA. Software tells them apart by the CHAINS field of the LATENCY
+register.
+
 Ports
 -----
 
@@ -30,9 +37,9 @@ Ports
      - in, out
      - channel-estimate handshake
    * - ``i_ch_tdata``
-     - 400
+     - 400 (4 chains), 784 (8 chains)
      - in
-     - 16 coefficients and the noise-variance code
+     - ``4 N_RX`` coefficients and the noise-variance code
    * - ``i_ch_tuser``
      - 1
      - in
@@ -46,9 +53,9 @@ Ports
      - in, out
      - data handshake
    * - ``i_data_tdata``
-     - 96
+     - 96 (4 chains), 192 (8 chains)
      - in
-     - four complex samples
+     - ``N_RX`` complex samples
    * - ``i_data_tuser``
      - 36
      - in
@@ -110,17 +117,33 @@ Channel-estimate port
 ^^^^^^^^^^^^^^^^^^^^^
 
 One beat carries one tone. Coefficient ``H[r][c]`` (receive chain ``r``,
-stream ``c``) occupies bits ``24*(4r + c) + 23 : 24*(4r + c)``, with the real
-part in the low 12 bits and the imaginary part in the high 12 bits, both two's
-complement. Bits 399:384 hold the noise-variance code. A channel set is 4,096
-beats in tone order. ``i_ch_tuser`` is set on its first beat and
-``i_ch_tlast`` on its 4,096th.
+stream ``c``) has its real part in the low 12 bits and its imaginary part in
+the high 12 bits, both two's complement. The noise-variance code lies above
+the coefficients.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - 4-chain build
+     - 8-chain build
+   * - ``H[r][c]``, ``c`` from 0 to 3
+     - bits ``24*(4r + c) + 23 : 24*(4r + c)``, ``r`` from 0 to 3
+     - bits ``24*(4r + c) + 23 : 24*(4r + c)``, ``r`` from 0 to 7
+   * - noise-variance code
+     - bits 399:384
+     - bits 783:768
+
+A channel set is 4,096 beats in tone order. ``i_ch_tuser`` is set on its
+first beat and ``i_ch_tlast`` on its 4,096th.
 
 Data port
 ^^^^^^^^^
 
-Sample ``r`` occupies bits ``24r + 23 : 24r``, real part low. A symbol is
-4,096 beats in ascending tone order, tone 0 first. The TUSER fields are:
+Sample ``r`` occupies bits ``24r + 23 : 24r``, real part low, for ``r``
+from 0 to 3 on the 4-chain build and from 0 to 7 on the 8-chain build. A
+symbol is 4,096 beats in ascending tone order, tone 0 first. The TUSER
+fields are:
 
 .. list-table::
    :header-rows: 1
@@ -260,9 +283,10 @@ beat claims the same bank in that same cycle. The claim then replaces the set
 and the bank stays writing. The framing error is raised in either case.
 
 Every beat that leaves the head inside a set enters the QR one cycle later
-and its record leaves the QR ``D`` cycles after that (``D = 118`` in the
-shipped build, see *Architecture*, *QR*). The QR depth of the channel path is
-therefore the slice, one input register and ``D``.
+and its record leaves the QR ``D`` cycles after that (``D`` is 118 on the
+4-chain build and 130 on the 8-chain build, see *Architecture*, *QR*). The
+QR depth of the channel path is therefore the slice, one input register and
+``D``.
 
 Data port
 ^^^^^^^^^
@@ -348,8 +372,8 @@ A waiting data beat holds every claim at the channel head, so the set it
 waits for keeps its bank until the pair is written or the set is cut short.
 A set cut short is discarded when the cutting beat is the head, and a beat
 waiting on it is accepted one cycle later as a tone without channel. With
-``D = 118``, ``W`` is 126 cycles. The channel store testbench measured at
-most ``D + 4`` at QR depths of 41 and 301 cycles. A channel source that
+``D`` of 118 and 130, ``W`` is 126 and 138 cycles. The channel store
+testbench measured at most ``D + 4`` at QR depths of 41 and 301 cycles. A channel source that
 pauses inside a set delays only the data beats that need records of that
 set, which is an upstream stall and not a fault.
 
@@ -499,10 +523,10 @@ Constellation codes are 0 BPSK, 1 QPSK, 2 16-QAM, 3 64-QAM, 4 256-QAM,
 when its tone is not skipped, its entry is active and the lane number is
 below the stream count.
 
-The bit positions above hold at every build. The shipped build stores every
-bit as written, code 7 included. A smaller build, such as the reduced layout
-build (``N_TONE`` = 256, ``N_STREAM`` = 2, ``PAM_MAX`` = 4), stores an entry
-as follows:
+The bit positions above hold at every build. The 4-chain and 8-chain builds
+store every bit as written, code 7 included. A smaller build, such as the
+reduced layout build (``N_TONE`` = 256, ``N_STREAM`` = 2, ``PAM_MAX`` = 4),
+stores an entry as follows:
 
 - First tone bits 11 down to ``log2(N_TONE)`` are ignored on write and read
   back as 0.
@@ -562,8 +586,8 @@ gives PSLVERR and has no effect, and its read data is 0.
    * - 0x014
      - LATENCY
      - RO
-     - L
-     - latency in cycles
+     - see fields
+     - 15:0 latency ``L`` in cycles, 17:16 CHAINS build code
    * - 0x020
      - GAIN
      - RW, shadowed
@@ -599,6 +623,24 @@ gives PSLVERR and has no effect, and its read data is 0.
 
 ``o_irq`` is high while any bit of IRQ_STATUS is set together with its
 enable bit.
+
+The latency ``L`` is 322 cycles on both the 4-chain and the 8-chain build.
+CHAINS encodes the build as below. Release 1.0 parts read 0 in bits 31:16 of
+LATENCY, so a driver that finds code 0 can take any part as a 4-chain build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CHAINS
+     - build
+   * - 0
+     - 4-chain build
+   * - 1
+     - 8-chain build
+   * - 2
+     - reduced layout build (2 chains, 2 streams)
+   * - 3
+     - not used
 
 Counters
 ^^^^^^^^
