@@ -74,15 +74,16 @@ The QR writes one record per tone (``record_t``).
      - format
      - value
    * - ``r_diag[i]``
-     - unsigned 16 bit
+     - unsigned ``R_W`` bit
      - ``R_ii`` in units of LSB/4, positive
    * - ``r_offdiag[k]``
-     - complex, signed 16 bit parts
+     - complex, signed ``R_W`` bit parts
      - ``R_ij`` for ``i < j`` in units of LSB/4, row-major order
        (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
    * - ``qh[i][k]``
      - complex, signed Q1.14 parts
-     - row ``i``, column ``k`` of the top 4x4 block of ``Q^H``
+     - row ``i``, column ``k`` of the top ``N_STREAM`` x ``N_RX`` block of
+       ``Q^H``
    * - ``perm[i]``
      - 2 bit
      - original stream of sorted column ``i``
@@ -90,8 +91,10 @@ The QR writes one record per tone (``record_t``).
      - recip
      - ``1 / nv_eff``
 
-Column ``i`` of ``R`` is the sorted column ``i``. The sort puts the weakest
-column first, so sorted column 3 is the strongest.
+``R_W`` is 16 on the 4-chain build and 17 on the 8-chain build, where two
+equal full-scale columns give an off-diagonal of 32,768. Column ``i`` of
+``R`` is the sorted column ``i``. The sort puts the weakest column first, so
+sorted column 3 is the strongest.
 
 Derotation
 ----------
@@ -102,8 +105,8 @@ turn per tone). For tone ``t`` the angle accumulator is
 
 ``A = (phi * 2^8 + slope * (t - N_TONE / 2)) mod 2^24``
 
-where ``N_TONE / 2`` is 2048 at the shipped build, and ``a = A >> 12``
-selects one of 4,096 angles. The rotator uses
+where ``N_TONE / 2`` is 2048 at the 4-chain and 8-chain builds, and
+``a = A >> 12`` selects one of 4,096 angles. The rotator uses
 ``c = round(16384 * cos(2 pi a / 4096))`` and
 ``s = round(16384 * sin(2 pi a / 4096))`` (round half away from zero, from a
 generated constant table). The derotated sample in detection units is
@@ -123,6 +126,37 @@ a residual is a distance without rescaling.
 ``z_i = sat(rnd(sum_k (qh[i][k] * y'_k), 10), 24)`` for each part, with the
 complex product written out (``re = qr*yr - qi*yi``, ``im = qr*yi + qi*yr``)
 and the sum taken exactly before the rounding.
+
+The sum over ``k`` is exact for any record. A product is 34 bits and a
+complex term 35 bits. Each level of the adder tree widens by one bit until
+it holds all ``N_RX`` terms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - pairs
+     - quads
+     - full sum
+   * - reduced (2 chains)
+     - 36
+     - none
+     - 36
+   * - 4-chain
+     - 36
+     - none
+     - 37
+   * - 8-chain
+     - 36
+     - 37
+     - 38
+
+For a record from the QR, ``Q^H`` holds the top rows of a matrix with
+orthonormal columns, so ``|z_i| <= ||y'||`` up to the rounding of ``qh``
+and of the derotation. With 12-bit samples this bound is
+``2048 * sqrt(2 N_RX)`` LSB, which is 2^21 LSB/256 at eight chains and
+about 1.48 * 10^6 at four, against a limit of ``2^23 - 1``. ``z`` therefore
+never saturates for legal input.
 
 The R columns are scaled by the constellation of their stream,
 ``kmod_j = KMOD_TABLE[mod(perm[j])]``:
