@@ -1,8 +1,8 @@
 Architecture
 ============
 
-Hoyos-SD detects one OFDM tone per clock. A tone's four received samples are
-derotated, multiplied by the tone's stored ``Q^H``, and searched on a
+Hoyos-SD detects one OFDM tone per clock. A tone's four or eight received
+samples are derotated, multiplied by the tone's stored ``Q^H``, and searched on a
 real-valued tree of eight levels with 16 survivors per level. The survivors
 give up to 48 max-log LLRs per tone. Channel estimates take a separate path
 through a sorted MMSE QR, also at one tone per clock, into one of two
@@ -34,7 +34,8 @@ Units
      - framing of both input ports, bank claims and swaps, RU walk, phase
        capture, tone tags, channel-store read
    * - hsd_sqr
-     - sorted MMSE QR of the extended 8x4 channel by complex Givens rotations
+     - sorted MMSE QR of the extended channel (8x4, or 12x4 at eight chains)
+       by complex Givens rotations
    * - hsd_chstore
      - two banks of single-port macros, two records per word, bank states
    * - hsd_rotate
@@ -54,11 +55,13 @@ Units
    * - hsd_regs
      - APB4 registers, shadowed configuration, RU tables, counters, interrupt
 
-Build parameters are held in the package (``hsd_pkg``): 4 receive chains, 4
-streams, K = 16, 4,096 tones and a largest PAM of 64. Every unit takes them
-as parameters, so that proofs run at K = 4 and small constellations, and the
-layout runs on a reduced build of 2 receive chains, 2 streams, K = 4, 16-QAM
-and 256 tones. Only the shipped build is released.
+Build parameters are held in the package (``hsd_pkg``). Two builds ship from
+the same RTL: the 4-chain build (``rtl/hsd.f``) and the 8-chain build
+(``rtl/hsd_rx8.f``, define ``HSD_RX8_BUILD``). Both have 4 streams, K = 16,
+4,096 tones, a largest PAM of 64 and the same latency. Every unit takes these
+sizes as parameters, so that proofs run at K = 4 and small constellations,
+and the layout runs on a reduced build of 2 receive chains, 2 streams,
+K = 4, 16-QAM and 256 tones, which is not released.
 
 Latency
 -------
@@ -124,7 +127,8 @@ counted there.
 
 A macro word holds the records of an even and an odd tone. Each bank is one
 RAM wrapper instance of 2,048 words of 1,584 bits, tiled onto 41 macros of
-2,048 x 39 bits, so the store uses 82 macros. Detection reads one word per
+2,048 x 39 bits, so the store uses 82 macros. On the 8-chain build a word is
+2,640 bits on 68 macros, 136 in all. Detection reads one word per
 pair of tones, which leaves every other cycle of a bank's single port to the
 writer. Reads take priority, and the writer holds a small buffer of
 completed pairs.

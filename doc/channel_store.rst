@@ -4,9 +4,30 @@ Channel store
 The channel store holds the QR records of two channel sets, one per bank,
 while detection reads one of them. Each bank is one RAM wrapper instance
 (``hsd_ram_sp``) of 2,048 words. A word holds the records of tones ``2p``
-(low half) and ``2p + 1`` (high half), 1,584 bits in all, and is tiled onto
-41 macros of 2,048 x 39 bits, so the store uses 82 macros. Elaboration fails
-if a pair of records no longer fits the macros that the package budgets. The
+(low half) and ``2p + 1`` (high half) and is tiled onto macros of
+2,048 x 39 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - record
+     - word
+     - macros a bank
+     - macros in the store
+   * - 4-chain
+     - 792 bits
+     - 1,584 bits
+     - 41
+     - 82
+   * - 8-chain
+     - 1,320 bits
+     - 2,640 bits
+     - 68
+     - 136
+
+Elaboration fails if a pair of records no longer fits the macros that the
+package budgets for the build (``STORE_MACRO_BUDGET``). The
 macros have a single port, so a bank is either read or written in a cycle.
 The wrapper takes its enable, write flag and address once per group of
 adjacent macro columns (parameter ``GROUPS``, 1 by default), and the store
@@ -169,7 +190,8 @@ Macro controls
 
 Every macro input except the write data comes straight from a register. The
 macros of a bank are split into groups of at most seven adjacent macros (six
-groups of the 41 in the shipped build), and each group has its own copy of
+groups of the 41 on the 4-chain build, ten of the 68 on the 8-chain build),
+and each group has its own copy of
 the bank's enable, write flag and address. The copies are loaded one cycle
 ahead, from the read that the data front will make in the next cycle
 (``i_read_enable_next``, ``i_read_bank_next`` and ``i_read_pair_next``, taken
@@ -179,8 +201,9 @@ enabled for a write when the next head is live and belongs to the bank, and
 the address is the head's pair.
 
 The group size is set by the load. A macro is 20.3 um wide, so one net to all
-41 macros of a bank spans about 830 um and carries 41 pins, while a group of
-seven spans about 140 um and carries seven. The copies are marked
+41 macros of a bank spans about 830 um and carries 41 pins (about 1,380 um
+and 68 pins on the 8-chain build), while a group of seven spans about 140 um
+and carries seven at either build. The copies are marked
 ``dont_touch`` because synthesis would otherwise merge registers of equal
 value. Assertions check in every cycle after reset that each copy equals
 the enable, write flag and address that the read and buffer state of that
@@ -314,7 +337,9 @@ the data readiness inside the window that the pair buffer allows, and the
 bank states. It checks the tone at the boundary exactly four cycles after
 acceptance plus the frozen cycles, and the wait of every data beat against
 the bound ``W`` of the *Interface* chapter. It runs at 64 tones behind a 40-cycle and a 300-cycle QR
-and at 4,096 tones behind a 300-cycle QR.
+and at 4,096 tones behind a 300-cycle QR, on the 4-chain build
+(``chstore``) and the 8-chain build (``chstore_rx8``), and checks the record
+width and the macros a bank against the table above.
 
 .. list-table::
    :header-rows: 1
