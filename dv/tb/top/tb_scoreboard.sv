@@ -81,22 +81,14 @@ module tb_scoreboard
       for (int lane = 0; lane < N_STREAM; lane++)
       for (int j = 0; j < LANE_LLR; j++) begin
         int byte_index;
+        logic signed [7:0] got_llr;
+        logic signed [7:0] want_llr;
         byte_index = lane * LANE_LLR + j;
-        if (llr_tdata[8*byte_index+:8] !== want.tdata[8*byte_index+:8]) begin
-          diff = {
-            diff,
-            $sformatf(
-                " lane %0d llr %0d is %0d want %0d",
-                lane,
-                j,
-                $signed(
-                    llr_tdata[8*byte_index+:8]
-                ),
-                $signed(
-                    want.tdata[8*byte_index+:8]
-                )
-            )
-          };
+        // copied to signed bytes first, because $signed of the part-select prints wrong values in Verilator
+        got_llr = llr_tdata[8*byte_index+:8];
+        want_llr = want.tdata[8*byte_index+:8];
+        if (got_llr !== want_llr) begin
+          diff = {diff, $sformatf(" lane %0d llr %0d is %0d want %0d", lane, j, got_llr, want_llr)};
           break;
         end
       end
