@@ -388,8 +388,8 @@ Test plan
        Run with stalls around the marked beats and with gaps.
      - combinations of the features above on one tone
    * - random_mix_rx8 (``top_rx8``)
-     - ``random_mix`` on the 8-chain build from seed 15, run with stalls
-       around the marked beats and gaps, and with single-cycle stalls.
+     - ``random_mix`` on the 8-chain build from seed 15, run with
+       single-cycle stalls and data and channel gaps.
      - the same at eight receive chains
    * - random_mix_reduced (``top_reduced``)
      - ``random_mix`` on the reduced build from seed 44, with up to six
@@ -399,11 +399,14 @@ Test plan
      - the same at the reduced sizes
 
 The group ``top_rx8`` runs these scenarios of ``top`` again on the 8-chain
-build, with the same phases: ``qpsk_ppdu``, ``backpressure``, ``qam4096``,
-``far_point``, ``ru_switch``, ``full_scale_columns``, ``min_noise``,
-``midamble_swap_frozen``, ``reset``, ``registers`` and ``random_mix_rx8``.
-They hold the corner cases of the requirements, the throughput
-acceptance, resets and the register map. The other scenarios exercise
+build, with the same phases: ``qpsk_ppdu``, ``qam4096``, ``far_point``,
+``ru_switch``, ``full_scale_columns``, ``min_noise``, ``reset`` and
+``registers``. It also runs ``backpressure`` with random stalls and with
+single-cycle stalls (``backpressure_rx8``), ``midamble_swap_frozen`` with
+stalls around the marked beat (``midamble_swap_frozen_rx8``) and
+``random_mix_rx8``. The phases were chosen to keep the group short while
+they hold the corner cases of the requirements, the throughput acceptance,
+resets and the register map. The other scenarios exercise
 framing, tables and timing that do not depend on the chain count and run
 on the 4-chain build only. Every scenario reads the LATENCY register,
 whose CHAINS field (bits 17:16) must read 0 on the 4-chain build, 1 on the

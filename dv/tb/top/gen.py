@@ -77,8 +77,12 @@ SCENARIOS = {
     "random_mix_reduced": [Phase("random_mix", ready="single", data_gap=1, ch_gap=1, seed=44),
                            Phase("random_mix", ready="long", seed=44)],
     "random_mix_soak": [Phase("random_mix")],
-    "random_mix_rx8": [Phase("random_mix", ready="boundary", data_gap=2, ch_gap=1, seed=15),
-                       Phase("random_mix", ready="single", data_gap=1, seed=15)],
+    "backpressure_rx8": [
+        Phase("backpressure", ready="random", data_gap=2),
+        Phase("backpressure", ready="single", data_gap=3, ch_gap=2),
+    ],
+    "midamble_swap_frozen_rx8": [Phase("midamble_swap_frozen", ready="boundary")],
+    "random_mix_rx8": [Phase("random_mix", ready="single", data_gap=2, ch_gap=1, seed=15)],
 }
 
 # scenarios run by each test folder that shares this testbench
@@ -92,13 +96,12 @@ GROUPS = {
 # groups whose vectors come from the model at the reduced or the 8-chain build sizes
 REDUCED_GROUPS = {"top_reduced"}
 RX8_GROUPS = {"top_rx8"}
-RX8_ONLY = ["random_mix_rx8"]
+RX8_ONLY = ["backpressure_rx8", "midamble_swap_frozen_rx8", "random_mix_rx8"]
 GROUPS["top"] = [name for name in SCENARIOS if name not in RX8_ONLY and not any(name in names for names in GROUPS.values())]
 
 # the corner cases and the acceptance runs again at eight chains, kept short enough for CI
 GROUPS["top_rx8"] = [
-    "qpsk_ppdu", "backpressure", "qam4096", "far_point", "ru_switch", "full_scale_columns", "min_noise",
-    "midamble_swap_frozen", "reset", "registers",
+    "qpsk_ppdu", "qam4096", "far_point", "ru_switch", "full_scale_columns", "min_noise", "reset", "registers",
 ] + RX8_ONLY
 
 # groups checked under registered port readiness, whose TREADYs depend on no input of the same cycle
