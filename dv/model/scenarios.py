@@ -256,7 +256,6 @@ def identical_columns(seed):
     return scenario
 
 
-
 def full_scale_channel(rng, tones=N_TONE):
     """Two equal columns with every coefficient at -2048 - 2048j, the others at random full-scale corners.
     The pair moves from tone to tone, so that each sorted position sees it."""
@@ -296,6 +295,7 @@ def full_scale_columns(seed):
     if model.irq_status >> hm.IRQ_SATURATION & 1 or model.counters[hm.C_SATURATIONS] or model.last_counters[hm.C_SATURATIONS]:
         raise hm.ModelError("full_scale_columns: the model saturates, so the scenario no longer shows an empty overflow flag")
     return scenario
+
 
 def min_noise(seed):
     rng = np.random.default_rng(seed)
