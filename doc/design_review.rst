@@ -379,3 +379,63 @@ each was fixed in the change before the RTL.
      - low
      - The paths are compared with the case inequality.
      - enum, kbest and tree testbenches
+
+Eight receive chains
+--------------------
+
+The 8-chain build was reviewed in the same way before its RTL: the plan's
+section on eight chains, with the requirements and the specification of the
+4-chain build, went to a reviewer who had no part in it. The reviewer
+recomputed the record (1,304 bits before the wider R fields), the QR depth,
+the rotate depth and the sum widths, and found the three faults RX8-1 to
+RX8-3. RX8-4 was found while the change was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - RX8-1
+     - The 8-chain build is about 8 million cells. A flat synthesis needs
+       about 22 of the machine's 23 GB, and synthesizing unit by unit loses
+       the port-to-port check and the paths between units (the ingress read
+       request to the store's macro controls, the freeze fan-out).
+     - medium
+     - The 8-chain build is synthesized as two jobs: the QR alone, and the
+       rest of the top flat with the QR as a box whose pins are timed as one
+       register stage, which keeps the port-to-port and cross-unit paths.
+     - not yet covered (``make synth-rx8``)
+   * - RX8-2
+     - Eight chains with every coefficient at -2048 - 2048j and two
+       identical columns: the QR element reaches 131,072 LSB/16 against an
+       18-bit limit of 131,071, and the rounded R off-diagonal reaches
+       32,768 against a 16-bit limit, so the overflow flag and counter fire
+       on legal input.
+     - low
+     - The 8-chain build widens the element (19 bits), the column norm
+       (35 bits) and R (17 bits) by one bit. No legal input raises the
+       overflow flag at either chain count.
+     - sqr and sqr_rx8 testbenches (full-scale identical columns, overflow
+       low), top and top_rx8 scenario full_scale_columns
+   * - RX8-3
+     - A driver that reads a new chain-count field on a release 1.0 part
+       gets 0 in every unlisted bit, so a field that counts chains reads 0
+       chains there.
+     - low
+     - The field CHAINS (LATENCY bits 17:16) is a code that reads 0 on the
+       4-chain build, so 0 means four chains on every part.
+     - regs, regs_rx8 and regs_reduced testbenches, top and top_rx8
+       scenario registers
+   * - RX8-4
+     - At eight chains the QR's record rounding kept a 16-bit output with
+       the saturation flag above it, so the flag landed in the sign bit of
+       the 17-bit R off-diagonal and every negative off-diagonal came out
+       wrong (wrong LLR signs on dense channels).
+     - high
+     - The record rounding saturates each field at its own width (R_W for
+       R, 16 bits for Q^H) at both ends.
+     - sqr_rx8 testbench (every record bit against the model), top_rx8
