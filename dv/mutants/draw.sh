@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# usage: draw.sh            draw the first 30 rows, from the units without the packages
-#        draw.sh --add N    append N rows on lines not drawn before
+# usage: draw.sh                        draw the first 30 rows, from the units without the packages
+#        draw.sh --add N [--since REV]  append N rows on lines not drawn before, or only on lines added since REV
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -9,8 +9,16 @@ rows=$(grep -cv '^#' "$table" 2>/dev/null || true)
 rows=${rows:-0}
 last=$(grep -v '^#' "$table" 2>/dev/null | cut -f1 | sed 's/^m0*//' | sort -n | tail -n 1 || true)
 last=${last:-0}
+since=
 if [[ ${1:-} == --add ]]; then
-  count=${2:?usage: draw.sh --add N}
+  count=${2:?usage: draw.sh --add N [--since REV]}
+  if [[ ${3:-} == --since ]]; then
+    since=${4:?usage: draw.sh --add N --since REV}
+    git rev-parse --verify --quiet "$since^{commit}" >/dev/null || { echo "draw.sh: $since is not a commit" >&2; exit 1; }
+  elif [[ -n ${3:-} ]]; then
+    echo "usage: draw.sh --add N [--since REV]" >&2
+    exit 1
+  fi
 elif [[ $# -eq 0 ]]; then
   count=30
   if ((rows > 0)); then
@@ -106,11 +114,21 @@ PY
 mapfile -t sources < <(ls rtl/hsd_*.sv | grep -v '_pkg\.sv$')
 ((${#sources[@]})) || { echo "draw.sh: no rtl/hsd_*.sv units to draw from" >&2; exit 1; }
 
-# lines drawn before stay out
+# lines drawn before stay out, and with --since only the lines added since then stay in
 drawn=$(grep -v '^#' "$table" 2>/dev/null | cut -f2,3 || true)
+added=
+if [[ -n $since ]]; then
+  added=$(git diff -U0 "$since" -- "${sources[@]}" | awk '
+    /^\+\+\+ b\// { file = substr($0, 7) }
+    /^@@/ { split($3, range, ","); first = substr(range[1], 2); count = (range[2] == "") ? 1 : range[2]
+            for (i = 0; i < count; i++) print file "\t" first + i }')
+  [[ -n $added ]] || { echo "draw.sh: no unit line was added since $since" >&2; exit 1; }
+fi
 pool=$(python3 -c "$operators" candidates "${sources[@]}" \
-  | DRAWN=$drawn awk -F'\t' 'BEGIN { n = split(ENVIRON["DRAWN"], d, "\n"); for (i = 1; i <= n; i++) seen[d[i]] = 1 }
-                              !(($2 "\t" $3) in seen)')
+  | DRAWN=$drawn ADDED=$added SINCE=$since awk -F'\t' '
+      BEGIN { n = split(ENVIRON["DRAWN"], d, "\n"); for (i = 1; i <= n; i++) seen[d[i]] = 1
+              n = split(ENVIRON["ADDED"], a, "\n"); for (i = 1; i <= n; i++) fresh[a[i]] = 1 }
+      !(($2 "\t" $3) in seen) && (ENVIRON["SINCE"] == "" || ($2 "\t" $3) in fresh)')
 
 control=$((count / 2))
 picked=$({
