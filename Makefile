@@ -71,7 +71,7 @@ build_of = $(shell set -- $$(cat dv/tb/$(1)/tb.f 2>/dev/null); base=$${2:-}; bas
 BUILD_STATUS :=
 $(foreach dir,$(TEST_DIRS),$(eval BUILD_STATUS += $(filter-out $(BUILD_STATUS),$(BUILD)/test/$(call build_of,$(notdir $(dir)))/build.status)))
 
-.PHONY: all lint test elab format format-check mutants accuracy check-tools clean FORCE test-runs synth formal formal-runs pnr
+.PHONY: all lint test elab format format-check mutants accuracy check-tools clean FORCE test-runs synth synth-rx8 formal formal-runs pnr
 
 all: lint test elab
 
@@ -301,27 +301,62 @@ SYNTH_TOP ?= hsd_top
 SYNTH_PARAMS ?=
 SYNTH_THREADS ?= 2
 SYNTH_SDC := syn/hsd.sdc
-SYNTH_DIR = $(BUILD)/synth/$(SYNTH_TOP)$(if $(strip $(SYNTH_PARAMS)),-$(subst =,,$(subst $(space),-,$(strip $(SYNTH_PARAMS)))))
+
+# file list of the build, each build but the shipped one in a folder of its own
+SYNTH_LIST ?= $(RTL_LIST)
+SYNTH_BUILD_DIR = $(BUILD)/synth$(if $(filter-out $(RTL_LIST),$(SYNTH_LIST)),/$(basename $(notdir $(SYNTH_LIST))))
+
+# units left as black boxes, each pin timed as one register stage
+SYNTH_BOXES ?=
+SYNTH_DIR = $(SYNTH_BUILD_DIR)/$(SYNTH_TOP)$(if $(strip $(SYNTH_PARAMS)),-$(subst =,,$(subst $(space),-,$(strip $(SYNTH_PARAMS)))))$(if $(strip $(SYNTH_BOXES)),-without-$(subst $(space),-,$(strip $(SYNTH_BOXES))))
 SYNTH_CLOCK := i_clk
 SYNTH_RESET := i_rst_n
 SYNTH_APB_PORTS := i_psel i_penable i_pwrite i_paddr i_pwdata i_pstrb i_pprot o_prdata o_pready o_pslverr
 SYNTH_UNITS := hsd_ingress hsd_chstore hsd_sqr hsd_rotate hsd_tree hsd_enum hsd_kbest hsd_llr hsd_egress hsd_timing hsd_regs
-SYNTH_KEEP ?= $(if $(filter hsd_top,$(SYNTH_TOP)),$(SYNTH_UNITS))
+SYNTH_KEEP ?= $(if $(filter hsd_top,$(SYNTH_TOP)),$(filter-out $(SYNTH_BOXES),$(SYNTH_UNITS)))
 
 # freeze copies to report: the replicated registers, or the freeze input of a unit that has one
 SYNTH_UNFROZEN := hsd_sqr hsd_regs
 SYNTH_FREEZE ?= $(if $(filter hsd_top hsd_timing,$(SYNTH_TOP)),*freeze_far_r*,$(if $(filter $(SYNTH_UNFROZEN),$(SYNTH_TOP)),,i_freeze))
+
+# The 8-chain build is too large for one flat run in the memory of the
+# machine. It runs as two jobs, one after the other: the QR alone, then the
+# rest of the top with the QR as a box.
+SYNTH_RX8_LIST := rtl/hsd_rx8.f
+SYNTH_RX8_BOX := hsd_sqr
+SYNTH_RX8_JOBS ?= qr rest
+SYNTH_RX8_DIR = $(BUILD)/synth/$(basename $(notdir $(SYNTH_RX8_LIST)))
+SYNTH_RX8_QR_DIR = $(SYNTH_RX8_DIR)/$(SYNTH_RX8_BOX)
+SYNTH_RX8_REST_DIR = $(SYNTH_RX8_DIR)/hsd_top-without-$(SYNTH_RX8_BOX)
 
 space := $(subst ,, )
 
 synth:
 	rm -rf $(SYNTH_DIR)
 	mkdir -p $(SYNTH_DIR)
-	echo "synth: $(SYNTH_TOP) $(SYNTH_PARAMS) into $(SYNTH_DIR)"
+	echo "synth: $(SYNTH_TOP) $(SYNTH_PARAMS) $(if $(strip $(SYNTH_BOXES)),without $(SYNTH_BOXES) )from $(SYNTH_LIST) into $(SYNTH_DIR)"
+	start=$$(date +%s)
+	if ! $(SYNTH_BOX_COMMAND) >$(SYNTH_DIR)/boxes.txt 2>&1; then
+	  cat $(SYNTH_DIR)/boxes.txt; echo "synth: FAILED, no model of the boxes"; exit 1
+	fi
 	if ! $(SYNTH_COMMAND) >$(SYNTH_DIR)/log.txt 2>&1; then
 	  tail -20 $(SYNTH_DIR)/log.txt; echo "synth: FAILED, synthesis stopped (log in $(SYNTH_DIR)/log.txt)"; exit 1
 	fi
+	echo "wall $$(($$(date +%s) - start)) s" >$(SYNTH_DIR)/wall.txt
 	$(SYNTH_REPORT_COMMAND)
+
+# both jobs run, and the joint report fails if either did
+synth-rx8:
+	status=0
+	for job in $(SYNTH_RX8_JOBS); do
+	  case $$job in
+	    qr) $(MAKE) --no-print-directory synth SYNTH_LIST=$(SYNTH_RX8_LIST) SYNTH_TOP=$(SYNTH_RX8_BOX) || status=1 ;;
+	    rest) $(MAKE) --no-print-directory synth SYNTH_LIST=$(SYNTH_RX8_LIST) SYNTH_BOXES=$(SYNTH_RX8_BOX) || status=1 ;;
+	    *) echo "synth-rx8: FAILED, unknown job $$job"; exit 1 ;;
+	  esac
+	done
+	$(SYNTH_JOINT_REPORT_COMMAND) || status=1
+	exit $$status
 
 # layout of the reduced build with syn/config.mk, from an empty folder, then the
 # equivalence of the routed netlist and two gate-level runs of the synthesized one
