@@ -9,6 +9,7 @@ set out_dir $env(SYNTH_OUT)
 set keep_modules [expr {[info exists env(SYNTH_KEEP)] ? $env(SYNTH_KEEP) : ""}]
 set parameters [expr {[info exists env(SYNTH_PARAMS)] ? $env(SYNTH_PARAMS) : ""}]
 set freeze_patterns [expr {[info exists env(SYNTH_FREEZE)] ? $env(SYNTH_FREEZE) : ""}]
+set boxes [expr {[info exists env(SYNTH_BOXES)] ? $env(SYNTH_BOXES) : ""}]
 
 file mkdir $out_dir
 set_thread_count $env(SYNTH_THREADS)
@@ -24,26 +25,69 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 # it sits in the larger die of the whole design.
 set_layout_estimate -figures [list aim $env(SYNTH_AIM)]
 
-# sources from the file list
-set sources [list]
-set list_handle [open $env(SYNTH_FILES)]
-foreach line [split [read $list_handle] "\n"] {
-  set line [string trim $line]
-  if {$line ne "" && ![string match "#*" $line] && ![string match "//*" $line]} {
-    lappend sources $line
+# sources, defines and include folders from the file list and the lists it names
+proc read_file_list {path sources_name options_name} {
+  upvar 1 $sources_name sources $options_name options
+  set list_handle [open $path]
+  set words [list]
+  foreach line [split [read $list_handle] "\n"] {
+    set line [string trim $line]
+    if {$line ne "" && ![string match "#*" $line] && ![string match "//*" $line]} {
+      lappend words {*}$line
+    }
+  }
+  close $list_handle
+
+  for {set index 0} {$index < [llength $words]} {incr index} {
+    set word [lindex $words $index]
+    if {$word eq "-f" || $word eq "-F"} {
+      incr index
+      if {$index >= [llength $words]} {
+        error "synthesis: $word without a file in $path"
+      }
+      set nested [lindex $words $index]
+      if {$word eq "-F"} {
+        set nested [file join [file dirname $path] $nested]
+      }
+      read_file_list $nested sources options
+    } elseif {[string match "+define+*" $word]} {
+      foreach define [lrange [split $word "+"] 2 end] {
+        if {$define ne ""} {
+          lappend options -define $define
+        }
+      }
+    } elseif {[string match "+incdir+*" $word]} {
+      foreach folder [lrange [split $word "+"] 2 end] {
+        if {$folder ne ""} {
+          lappend options -include $folder
+        }
+      }
+    } elseif {[string match "-*" $word] || [string match "+*" $word]} {
+      error "synthesis: option $word of $path is not understood"
+    } else {
+      lappend sources $word
+    }
   }
 }
-close $list_handle
 
+set sources [list]
 set read_options [list -top $top -define SYNTHESIS]
+read_file_list $env(SYNTH_FILES) sources read_options
 foreach parameter $parameters {
   lappend read_options -parameter $parameter
+}
+
+# Boxed units stay instances. Their Liberty model, read with the libraries,
+# times every pin as one flip-flop, which stands for the unit's own boundary
+# registers.
+foreach module $boxes {
+  lappend read_options -blackbox $module
 }
 
 # units stay apart so that the reports can count them
 set kept [list]
 foreach module $keep_modules {
-  if {$module ne $top} {
+  if {$module ne $top && [lsearch -exact $boxes $module] < 0} {
     lappend kept $module
   }
 }
@@ -119,6 +163,76 @@ if {[llength $freeze_patterns] > 0} {
     puts $freeze_handle "copy [get_full_name $copy]"
     close $freeze_handle
     report_checks -from $copy -path_count 100000000 -format end >> $out_dir/freeze.rpt
+  }
+}
+
+# worst path behind each input and ahead of each output, by port
+set edge_handle [open $out_dir/edges.rpt w]
+puts $edge_handle "edges of $top"
+close $edge_handle
+foreach direction {input output} {
+  set buses [list]
+  foreach port [expr {$direction eq "input" ? [all_inputs] : [all_outputs]}] {
+    regsub {\[[0-9]+\]$} [get_full_name $port] "" bus
+    if {$bus ne $env(SYNTH_CLOCK) && [lsearch -exact $buses $bus] < 0} {
+      lappend buses $bus
+    }
+  }
+  foreach bus $buses {
+    set ports [get_ports -quiet "$bus $bus\[*\]"]
+    set edge_handle [open $out_dir/edges.rpt a]
+    puts $edge_handle "port $bus $direction"
+    close $edge_handle
+    if {$direction eq "input"} {
+      report_checks -from $ports -path_count 1 >> $out_dir/edges.rpt
+    } else {
+      report_checks -to $ports -path_count 1 >> $out_dir/edges.rpt
+    }
+  }
+}
+
+# paths into and out of each box, by port, with every register or port at their other end
+set box_handle [open $out_dir/boundary.rpt w]
+puts $box_handle "boxes: $boxes"
+close $box_handle
+foreach module $boxes {
+  set instances [get_cells -hierarchical -quiet -filter "ref_name == $module"]
+  if {[llength $instances] == 0} {
+    error "synthesis: no instance of the box $module is left"
+  }
+  foreach instance $instances {
+    set name [get_full_name $instance]
+    set ports [list]
+    foreach pin [get_pins -of_objects $instance] {
+      regsub {\[[0-9]+\]$} [get_full_name $pin] "" bus
+      if {[lsearch -exact $ports $bus] < 0} {
+        lappend ports $bus
+        set directions($bus) [get_property $pin direction]
+      }
+    }
+    foreach bus $ports {
+      set pins [get_pins -quiet "$bus $bus\[*\]"]
+      if {$bus eq "$name/$env(SYNTH_CLOCK)"} {
+        continue
+      }
+      set box_handle [open $out_dir/boundary.rpt a]
+      puts $box_handle "box $module pin $bus $directions($bus)"
+      puts $box_handle "worst"
+      close $box_handle
+      if {$directions($bus) eq "input"} {
+        report_checks -to $pins -path_count 1 >> $out_dir/boundary.rpt
+      } else {
+        report_checks -through $pins -path_count 1 >> $out_dir/boundary.rpt
+      }
+      set box_handle [open $out_dir/boundary.rpt a]
+      puts $box_handle "all"
+      close $box_handle
+      if {$directions($bus) eq "input"} {
+        report_checks -to $pins -path_count 100000000 -format end >> $out_dir/boundary.rpt
+      } else {
+        report_checks -through $pins -path_count 100000000 -format end >> $out_dir/boundary.rpt
+      }
+    }
   }
 }
 
