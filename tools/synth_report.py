@@ -672,9 +672,9 @@ def main():
             out.append(f"  {port:<28}{top_path['slack']:>10.0f}{top_path['logic']:>6}{len(pin['ends']):>8,}"
                        + (f"{unit_path['slack']:>11.0f}{unit_path['logic']:>6}{joined:>8.0f}" if unit_path
                           else f"{'-':>11}{'-':>6}{'-':>8}")
-                       + f"  {'yes' if registered else 'no'}"
-                       + (f", other end {top_path['start'] if pin['direction'] == 'input' else top_path['end']}"
-                          if not registered else ""))
+                       + ("  reset port" if port == args.reset else f"  {'yes' if registered else 'no'}"
+                          + (f", other end {top_path['start'] if pin['direction'] == 'input' else top_path['end']}"
+                             if not registered else "")))
             if odd:
                 failures.append(f"{module} port {port} meets {', '.join(f'{n} {kind}' for kind, n in odd.items())}"
                                 " paths in the top")
