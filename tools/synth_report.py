@@ -598,7 +598,8 @@ def main():
                                              if module == item["top"]), item["top"] + "/")
         for path in item["worst"]:
             # a boxed unit's paths from or to its own ports count only joined with the top's, below
-            if item is not run and ("/" not in path["start"] or "/" not in path["end"]):
+            ends = {re.sub(r"\[\d+\]$", "", path["start"]), re.sub(r"\[\d+\]$", "", path["end"])}
+            if item is not run and ends & set(item["edges"]):
                 continue
             worst.append((path["slack"], prefix + path["start"], prefix + path["end"]))
     worst.sort()
