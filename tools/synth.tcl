@@ -166,27 +166,30 @@ if {[llength $freeze_patterns] > 0} {
   }
 }
 
-# worst path behind each input and ahead of each output, by port
-set edge_handle [open $out_dir/edges.rpt w]
-puts $edge_handle "edges of $top"
-close $edge_handle
-foreach direction {input output} {
-  set buses [list]
-  foreach port [expr {$direction eq "input" ? [all_inputs] : [all_outputs]}] {
-    regsub {\[[0-9]+\]$} [get_full_name $port] "" bus
-    if {$bus ne $env(SYNTH_CLOCK) && [lsearch -exact $buses $bus] < 0} {
-      lappend buses $bus
+# worst path behind each input and ahead of each output, by port, for a unit
+# that stands as a box in another run
+if {[info exists env(SYNTH_EDGES)] && $env(SYNTH_EDGES) eq "1"} {
+  set edge_handle [open $out_dir/edges.rpt w]
+  puts $edge_handle "edges of $top"
+  close $edge_handle
+  foreach direction {input output} {
+    set buses [list]
+    foreach port [expr {$direction eq "input" ? [all_inputs] : [all_outputs]}] {
+      regsub {\[[0-9]+\]$} [get_full_name $port] "" bus
+      if {$bus ne $env(SYNTH_CLOCK) && [lsearch -exact $buses $bus] < 0} {
+        lappend buses $bus
+      }
     }
-  }
-  foreach bus $buses {
-    set ports [get_ports -quiet "$bus $bus\[*\]"]
-    set edge_handle [open $out_dir/edges.rpt a]
-    puts $edge_handle "port $bus $direction"
-    close $edge_handle
-    if {$direction eq "input"} {
-      report_checks -from $ports -path_count 1 >> $out_dir/edges.rpt
-    } else {
-      report_checks -to $ports -path_count 1 >> $out_dir/edges.rpt
+    foreach bus $buses {
+      set ports [get_ports -quiet "$bus $bus\[*\]"]
+      set edge_handle [open $out_dir/edges.rpt a]
+      puts $edge_handle "port $bus $direction"
+      close $edge_handle
+      if {$direction eq "input"} {
+        report_checks -from $ports -path_count 1 >> $out_dir/edges.rpt
+      } else {
+        report_checks -to $ports -path_count 1 >> $out_dir/edges.rpt
+      }
     }
   }
 }
@@ -211,10 +214,10 @@ foreach module $boxes {
       }
     }
     foreach bus $ports {
-      set pins [get_pins -quiet "$bus $bus\[*\]"]
       if {$bus eq "$name/$env(SYNTH_CLOCK)"} {
         continue
       }
+      set pins [get_pins -quiet "$bus $bus\[*\]"]
       set box_handle [open $out_dir/boundary.rpt a]
       puts $box_handle "box $module pin $bus $directions($bus)"
       puts $box_handle "worst"

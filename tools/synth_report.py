@@ -398,7 +398,7 @@ def is_apb(port, patterns):
                for pattern in patterns)
 
 
-def read_run(folder, top, split, freeze, boxes):
+def read_run(folder, top, split, freeze, boxes, edges=False):
     """Every report of one run, parsed, with the totals of the design."""
     run = {"folder": folder}
     run["estimate"], run["relaxed"] = parse_log(folder / "log.txt")
@@ -410,7 +410,7 @@ def read_run(folder, top, split, freeze, boxes):
     run["worst"] = parse_paths(folder / "paths.rpt")
     run["untimed"], run["patterns"], run["other_ports"], run["apb_ports"] = parse_ports(folder / "ports.rpt")
     run["removed"], run["flops_by_instance"] = parse_removed(folder / "removed.txt", split)
-    run["edges"] = parse_edges(folder / "edges.rpt")
+    run["edges"] = parse_edges(folder / "edges.rpt") if edges else {}
     run["copies"] = parse_freeze(folder / "freeze.rpt") if freeze else None
     run["boxes"], run["box_pins"] = parse_boundary(folder / "boundary.rpt") if boxes else ([], {})
     if sorted(run["boxes"]) != sorted(boxes):
@@ -503,7 +503,8 @@ def main():
 
     try:
         run = read_run(args.folder, args.top, args.split, args.freeze, args.boxes)
-        box_runs = {module: read_run(folder, module, [], False, []) for module, folder in box_folders.items()}
+        box_runs = {module: read_run(folder, module, [], False, [], edges=True)
+                    for module, folder in box_folders.items()}
     except ReportError as error:
         print(f"synthesis report: FAILED, {error}")
         return 1
@@ -549,7 +550,8 @@ def main():
         removed.update(item["removed"])
     out.append("")
     out.append(f"  cells {cells:,}, area {area:,.1f} um2, flip-flops {flops:,}, latches {latches}")
-    out.append(f"  register bits removed as constant or equal: {removed['plain'] + removed['spare'] + removed['fixed']:,}"
+    merged = removed["plain"] + removed["spare"] + removed["fixed"]
+    out.append(f"  register bits removed as constant or equal: {merged:,}"
                f" (unread {removed['dead']:,})")
 
     # units
@@ -588,7 +590,8 @@ def main():
     for item in runs:
         label = f" ({item['top']} job)" if joint else ""
         out.append(f"worst setup slack, layout estimate{label}: {item['estimate']['slack']:.0f} ps")
-        out.append(f"worst setup slack, ideal clocks and fan-out wires{label}: {float(item['results']['worst slack']):.0f}"
+        ideal = float(item["results"]["worst slack"])
+        out.append(f"worst setup slack, ideal clocks and fan-out wires{label}: {ideal:.0f}"
                    f" ps (total negative {float(item['results'].get('total negative slack', 0)):.0f} ps)")
         for line in item["relaxed"]:
             out.append("  " + line.split("] ", 1)[-1])

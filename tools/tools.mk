@@ -24,18 +24,19 @@ SYNTH_AIM ?= 0.92
 SYNTH_COMMAND = SYNTH_AIM='$(SYNTH_AIM)' SYNTH_TOP='$(SYNTH_TOP)' SYNTH_OUT='$(SYNTH_DIR)' SYNTH_SDC='$(SYNTH_SDC)' \
   SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_FILES='$(SYNTH_LIST)' SYNTH_LIBS='$(SYNTH_LIBS) $(SYNTH_BOX_LIBS)' \
   SYNTH_CLOCK='$(SYNTH_CLOCK)' SYNTH_RESET='$(SYNTH_RESET)' SYNTH_APB_PORTS='$(SYNTH_APB_PORTS)' \
-  SYNTH_KEEP='$(SYNTH_KEEP)' SYNTH_PARAMS='$(SYNTH_PARAMS)' SYNTH_FREEZE='$(SYNTH_FREEZE)' SYNTH_BOXES='$(SYNTH_BOXES)' \
+  SYNTH_KEEP='$(SYNTH_KEEP)' SYNTH_PARAMS='$(SYNTH_PARAMS)' SYNTH_FREEZE='$(SYNTH_FREEZE)' \
+  SYNTH_BOXES='$(SYNTH_BOXES)' SYNTH_EDGES='$(if $(filter hsd_top,$(SYNTH_TOP)),0,1)' \
   gatesyn tools/synth.tcl
 
 # a box takes its ports at the build's sizes and the timing of one flip-flop on every pin
 SYNTH_BOX_FLOP := DFFHQNx1_ASAP7_75t_R
 SYNTH_BOX_FLOP_LIB = $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 SYNTH_BOX_LIBS = $(foreach box,$(SYNTH_BOXES),$(SYNTH_DIR)/$(box).lib)
-SYNTH_BOX_COMMAND = for box in $(SYNTH_BOXES); do \
+SYNTH_BOX_COMMAND = (for box in $(SYNTH_BOXES); do \
     gatesyn ports --top $$box -o $(SYNTH_DIR)/$$box.ports.json -f $(SYNTH_LIST) && \
     python3 tools/synth_box.py $(SYNTH_DIR)/$$box.ports.json --module $$box --library $(SYNTH_BOX_FLOP_LIB) \
       --flop $(SYNTH_BOX_FLOP) --clock $(SYNTH_CLOCK) -o $(SYNTH_DIR)/$$box.lib || exit 1; \
-  done
+  done)
 
 SYNTH_REPORT_COMMAND = python3 tools/synth_report.py $(SYNTH_DIR) --top $(SYNTH_TOP) \
   --port-rule $(if $(filter hsd_top,$(SYNTH_TOP)),apb-only,list) $(if $(strip $(SYNTH_FREEZE)),--freeze) \
