@@ -1,10 +1,14 @@
 # Hoyos-SD
 
-Hoyos-SD is a 4x4 soft-output MIMO detector for the 320 MHz Wi-Fi 7 radio of
-an access-point SoC. It takes one tone per clock at 533 MHz on ASAP7 and
-combines a sorted MMSE QR of the channel, a K-best tree search with K = 16 over
-eight real levels, and max-log LLR generation for BPSK to 4096-QAM on one to
-four streams, with one fixed latency of 322 cycles.
+Hoyos-SD is a soft-output MIMO detector for the 320 MHz Wi-Fi 7 radio of an
+access-point SoC. It takes one tone per clock at 533 MHz on ASAP7 and combines
+a sorted MMSE QR of the channel, a K-best tree search with K = 16 over eight
+real levels, and max-log LLR generation for BPSK to 4096-QAM on one to four
+streams, with one fixed latency of 322 cycles. Two builds of the same RTL
+ship: the 4-chain build (four receive chains, file list `rtl/hsd.f`) and the
+8-chain build (eight receive chains carrying up to four streams,
+`rtl/hsd_rx8.f`). Software tells them apart by the CHAINS field of the
+LATENCY register.
 
 ```
  channel port -> hsd_ingress -> hsd_sqr -> hsd_chstore (bank written)
@@ -17,6 +21,9 @@ four streams, with one fixed latency of 322 cycles.
                      |                         |
                      +--> hsd_timing      hsd_llr -> hsd_egress -> LLR port
  APB port ----> hsd_regs (registers, RU tables, counters, interrupt)
+
+ 4-chain build: 16 coefficients and 4 samples a tone, 8 x 4 extended channel
+ 8-chain build: 32 coefficients and 8 samples a tone, 12 x 4 extended channel
 ```
 
 ## Features
@@ -24,7 +31,7 @@ four streams, with one fixed latency of 322 cycles.
 - AXI4-Stream channel-estimate, data and LLR ports whose TREADY and TVALID
   outputs come from registers, APB4 registers, one interrupt
 - sorted MMSE QR by complex Givens rotations, one tone per clock, 118 cycles
-  deep
+  deep at four chains and 130 at eight
 - ping-pong channel store in single-port macros, two records per word, with
   detection trailing the QR's writes after a swap and a bounded data wait
 - K-best search with Schnorr-Euchner child lists in compact form and a
@@ -33,6 +40,9 @@ four streams, with one fixed latency of 322 cycles.
   per-axis Gray labels, clipping when no counter-hypothesis survives
 - double-buffered 256-entry RU table, shadowed configuration committed at a
   PPDU start, per-PPDU counters, deadline timers
+- a 4-chain and an 8-chain build of the same RTL with the same LLR port,
+  tree and latency, selected by the package (`HSD_RX8_BUILD`) and its own
+  file list
 
 The specification is in `doc/` (reStructuredText). `doc/interface.rst` gives
 the ports and registers, `doc/numerics.rst` the arithmetic, and
@@ -43,7 +53,7 @@ header is `sw/hsd_regs.h`.
 
 | folder | content |
 | --- | --- |
-| `rtl/` | SystemVerilog RTL, file lists `rtl/hsd.f` (shipped build) and `rtl/hsd_reduced.f` (layout build) |
+| `rtl/` | SystemVerilog RTL, file lists `rtl/hsd.f` (4-chain build), `rtl/hsd_rx8.f` (8-chain build) and `rtl/hsd_reduced.f` (layout build) |
 | `dv/tb/` | unit and top-level testbenches |
 | `dv/formal/` | proof harnesses and their SymbiYosys files |
 | `dv/model/` | bit-true NumPy reference model and floating-point references |
@@ -66,20 +76,27 @@ with NumPy, and the simulator and synthesis tools listed in
 `tools/README.rst`. `.ci/run` installs the Python packages and runs the same
 targets, with `make formal` beside the others. `make test` builds each
 testbench once with coverage counters, so `make coverage` reads the same
-runs. It also runs the model's self-tests and the top-level and register
+runs. It also runs the model's self-tests, the top-level testbench and the
+QR, rotate, channel-store and register testbenches on the 8-chain build
+(`model_rx8`, `top_rx8`, `sqr_rx8`, `rotate_rx8`, `chstore_rx8`,
+`regs_rx8`), and the model's self-tests and the top-level and register
 testbenches on the reduced build (`model_reduced`, `top_reduced`,
-`regs_reduced`). `make mutants` plants each row of `dv/mutants/table.tsv`
+`regs_reduced`). Lint and the elaboration check cover all three builds. `make mutants` plants each row of `dv/mutants/table.tsv`
 (deliberate test bugs) in a copy of `rtl/` and runs the named test against
 it.
 
 Three targets run outside CI. `make accuracy` runs 20,000 tones per
 constellation through the RTL in Verilator and compares every LLR beat with
 the model bit for bit (about 15 minutes, most of it the model's SNR search).
-`make synth` synthesizes the shipped build, or one unit with
-`SYNTH_TOP=NAME`. `make pnr` places and routes the reduced build (2 receive
+`make synth` synthesizes the 4-chain build flat, or one unit with
+`SYNTH_TOP=NAME`. `make synth-rx8` synthesizes the 8-chain build as two
+jobs, the QR alone and then the rest of the top with the QR as a box whose
+pins are timed as one register stage, because a flat run of the 8-chain
+build does not fit the machine's memory. `make pnr` places and routes the reduced build (2 receive
 chains, 2 streams, K = 4, 256 tones, up to 16-QAM), which the package selects
 with `HSD_REDUCED_BUILD`, because the shipped build is far above the size the
-layout flow takes in one piece. Synthesis keeps the units listed in
+layout flow takes in one piece. The layout build is the same for both
+shipped builds. Synthesis keeps the units listed in
 `syn/config.mk` as modules, so that the equivalence check proves the
 synthesized netlist against the RTL one unit at a time and then the routed
 netlist against the synthesized one register by register. The rotate unit
@@ -92,41 +109,51 @@ the model.
 
 ## Release
 
-This version is release 1.0. It has every feature of the requirements, and
-the known issues below hold no missing feature, no known data corruption
-and no hang. Every sign-off check passes on it: `make lint test elab
-coverage formal mutants` in CI, and outside CI `make pnr` (layout of the
-reduced build, equivalence of the routed netlist with its RTL, and the two
-gate-level runs), `make synth` of the shipped build and `make accuracy`.
-The measured results below are those of this version.
+Release 1.0 (the 4-chain build) was stated on the previous version, on which
+every sign-off check passed. This version adds the 8-chain build and is not
+a release. CI (`make lint test elab coverage formal mutants`) passes on it,
+but `make pnr`, `make synth` of the 4-chain build and `make accuracy` have not
+been run on this version, and the 8-chain build's synthesis and accuracy
+runs are incomplete (see the known issues). Release 1.1 will be stated once
+both builds pass every check. The figures below are of this version where
+their row says so, and of release 1.0 otherwise.
 
 ## Measured results
 
-| figure | result | requirement | make target |
-| --- | --- | --- | --- |
-| latency, every tone of every top-level phase | 322 cycles (one value) | one value, at most 400 | `test` (top) |
-| 4,096-tone 4x4 symbols with TREADY high | 4,096 + 322 cycles | 4,096 + L | `test` (top) |
-| QR depth, every tone | 118 cycles | at most 300 | `test` (sqr) |
-| full QR refresh, 4,096 tones in consecutive cycles, first beat to last record | 4,214 cycles (4,096 + 118) | 4,096 + QR depth | `test` (sqr) |
-| QR accuracy, R against NumPy on the same column order, 1,018 channels with condition number up to 100 | worst -74.4 dB, mean -82.7 dB | below -50 dB | `test` (sqr) |
-| data wait behind a channel set, QR depth D | worst D + 4 at D = 41 and 301, bound W = D + 8 | about the QR depth | `test` (chstore) |
-| 16-QAM BER at 21.92 dB, where exhaustive max-log gives 9.91e-4 | RTL 1.178e-3 (model 1.178e-3) | at most 1.6e-3 | `accuracy` |
-| 64-QAM BER at 28.96 dB against float K-best 9.96e-4 | RTL 1.004e-3 (model 1.004e-3) | within 10 percent | `accuracy` |
-| 1024-QAM BER at 42.37 dB against float K-best 9.86e-4 | RTL 9.725e-4 (model 9.725e-4) | within 10 percent | `accuracy` |
-| full build at the ASAP7 slow corner, 1,876 ps | worst setup slack +137 ps by the synthesis layout estimate | 533 MHz | `synth` |
-| full build size | 5.54 million cells, 1.16 million flip-flops, 1.08 mm2 with 82 + 4 macros | about 1.2 million flip-flops planned | `synth` |
-| paths from an input port to an output port | APB only (PADDR to PSLVERR, PENABLE to PREADY), besides the reset gate | stream outputs from registers | `synth` |
-| layout of the reduced build at 533 MHz, slow and fast corners | setup +68.4 and +678.8 ps, hold +32.9 and +13.1 ps, no router DRC violation, no unrouted net, 590,153 cells on 488 x 488 um | no negative slack, no violation | `pnr` |
-| equivalence of the routed reduced netlist with its RTL | all 17 jobs equal: the routed netlist with the synthesized one register by register, 10 kept units against the RTL with the others boxed, and three chained units (rotate and the QR's two rotations) against the RTL through their own syntheses and paired with their copies | an answer, equal | `pnr` |
-| synthesized reduced netlist from X in the four-state simulator | reset leaves every control output known; `reduced_ppdu` matches the model | pass | `pnr` |
-| reduced build against the model at its own sizes | top_reduced, regs_reduced and model_reduced pass | pass | `test` |
+| figure | build | result | requirement | make target |
+| --- | --- | --- | --- | --- |
+| latency, every tone of every top-level phase | 4-chain | 322 cycles (one value) | one value, at most 400 | `test` (top) |
+| latency, every tone of every top-level phase | 8-chain | 322 cycles (one value) on 169,806 tones | one value, at most 400 | `test` (top_rx8) |
+| 4,096-tone symbols with TREADY high | 4-chain | 4,096 + 322 cycles | 4,096 + L | `test` (top) |
+| 4,096-tone 4096-QAM symbols with TREADY high | 8-chain | 4,096 + 322 cycles, 20 symbols | 4,096 + L | `test` (top_rx8) |
+| QR depth, every tone | 4-chain | 118 cycles | at most 300 | `test` (sqr) |
+| QR depth, every tone | 8-chain | 130 cycles | at most 300 | `test` (sqr_rx8) |
+| full QR refresh, 4,096 tones in consecutive cycles, first beat to last record | 4-chain | 4,214 cycles (4,096 + 118) | 4,096 + QR depth | `test` (sqr) |
+| full QR refresh, 4,096 tones in consecutive cycles, first beat to last record | 8-chain | 4,226 cycles (4,096 + 130) | 4,096 + QR depth | `test` (sqr_rx8) |
+| QR accuracy, R against NumPy on the same column order, 1,000 random 4x4 channels with condition number up to 100 and 21 corner cases | 4-chain | worst -74.4 dB, mean -82.7 dB | below -50 dB | `test` (sqr) |
+| QR accuracy, R against NumPy on the same column order, 1,000 random 8x4 channels with condition number up to 100 and 21 corner cases | 8-chain | worst -73.9 dB, mean -84.2 dB | below -50 dB | `test` (sqr_rx8) |
+| two identical full-scale columns (every coefficient -2048 - 2048j) | 4-chain and 8-chain | QR overflow flag low, no saturation counted | no overflow on legal input | `test` (sqr, sqr_rx8, top, top_rx8) |
+| data wait behind a channel set, QR depth D | 4-chain | worst D + 4 at D = 41 and 301, bound W = D + 8 | about the QR depth | `test` (chstore) |
+| 16-QAM BER at 21.92 dB, where exhaustive max-log gives 9.91e-4 | 4-chain | RTL 1.178e-3 (model 1.178e-3) | at most 1.6e-3 | `accuracy` |
+| 64-QAM BER at 28.96 dB against float K-best 9.96e-4 | 4-chain | RTL 1.004e-3 (model 1.004e-3) | within 10 percent | `accuracy` |
+| 1024-QAM BER at 42.37 dB against float K-best 9.86e-4 | 4-chain | RTL 9.725e-4 (model 9.725e-4) | within 10 percent | `accuracy` |
+| whole design at the ASAP7 slow corner, 1,876 ps | 4-chain | worst setup slack +137 ps by the synthesis layout estimate | 533 MHz | `synth` |
+| whole design size | 4-chain | 5.54 million cells, 1.16 million flip-flops, 1.08 mm2 with 82 + 4 macros | about 1.2 million flip-flops planned | `synth` |
+| QR alone at the ASAP7 slow corner, 1,876 ps | 8-chain | 2.33 million cells, 454,244 flip-flops, 0.38 mm2, worst setup slack +85 ps by the synthesis layout estimate | 533 MHz | `synth-rx8` (QR job) |
+| paths from an input port to an output port | 4-chain | APB only (PADDR to PSLVERR, PENABLE to PREADY), besides the reset gate | stream outputs from registers | `synth` |
+| layout of the reduced build at 533 MHz, slow and fast corners | reduced | setup +68.4 and +678.8 ps, hold +32.9 and +13.1 ps, no router DRC violation, no unrouted net, 590,153 cells on 488 x 488 um | no negative slack, no violation | `pnr` |
+| equivalence of the routed reduced netlist with its RTL | reduced | all 17 jobs equal: the routed netlist with the synthesized one register by register, 10 kept units against the RTL with the others boxed, and three chained units (rotate and the QR's two rotations) against the RTL through their own syntheses and paired with their copies | an answer, equal | `pnr` |
+| synthesized reduced netlist from X in the four-state simulator | reduced | reset leaves every control output known; `reduced_ppdu` matches the model | pass | `pnr` |
+| reduced build against the model at its own sizes | reduced | top_reduced, regs_reduced and model_reduced pass | pass | `test` |
 
+The rows measured by `accuracy`, `synth` and `pnr` on the 4-chain and
+reduced builds are those of release 1.0, and the others are of this version.
 The accuracy figures come from the RTL run over 20,480 tones each, with the
 model's beside them. Every LLR beat of those runs matched the model, and
 every tone left 322 cycles after its data beat, equal to the LATENCY
 register (`accuracy`).
 
-Flip-flops of the full build by unit (`synth`):
+Flip-flops of the 4-chain build by unit (`synth`, release 1.0):
 
 | unit | flip-flops |
 | --- | --- |
@@ -163,6 +190,33 @@ proofs*). The run times are those of a CI run, beside the other targets:
 
 ## Known issues
 
+- The 8-chain build's synthesis is incomplete. Its QR job ran (figures
+  above), but the job for the rest of the top, with the QR as a box, needs
+  about 17 GB and was stopped at 11.7 GB when other work shared the machine,
+  so the 8-chain build has no joint report yet: no port-to-port list, no
+  figures for the paths between units, and no flip-flop count by unit
+  (`synth-rx8`).
+- `make accuracy` has not been run on the 8-chain build. The model's SNR
+  search brackets for 8 x 4 channels are estimates, checked only by a
+  200-tone self-test of the model.
+- `make pnr`, `make synth` of the 4-chain build and `make accuracy` have not
+  been run on this version. Its changes reach the 4-chain build as well: the
+  QR's rotation coefficients gained register copies (540 flip-flops at four
+  chains) and the QR's record rounding was rewritten for any field width,
+  with the same results at four chains.
+- The QR's `o_valid`, `o_tag` and `o_overflow` reach the channel store's
+  write control and the register block's interrupt logic through a few
+  gates before a register (about ten cells in the reduced build's
+  synthesis). The QR drives them from registers, so the box of the 8-chain
+  synthesis times them as register outputs, but they are not registered
+  again on the top's side.
+- The top-level group of the 8-chain build (`top_rx8`) runs 15 phases, a
+  subset of the 4-chain group chosen to keep CI short. The walk and ingress
+  groups (`top_walk`, `top_ingress`) run on the 4-chain build only, since the
+  framing, RU walk and bank logic do not depend on the chain count.
+- The delay of the derotated-sample saturation flag was lengthened with the
+  8-chain rotate stage, but no vector exercises it, since that saturation is
+  unreachable for 12-bit samples.
 - The tree holds 0.91 million flip-flops against the 0.5 million planned
   (the QR holds 0.17 million against 0.5 million, and the total of 1.16
   million is within the 1.2 million planned).
