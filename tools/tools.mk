@@ -8,8 +8,9 @@ fourstate_run = poppy sim --timescale 1ns/1ps -f $(1) --top tb --seed $(2)
 ELAB_TRUSTED = $(shell cat $(MODEL_LIST))
 ELAB_BLACKBOX = $(basename $(notdir $(ELAB_TRUSTED)))
 
-ELAB_COMMAND = gatesyn lint --top hsd_top --rules chip --no-latches \
-  $(addprefix --ours ,$(ELAB_TRUSTED)) $(addprefix --blackbox ,$(ELAB_BLACKBOX)) -f $(RTL_LIST)
+# synthesis lint of one build: file list
+elab_command = gatesyn lint --top hsd_top --rules chip --no-latches \
+  $(addprefix --ours ,$(ELAB_TRUSTED)) $(addprefix --blackbox ,$(ELAB_BLACKBOX)) -f $(1)
 
 # synthesis at the ASAP7 slow corner: RVT standard cells first (they set the time unit), then the macros
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
