@@ -32,22 +32,13 @@ RTL_LIST := rtl/hsd.f
 MODEL_LIST := dv/models.f
 MODEL_DIR := dv/models
 WAIVERS := rtl/lint_waivers.vlt
-RTL_FILES := $(filter %.sv,$(shell cat $(RTL_LIST) 2>/dev/null))
 FORMAT_FILES = $(sort $(wildcard rtl/*.sv rtl/*.svh) $(shell find dv -name '*.sv' -o -name '*.svh'))
 FORMAT := verible-verilog-format --indentation_spaces 2 --column_limit 120
 OPEN_TOOLS := verilator slang verible-verilog-format yosys yosys-abc yosys-smtbmc sby yices-smt2 bitwuzla python3 g++ timeout
 VERILATOR_VERSION := 5.052
 
-# the whole design once its top lands, each unit alone before that
-ifneq ($(filter rtl/hsd_top.sv,$(RTL_FILES)),)
-LINT_TOPS := hsd_top
-else
-LINT_TOPS := $(basename $(notdir $(filter-out %_pkg.sv,$(RTL_FILES))))
-endif
-
-# the macro models only declare the macros, so their own warnings are waived here and in the waiver file,
-# and the reduced layout build is linted at its top as well
-LINT_LISTS := $(RTL_LIST) $(if $(LINT_TOPS),$(wildcard $(MODEL_LIST)))
+# builds that lint and elab read, each a file list whose top is hsd_top
+BUILD_LISTS := $(RTL_LIST) rtl/hsd_rx8.f rtl/hsd_reduced.f
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
   --x-assign unique --x-initial unique -j $(VERILATOR_JOBS)
@@ -83,36 +74,32 @@ check-tools:
 	verilator --version | grep -q '^Verilator $(VERILATOR_VERSION) ' || { echo "verilator is not $(VERILATOR_VERSION)"; missing=1; }
 	exit $$missing
 
+# the macro models only declare the macros, so their own warnings are waived here and in the waiver file
 lint:
 	mkdir -p $(BUILD)/lint
-	failed=0
-	for top in $(or $(LINT_TOPS),none); do
-	  if [ $$top = none ]; then verilator_top=; slang_top=--lint-only; else verilator_top="--top-module $$top"; slang_top="--top $$top"; fi
-	  log=$(BUILD)/lint/$$top.verilator.log
-	  if verilator --lint-only -Wall $(WAIVERS) $(LINT_LISTS:%=-f %) $$verilator_top >$$log 2>&1; then
-	    echo "lint verilator $$top: clean"
-	  else
-	    cat $$log; echo "lint verilator $$top: FAILED"; failed=1
-	  fi
-	  log=$(BUILD)/lint/$$top.slang.log
-	  if slang -Werror --suppress-warnings '$(MODEL_DIR)/*' $(LINT_LISTS:%=-f %) $$slang_top >$$log 2>&1; then
-	    echo "lint slang $$top: clean"
-	  else
-	    cat $$log; echo "lint slang $$top: FAILED"; failed=1
-	  fi
+	if ! grep -qx 'rtl/hsd_top.sv' $(RTL_LIST); then
+	  echo "lint: FAILED, $(RTL_LIST) does not list rtl/hsd_top.sv"; exit 1
+	fi
+	rm -f $(BUILD)/lint/*.status
+	for list in $(BUILD_LISTS); do
+	  name=$$(basename $$list .f)
+	  verilator --lint-only -Wall $(WAIVERS) -f $$list -f $(MODEL_LIST) --top-module hsd_top \
+	    >$(BUILD)/lint/$$name.verilator.log 2>&1 && echo clean >$(BUILD)/lint/$$name.verilator.status &
+	  slang -Werror --suppress-warnings '$(MODEL_DIR)/*' -f $$list -f $(MODEL_LIST) --top hsd_top \
+	    >$(BUILD)/lint/$$name.slang.log 2>&1 && echo clean >$(BUILD)/lint/$$name.slang.status &
 	done
-	log=$(BUILD)/lint/reduced.verilator.log
-	if verilator --lint-only -Wall $(WAIVERS) -f $(REDUCED_LIST) -f $(MODEL_LIST) --top-module hsd_top >$$log 2>&1; then
-	  echo "lint verilator reduced hsd_top: clean"
-	else
-	  cat $$log; echo "lint verilator reduced hsd_top: FAILED"; failed=1
-	fi
-	log=$(BUILD)/lint/reduced.slang.log
-	if slang -Werror --suppress-warnings '$(MODEL_DIR)/*' -f $(REDUCED_LIST) -f $(MODEL_LIST) --top hsd_top >$$log 2>&1; then
-	  echo "lint slang reduced hsd_top: clean"
-	else
-	  cat $$log; echo "lint slang reduced hsd_top: FAILED"; failed=1
-	fi
+	wait
+	failed=0
+	for list in $(BUILD_LISTS); do
+	  name=$$(basename $$list .f)
+	  for tool in verilator slang; do
+	    if [ -f $(BUILD)/lint/$$name.$$tool.status ]; then
+	      echo "lint $$tool $$name: clean"
+	    else
+	      cat $(BUILD)/lint/$$name.$$tool.log; echo "lint $$tool $$name: FAILED"; failed=1
+	    fi
+	  done
+	done
 	exit $$failed
 
 elab:
@@ -120,11 +107,16 @@ elab:
 	if ! grep -qx 'rtl/hsd_top.sv' $(RTL_LIST); then
 	  echo "elab: FAILED, $(RTL_LIST) does not list rtl/hsd_top.sv, so there is no design to read yet"; exit 1
 	fi
-	if $(ELAB_COMMAND) >$(BUILD)/elab/elab.log 2>&1; then
-	  echo "elab: clean"
-	else
-	  cat $(BUILD)/elab/elab.log; echo "elab: FAILED"; exit 1
-	fi
+	failed=0
+	for list in $(BUILD_LISTS); do
+	  name=$$(basename $$list .f)
+	  if $(call elab_command,$$list) >$(BUILD)/elab/$$name.log 2>&1; then
+	    echo "elab $$name: clean"
+	  else
+	    cat $(BUILD)/elab/$$name.log; echo "elab $$name: FAILED"; failed=1
+	  fi
+	done
+	exit $$failed
 
 format:
 	$(FORMAT) --inplace $(FORMAT_FILES)
