@@ -44,8 +44,17 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
   --x-assign unique --x-initial unique -j $(VERILATOR_JOBS)
 VERILATOR_RUN_FLAGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 
+# the C++ compiles go through a cache in the build folder, so a mutant build recompiles only the files it changes
+export OBJCACHE := $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 # the test builds count coverage, so make test coverage builds and runs each testbench once
-TEST_VERILATOR_FLAGS = $(VERILATOR_FLAGS) $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+TEST_VERILATOR_FLAGS = $(VERILATOR_FLAGS) $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) $(TEST_BUILD_FLAGS)
+
+# unoptimized C++ unless a test's verilator.flags asks for more, because most runs take less time than the
+# optimizer. The C++ files are grouped the same way whatever the job count, so that a mutant build finds the
+# test build's objects in the compiler cache.
+TEST_BUILD_FLAGS := --output-groups 8 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
 # tests whose chains take longest, started first
 LONG_TESTS := top tree enum
@@ -62,7 +71,7 @@ build_of = $(shell set -- $$(cat dv/tb/$(1)/tb.f 2>/dev/null); base=$${2:-}; bas
 BUILD_STATUS :=
 $(foreach dir,$(TEST_DIRS),$(eval BUILD_STATUS += $(filter-out $(BUILD_STATUS),$(BUILD)/test/$(call build_of,$(notdir $(dir)))/build.status)))
 
-.PHONY: all lint test elab format format-check mutants accuracy check-tools clean FORCE test-runs synth formal formal-runs pnr
+.PHONY: all lint test elab format format-check mutants mutant-baselines accuracy check-tools clean FORCE test-runs synth formal formal-runs pnr
 
 all: lint test elab
 
@@ -124,8 +133,15 @@ format:
 format-check:
 	$(FORMAT) --verify --inplace $(FORMAT_FILES)
 
-mutants:
+# each row is compared with its test's own run, from the same build folder and vectors
+MUTANT_TESTS = $(sort $(shell grep -v '^#' dv/mutants/table.tsv | cut -f6))
+
+mutants: $(if $(filter test,$(MAKECMDGOALS)),test-all-runs,mutant-baselines)
 	dv/mutants/run.sh
+
+mutant-baselines:
+	$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) --output-sync=target \
+	  $(MUTANT_TESTS:%=$(BUILD)/test/%/verilator.status) || echo "mutants: some baseline runs stopped early"
 
 # detection accuracy of the RTL, with the bit-true model beside it, against the floating-point references
 ACCURACY_DIR := $(BUILD)/accuracy
@@ -244,8 +260,12 @@ $(BUILD)/test/%/model.status: FORCE
 
 FORCE:
 
+# VECTORS=keep leaves vectors that passed in place, as the mutant runs do with their test's vectors
+VECTORS ?= write
+
 $(VECTOR_STATUS): $(BUILD)/test/%/vectors.status: FORCE
 	mkdir -p $(@D)
+	if [ $(VECTORS) = keep ] && [ "$$(cat $@ 2>/dev/null)" = pass ]; then exit 0; fi
 	rm -f $@
 	if [ ! -f dv/tb/$*/tb.f ]; then echo "$*: dv/tb/$*/tb.f is missing" >$(@D)/vectors.log; echo missing-testbench >$@; exit 0; fi
 	if [ ! -f dv/tb/$*/gen.py ]; then echo pass >$@; exit 0; fi
@@ -254,7 +274,9 @@ $(VECTOR_STATUS): $(BUILD)/test/%/vectors.status: FORCE
 # status words: pass, fail, unparsed, timeout, crash, build-error, or an earlier step's error
 define classify_run
 rc=0
+start=$$(date +%s)
 timeout --kill-after=10 $(TEST_TIMEOUT) $(1) >$(2).log 2>&1 </dev/null || rc=$$?
+echo $$(($$(date +%s) - start)) >$(2).seconds
 closings=$$(grep -cE '^[0-9]+ passed, [0-9]+ failed$$' $(2).log || true)
 if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then status=timeout
 elif [ $$rc -gt 128 ]; then status=crash

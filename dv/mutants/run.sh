@@ -1,12 +1,16 @@
 #!/usr/bin/env bash
 # usage: run.sh [ID..]   every row of the table, or the rows named
+# make mutants runs each row's test first, and that run is the row's baseline
 set -euo pipefail
+shopt -s nullglob
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 
 table=dv/mutants/table.tsv
 work=build/mutants
-timeout_s=${MUTANT_TIMEOUT:-300}
+tests=build/test
+timeout_floor=${MUTANT_TIMEOUT:-300}
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
 mapfile -t rows < <(grep -v '^#' "$table" 2>/dev/null | tr '\t' '\037' || true)
 if ((${#rows[@]} == 0)); then
@@ -15,20 +19,35 @@ if ((${#rows[@]} == 0)); then
 fi
 wanted=" $* "
 
-# a copy of the repository whose rtl/ alone is real
+# a copy of the repository whose rtl/ alone is real, with the test's vectors linked in
 prepare() {
-  rm -rf "$1"
-  mkdir -p "$1"
-  cp -r rtl "$1/rtl"
+  local dir=$1 test=$2 entry
+  rm -rf "$dir"
+  mkdir -p "$dir/build/test/$test"
+  cp -r rtl "$dir/rtl"
   for entry in *; do
-    [[ $entry == rtl || $entry == build ]] || ln -s "$root/$entry" "$1/$entry"
+    [[ $entry == rtl || $entry == build ]] || ln -s "$root/$entry" "$dir/$entry"
   done
+  for entry in "$tests/$test"/*; do
+    case ${entry##*/} in
+      verilator | *.status | *.log | *.seconds | coverage.dat) ;;
+      *) ln -s "$root/$entry" "$dir/build/test/$test/" ;;
+    esac
+  done
+  echo pass >"$dir/build/test/$test/vectors.status"
 }
 
-# one status word from the make rule of the test's Verilator run, built without coverage counters
+# the wall-clock limit grows with the baseline's run time, since a slow machine must not turn a kill into a time-out
+limit() {
+  local seconds
+  seconds=$(cat "$tests/$1/verilator.seconds" 2>/dev/null || echo 0)
+  echo $((5 * seconds + 60 > timeout_floor ? 5 * seconds + 60 : timeout_floor))
+}
+
+# one status word from the make rule of the test's Verilator run, with the test's own build flags
 run_test() {
-  make -C "$1" --no-print-directory TESTS="$2" TEST_TIMEOUT="$timeout_s" COVERAGE=0 VERILATOR_JOBS="$build_jobs" \
-    "build/test/$2/verilator.status" >"$1/make.log" 2>&1 || true
+  make -C "$1" --no-print-directory TESTS="$2" TEST_TIMEOUT="$(limit "$2")" VECTORS=keep \
+    VERILATOR_JOBS="$build_jobs" "build/test/$2/verilator.status" >"$1/make.log" 2>&1 || true
   cat "$1/build/test/$2/verilator.status" 2>/dev/null || echo no-status
 }
 
@@ -40,12 +59,11 @@ results=$work/results.tsv
 
 # a row's result word into its own folder, so rows can run side by side
 mutate() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 dir=$work/$1
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 dir=$work/$1 base
   if [[ -z $test ]]; then echo no-test >"$work/$id.result"; return; fi
-  local base
-  base=$(cat "$work/base-$test.status")
+  base=$(cat "$tests/$test/verilator.status" 2>/dev/null || echo missing)
   if [[ $base != pass ]]; then echo "baseline-$base" >"$work/$id.result"; return; fi
-  prepare "$dir"
+  prepare "$dir" "$test"
   if ! OLD=$old NEW=$new awk -v target="$line" '
       NR == target { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text)
                      if (text != ENVIRON["OLD"]) exit 3
@@ -60,34 +78,22 @@ mutate() {
     pass) echo survived ;;
     *) echo "not-killed-$(cat "$dir/build/test/$test/verilator.status" 2>/dev/null || echo no-status)" ;;
   esac >"$work/$id.result"
+  rm -rf "$dir"/build/test/*/verilator
 }
 
-# rows asked for, and the tests they name
+# rows asked for
 selected=()
-declare -A tests
 for row in "${rows[@]}"; do
   IFS=$'\037' read -r id file line old new test status kind <<<"$row"
   [[ $wanted == "  " || $wanted == *" $id "* ]] || continue
   selected+=("$row")
-  [[ -n $test ]] && tests[$test]=1
 done
 
-# one baseline per test, twice as many at a time as rows, since every row waits for the slowest
-for test in "${!tests[@]}"; do
-  (
-    start=$SECONDS
-    prepare "$work/base-$test" && run_test "$work/base-$test" "$test" >"$work/base-$test.status"
-    echo $((SECONDS - start)) >"$work/base-$test.seconds"
-  ) &
-  while (($(jobs -rp | wc -l) >= 2 * jobs)); do wait -n; done
-done
-wait
-
-# rows of the slowest tests first, so that no long build starts last
+# rows of the slowest tests first, so that no long run starts last
 mapfile -t order < <(
   for row in "${selected[@]}"; do
     IFS=$'\037' read -r id file line old new test status kind <<<"$row"
-    printf '%s\t%s\n' "$(cat "$work/base-$test.seconds" 2>/dev/null || echo 0)" "$row"
+    printf '%s\t%s\n' "$(cat "$tests/$test/verilator.seconds" 2>/dev/null || echo 0)" "$row"
   done | sort -t $'\t' -k1,1nr -s | cut -f2-
 )
 
