@@ -645,7 +645,7 @@ property. The concurrent form of the same property runs in simulation (see
    * - ``enum``
      - ``hsd_enum`` with ``N_STREAM`` = 2, ``LEVEL`` = 0, ``K_BEST`` = 4 and
        ``PAM_MAX`` = 4, walked by ``hsd_list_advance``
-     - smtbmc with Yices
+     - smtbmc with Bitwuzla
      - bounded, 19 steps
    * - ``latency``
      - ``hsd_timing`` and ``hsd_egress`` with the shipped freeze delay and

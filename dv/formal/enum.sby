@@ -7,7 +7,7 @@ bmc: depth 19
 bmc: skip 18
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL hsd_pkg.sv hsd_kbest_pkg.sv hsd_list_advance.sv hsd_enum.sv hsd_enum_check.sv enum.sv --top formal_enum
