@@ -305,10 +305,27 @@ $(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.s
 	$(call classify_run,$(dir $(word 2,$^))verilator/Vtb +vecdir=$(@D) $(VERILATOR_RUN_FLAGS) \
 	  $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(@D)/coverage.dat),$(@D)/verilator)
 
+# scenarios of a top-level group that the four-state run keeps, the others run in Verilator only: the phases
+# that start from unknown state, reset in traffic, and read tables and banks before anything is written
+FOURSTATE_SCENARIOS_top := qpsk_ppdu reset registers framing idle_tables commit_in_apply
+
 $(FOURSTATE_STATUS): $(BUILD)/test/%/fourstate.status: $(BUILD)/test/%/vectors.status
 	rm -f $@
 	if [ "$$(cat $<)" != pass ]; then cat $< >$@; exit 0; fi
-	$(call classify_run,$(call fourstate_run,dv/tb/$*/tb.f,$(SEED)) +vecdir=$(@D),$(@D)/fourstate)
+	vecdir=$(@D)
+	if [ -n "$(FOURSTATE_SCENARIOS_$*)" ]; then
+	  vecdir=$(@D)/fourstate
+	  mkdir -p $$vecdir
+	  if ! awk -v names="$(FOURSTATE_SCENARIOS_$*)" '
+	      BEGIN { count = split(names, list); for (i = 1; i <= count; i++) wanted[list[i]] = 1 }
+	      NR == 1 { print; next }
+	      $$1 in wanted { if ($$2 != "-") $$2 = "../" $$2; print; found[$$1] = 1 }
+	      END { for (name in wanted) if (!(name in found)) { print name " is not in run.cfg" >"/dev/stderr"; bad = 1 }
+	            exit bad }' $(@D)/run.cfg >$$vecdir/run.cfg 2>$(@D)/fourstate.log; then
+	    echo vectors-error >$@; exit 0
+	  fi
+	fi
+	$(call classify_run,$(call fourstate_run,dv/tb/$*/tb.f,$(SEED)) +vecdir=$$vecdir,$(@D)/fourstate)
 
 # synthesis of the whole design or of one unit (SYNTH_TOP=hsd_llr, SYNTH_PARAMS="LEVEL=7" for a tree level)
 SYNTH_TOP ?= hsd_top
