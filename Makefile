@@ -293,7 +293,10 @@ $(BUILD_STATUS): $(BUILD)/test/%/build.status: FORCE
 	mkdir -p $(@D)
 	rm -f $@
 	if [ ! -f dv/tb/$*/tb.f ]; then echo missing-testbench >$@; exit 0; fi
-	if verilator $(TEST_VERILATOR_FLAGS) $$(cat dv/tb/$*/verilator.flags 2>/dev/null) --top-module tb -Mdir $(@D)/verilator \
+	# a test without flags of its own takes those of the testbench whose list it includes
+	flags=dv/tb/$*/verilator.flags
+	[ -f $$flags ] || flags=$$(sed -n 's|^-f \(dv/tb/[a-z0-9_]*/\)tb\.f$$|\1verilator.flags|p' dv/tb/$*/tb.f | tail -n 1)
+	if verilator $(TEST_VERILATOR_FLAGS) $$(cat $${flags:-/dev/null} 2>/dev/null) --top-module tb -Mdir $(@D)/verilator \
 	  -o Vtb -f dv/tb/$*/tb.f >$(@D)/verilator.build.log 2>&1; then echo pass >$@; else echo build-error >$@; fi
 
 .SECONDEXPANSION:
