@@ -52,9 +52,12 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 TEST_VERILATOR_FLAGS = $(VERILATOR_FLAGS) $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) $(TEST_BUILD_FLAGS)
 
 # unoptimized C++ unless a test's verilator.flags asks for more, because most runs take less time than the
-# optimizer. The C++ files are grouped the same way whatever the job count, so that a mutant build finds the
-# test build's objects in the compiler cache.
-TEST_BUILD_FLAGS := --output-groups 8 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+# optimizer
+TEST_BUILD_FLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+
+# A test that mutants name compiles every C++ file alone, so that a mutant build finds all but the few files that
+# the fault changes in the compiler cache. Grouped files shift their borders with any change in size.
+group_flags = $(if $(filter $(1),$(MUTANT_TESTS)),--output-groups 0)
 
 # tests whose chains take longest, started first
 LONG_TESTS := top tree enum
@@ -134,7 +137,7 @@ format-check:
 	$(FORMAT) --verify --inplace $(FORMAT_FILES)
 
 # each row is compared with its test's own run, from the same build folder and vectors
-MUTANT_TESTS = $(sort $(shell grep -v '^#' dv/mutants/table.tsv | cut -f6))
+MUTANT_TESTS := $(sort $(shell grep -v '^#' dv/mutants/table.tsv | cut -f6))
 
 mutants: $(if $(filter test,$(MAKECMDGOALS)),test-all-runs,mutant-baselines)
 	dv/mutants/run.sh
@@ -296,7 +299,8 @@ $(BUILD_STATUS): $(BUILD)/test/%/build.status: FORCE
 	# a test without flags of its own takes those of the testbench whose list it includes
 	flags=dv/tb/$*/verilator.flags
 	[ -f $$flags ] || flags=$$(sed -n 's|^-f \(dv/tb/[a-z0-9_]*/\)tb\.f$$|\1verilator.flags|p' dv/tb/$*/tb.f | tail -n 1)
-	if verilator $(TEST_VERILATOR_FLAGS) $$(cat $${flags:-/dev/null} 2>/dev/null) --top-module tb -Mdir $(@D)/verilator \
+	if verilator $(TEST_VERILATOR_FLAGS) $(call group_flags,$*) $$(cat $${flags:-/dev/null} 2>/dev/null) \
+	  --top-module tb -Mdir $(@D)/verilator \
 	  -o Vtb -f dv/tb/$*/tb.f >$(@D)/verilator.build.log 2>&1; then echo pass >$@; else echo build-error >$@; fi
 
 .SECONDEXPANSION:
