@@ -74,7 +74,7 @@ build_of = $(shell set -- $$(cat dv/tb/$(1)/tb.f 2>/dev/null); base=$${2:-}; bas
 BUILD_STATUS :=
 $(foreach dir,$(TEST_DIRS),$(eval BUILD_STATUS += $(filter-out $(BUILD_STATUS),$(BUILD)/test/$(call build_of,$(notdir $(dir)))/build.status)))
 
-.PHONY: all lint test elab format format-check mutants mutant-baselines accuracy check-tools clean FORCE test-runs synth formal formal-runs pnr
+.PHONY: all lint test elab format format-check mutants mutant-runs accuracy check-tools clean FORCE test-runs synth formal formal-runs pnr
 
 all: lint test elab
 
@@ -136,15 +136,24 @@ format:
 format-check:
 	$(FORMAT) --verify --inplace $(FORMAT_FILES)
 
-# each row is compared with its test's own run, from the same build folder and vectors
+# Each row is compared with its test's own run, from the same build folder and vectors. Under make test the rows
+# start among the test runs, as soon as the tests they name have finished.
 MUTANT_TESTS := $(sort $(shell grep -v '^#' dv/mutants/table.tsv | cut -f6))
+MUTANT_STATUS := $(BUILD)/mutants/run.status
 
-mutants: $(if $(filter test,$(MAKECMDGOALS)),test-all-runs,mutant-baselines)
-	dv/mutants/run.sh
+mutants: $(if $(filter test,$(MAKECMDGOALS)),test-all-runs,mutant-runs)
+	cat $(BUILD)/mutants/run.log 2>/dev/null || echo "mutants: FAILED, the rows did not run"
+	[ "$$(cat $(MUTANT_STATUS) 2>/dev/null)" = pass ]
 
-mutant-baselines:
-	$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) --output-sync=target \
-	  $(MUTANT_TESTS:%=$(BUILD)/test/%/verilator.status) || echo "mutants: some baseline runs stopped early"
+mutant-runs:
+	rm -f $(MUTANT_STATUS)
+	$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) --output-sync=target $(MUTANT_STATUS) \
+	  || echo "mutants: some runs stopped early"
+
+$(MUTANT_STATUS): $(filter $(VERILATOR_STATUS),$(MUTANT_TESTS:%=$(BUILD)/test/%/verilator.status)) FORCE
+	mkdir -p $(@D)
+	rm -f $@
+	if dv/mutants/run.sh >$(@D)/run.log 2>&1; then echo pass >$@; else echo fail >$@; fi
 
 # detection accuracy of the RTL, with the bit-true model beside it, against the floating-point references
 ACCURACY_DIR := $(BUILD)/accuracy
@@ -248,13 +257,13 @@ test: test-all-runs
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
 test-all-runs:
-	rm -f $(BUILD)/test/summary.txt
+	rm -f $(BUILD)/test/summary.txt $(MUTANT_STATUS)
 	$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) --output-sync=target test-runs \
-	  || echo "test: some runs stopped early"
+	  WITH_MUTANTS=$(filter mutants,$(MAKECMDGOALS)) || echo "test: some runs stopped early"
 
 # each test's two chains side by side, so that the longest start first
 test-runs: $(foreach dir,$(TEST_DIRS),$(dir)/fourstate.status $(dir)/verilator.status) \
-  $(MODEL_TESTS:%=$(BUILD)/test/%/model.status)
+  $(MODEL_TESTS:%=$(BUILD)/test/%/model.status) $(if $(WITH_MUTANTS),$(MUTANT_STATUS))
 
 $(BUILD)/test/%/model.status: FORCE
 	mkdir -p $(@D)
@@ -312,9 +321,11 @@ $(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.s
 	$(call classify_run,$(dir $(word 2,$^))verilator/Vtb +vecdir=$(@D) $(VERILATOR_RUN_FLAGS) \
 	  $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(@D)/coverage.dat),$(@D)/verilator)
 
-# scenarios of a top-level group that the four-state run keeps, the others run in Verilator only: the phases
-# that start from unknown state, reset in traffic, and read tables and banks before anything is written
-FOURSTATE_SCENARIOS_top := qpsk_ppdu reset registers framing idle_tables commit_in_apply
+# Scenarios of a top-level group that the four-state run keeps, the others run in Verilator only. They start
+# from unknown state, reset in traffic, read tables and banks before anything is written, and drive the
+# numeric corners where a table or array read out of range gives an unknown that Verilator would not show.
+FOURSTATE_SCENARIOS_top := qpsk_ppdu reset registers framing idle_tables commit_in_apply far_point \
+  identical_columns min_noise
 
 $(FOURSTATE_STATUS): $(BUILD)/test/%/fourstate.status: $(BUILD)/test/%/vectors.status
 	rm -f $@
