@@ -324,7 +324,7 @@ $(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.s
 # Scenarios of a top-level group that the four-state run keeps, the others run in Verilator only. They start
 # from unknown state, reset in traffic, read tables and banks before anything is written, and drive the
 # numeric corners where a table or array read out of range gives an unknown that Verilator would not show.
-FOURSTATE_SCENARIOS_top := qpsk_ppdu reset registers framing idle_tables commit_in_apply far_point \
+FOURSTATE_SCENARIOS_top := qpsk_ppdu gain_change reset registers framing idle_tables commit_in_apply far_point \
   identical_columns min_noise
 
 $(FOURSTATE_STATUS): $(BUILD)/test/%/fourstate.status: $(BUILD)/test/%/vectors.status
