@@ -314,13 +314,59 @@ $(BUILD_STATUS): $(BUILD)/test/%/build.status: FORCE
 	  -o Vtb -f dv/tb/$*/tb.f >$(@D)/verilator.build.log 2>&1; then echo pass >$@; else echo build-error >$@; fi
 
 .SECONDEXPANSION:
+# run.cfg of some scenarios in a folder below the test's own: names, 1 to take the others instead, run.cfg, output
+define select_scenarios
+awk -v names="$(1)" -v others=$(2) '
+    BEGIN { count = split(names, list); for (i = 1; i <= count; i++) wanted[list[i]] = 1 }
+    NR == 1 { print; next }
+    ($$1 in wanted) != others { if ($$2 != "-") $$2 = "../" $$2; print; found[$$1] = 1 }
+    END { if (!others) for (name in wanted) if (!(name in found)) { print name " is not in run.cfg" >"/dev/stderr"; bad = 1 }
+          exit bad }' $(3) >$(4)
+endef
+
+# A group whose Verilator run is split runs its parts side by side on the same build, so that on many cores its
+# longest run does not set the wall time. Each part but the last names its scenarios, and the last takes the rest.
+VERILATOR_PARTS_top := backpressure,midamble_swap_frozen,commit_midamble \
+  deadline,ppdu_boundary,idle_tables,random_mix,qam64,framing
+
 $(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.status $(BUILD)/test/$$(call build_of,$$*)/build.status
-	rm -f $@ $(@D)/coverage.dat
+	rm -rf $@ $(@D)/coverage.dat $(@D)/part*
 	for step in $^; do
 	  if [ "$$(cat $$step)" != pass ]; then cat $$step >$@; exit 0; fi
 	done
-	$(call classify_run,$(dir $(word 2,$^))verilator/Vtb +vecdir=$(@D) $(VERILATOR_RUN_FLAGS) \
-	  $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(@D)/coverage.dat),$(@D)/verilator)
+	if [ -z "$(VERILATOR_PARTS_$*)" ]; then
+	  $(call classify_run,$(dir $(word 2,$^))verilator/Vtb +vecdir=$(@D) $(VERILATOR_RUN_FLAGS) \
+	    $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(@D)/coverage.dat),$(@D)/verilator)
+	  exit 0
+	fi
+	listed=
+	part=0
+	for names in $(VERILATOR_PARTS_$*) others; do
+	  part=$$((part + 1))
+	  folder=$(@D)/part$$part
+	  mkdir -p $$folder
+	  if [ $$names = others ]; then chosen=$$listed; others=1; else chosen=$${names//,/ }; others=0; listed="$$listed $$chosen"; fi
+	  if ! $(call select_scenarios,$$chosen,$$others,$(@D)/run.cfg,$$folder/run.cfg) 2>$$folder/verilator.log; then
+	    echo vectors-error >$$folder/verilator.status
+	    continue
+	  fi
+	  (
+	    $(call classify_run,$(dir $(word 2,$^))verilator/Vtb +vecdir=$$folder $(VERILATOR_RUN_FLAGS) \
+	      $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$$folder/coverage.dat),$$folder/verilator)
+	  ) &
+	done
+	wait
+	cat $(@D)/part*/verilator.log >$(@D)/verilator.log
+	sort -n $(@D)/part*/verilator.seconds 2>/dev/null | tail -n 1 >$(@D)/verilator.seconds
+	status=pass
+	for folder in $(@D)/part*; do
+	  [ "$$(cat $$folder/verilator.status 2>/dev/null)" = pass ] || { status=$$(cat $$folder/verilator.status 2>/dev/null || echo missing); break; }
+	done
+	if [ $$status = pass ] && [ $(COVERAGE) = 1 ] && \
+	  ! verilator_coverage --write $(@D)/coverage.dat $(@D)/part*/coverage.dat >>$(@D)/verilator.log 2>&1; then
+	  status=coverage-merge-error
+	fi
+	echo $$status >$@
 
 # Scenarios of a top-level group that the four-state run keeps, the others run in Verilator only. They start
 # from unknown state, reset in traffic, read tables and banks before anything is written, and drive the
@@ -335,12 +381,7 @@ $(FOURSTATE_STATUS): $(BUILD)/test/%/fourstate.status: $(BUILD)/test/%/vectors.s
 	if [ -n "$(FOURSTATE_SCENARIOS_$*)" ]; then
 	  vecdir=$(@D)/fourstate
 	  mkdir -p $$vecdir
-	  if ! awk -v names="$(FOURSTATE_SCENARIOS_$*)" '
-	      BEGIN { count = split(names, list); for (i = 1; i <= count; i++) wanted[list[i]] = 1 }
-	      NR == 1 { print; next }
-	      $$1 in wanted { if ($$2 != "-") $$2 = "../" $$2; print; found[$$1] = 1 }
-	      END { for (name in wanted) if (!(name in found)) { print name " is not in run.cfg" >"/dev/stderr"; bad = 1 }
-	            exit bad }' $(@D)/run.cfg >$$vecdir/run.cfg 2>$(@D)/fourstate.log; then
+	  if ! $(call select_scenarios,$(FOURSTATE_SCENARIOS_$*),0,$(@D)/run.cfg,$$vecdir/run.cfg) 2>$(@D)/fourstate.log; then
 	    echo vectors-error >$@; exit 0
 	  fi
 	fi
