@@ -45,6 +45,171 @@ default), and the vectors of every seed that fails are kept there::
 
    python3 dv/tb/top/soak.py --build full --minutes 30
 
+``make test`` runs every test folder in Verilator and in the four-state
+simulator. Verilator runs every phase, counts coverage and makes every
+measurement (latency on every tone, the ``4096 + L`` symbol and the QR
+refresh). The four-state simulator starts every variable at an unknown
+value, so it finds what Verilator's random initial values cannot show: state
+that reset does not set, unknown values that reach an output, a macro's
+controls or an assertion, and reads out of range or of memory that was never
+written. Such faults show at power-up, around a reset and at the numeric
+corners. The other scenarios of ``top`` drive the same logic with other data
+and stall patterns, which Verilator checks bit for bit against the model, so
+the four-state simulator runs only these scenarios of ``top``
+(``FOURSTATE_SCENARIOS_top`` in the Makefile, which a make command line may
+override):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - test
+     - Verilator
+     - four-state simulator
+   * - unit testbenches, ``top_walk``, ``top_ingress``, ``top_reduced``
+     - every phase
+     - every phase
+   * - ``top``
+     - every phase
+     - ``qpsk_ppdu`` (the first phase, from unknown state), ``gain_change``,
+       ``reset`` (four phases), ``registers``, ``framing``, ``idle_tables``,
+       ``commit_in_apply`` (tables and banks read before they are written),
+       ``far_point``, ``identical_columns`` and ``min_noise`` (numeric
+       corners)
+
+The phases keep the order of ``run.cfg``. Every phase starts from reset, but
+memories and registers without reset keep what the phases before left in
+them, so a shorter list can reach a state that the whole group does not.
+Without ``gain_change``, the ``reset`` phases follow ``qpsk_ppdu`` directly,
+and after the reset in mid-traffic the RU walk reads the table copy that no
+phase has written yet. Its address is then unknown while the macro is
+enabled, and the macro model's assertion fails for the whole phase.
+
+In Verilator the ``top`` group runs as three parts side by side on one
+build (``VERILATOR_PARTS_top``), so that on many cores its longest run does
+not set the wall time. The first two parts name their scenarios and the
+third takes the rest, so a new scenario cannot be left out. Each part is a
+run of its own from power-up, with its own stall streams, and checks that
+every phase reads the same LATENCY register, equal to the package constant.
+The test passes when every part passes, and the parts' coverage is merged.
+
+``make mutants`` compares each row of ``dv/mutants/table.tsv`` with the run
+of its test that ``make test`` made. Each row gets a copy of ``rtl/`` with the
+fault planted, built with the test's own flags and run on the test's
+vectors. The test builds go through ``ccache`` (cache in ``build/ccache``),
+and the tests that rows name compile each C++ file alone, so a row
+recompiles only the few files that its fault changes. Under ``make test
+mutants`` the rows start as soon as the tests they name have passed. A row
+is killed only when its run fails a check or the testbench's cycle
+watchdog. A build error, a crash or a run past the wall-clock limit (five
+times the test's own run, at least ``MUTANT_TIMEOUT`` seconds) leaves it
+open.
+
+CI run time
+^^^^^^^^^^^
+
+CI runs ``.ci/run`` on a clean clone with an empty ``HOME``. It installs the
+host packages that are missing (``ccache`` among them) and NumPy, then runs
+``make lint test elab coverage mutants`` with ``make formal`` beside it, and
+it must finish within two hours on two cores. Nearly every step is a
+single-threaded process, so on two cores the CPU time divided by two bounds
+the wall time from below.
+
+The CPU time is cut where it is spent, without dropping a check:
+
+* the testbenches' C++ is compiled without optimization, except for the
+  tests whose runs are long (``top``, ``tree``, ``enum``, ``kbest`` and
+  ``chstore`` optimize their per-cycle code at ``-O1`` in their
+  ``verilator.flags``), and code that runs once is never optimized,
+* every compile goes through ``ccache``, and the tests that mutants name
+  compile each C++ file alone, so a mutant rebuilds its verilated model but
+  finds most objects in the cache,
+* a mutant takes its test's vectors and build flags, and its test's run is
+  its baseline, instead of a copy that writes vectors and builds from
+  scratch,
+* the four-state simulator runs the ``top`` scenarios of the table above,
+  and Verilator runs ``top`` in three parts side by side,
+* the enumerator proof runs on Bitwuzla, which decides its 19 steps in
+  3.5 CPU minutes, where Yices had needed about 19.
+
+The table gives the CPU time (user and system) of every make recipe, by
+step. Each recipe was timed by a make ``SHELL`` that runs bash under
+``/usr/bin/time``, which also times the C++ compiles of Verilator's own
+makefiles. Both runs shared an eight-core machine with other builds, which
+inflates CPU time as well as wall time. The earlier scheme's run stopped
+after ``make test``, because the ``top`` runs of both simulators reached
+the 20-minute limit of that version (Verilator after 11 of 31 phases, the
+four-state simulator after 15), and the enumerator proof reached its
+limit too. Its coverage, elaboration and mutants did not run. A clean-clone
+run of that scheme on a quieter machine had taken 42 minutes 52 seconds
+and 241 CPU minutes in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - step
+     - CPU minutes, earlier scheme
+     - CPU minutes, this scheme
+   * - Verilator builds (verilation and C++), 12 builds
+     - 115.3 (verilation 4.4)
+     - 72.6 (verilation 5.1)
+   * - Verilator runs
+     - 20.2, ``top`` stopped
+     - 25.3 (``top`` 19.1)
+   * - four-state runs
+     - 17.5, ``top`` stopped
+     - 15.3 (``top`` 5.6)
+   * - vector generation
+     - 5.1
+     - 5.9
+   * - model self-tests
+     - 3.2
+     - 3.2
+   * - mutants, 30 rows
+     - did not run (each row built its test from scratch)
+     - 43.1 (builds 41.3)
+   * - proofs
+     - 2.1, enumerator stopped after 20 minutes
+     - 6.1
+   * - lint, elaboration and coverage
+     - 0.8 (lint of two builds)
+     - 2.3 (three builds)
+   * - total
+     - 164.3, incomplete
+     - 173.8
+
+The whole run of this scheme was measured as follows, on a clean clone and
+with the recipe timing left out. ``taskset`` pins the second run to two
+cores, so that ``nproc`` gives 2:
+
+.. code-block:: sh
+
+   git clone REPOSITORY /tmp/ci-clone && cd /tmp/ci-clone
+   HOME=$(mktemp -d) CI=true /usr/bin/time -f "%e s %U s %S s" bash .ci/run
+   HOME=$(mktemp -d) CI=true /usr/bin/time -f "%e s %U s %S s" taskset -c 6,7 bash .ci/run
+
+.. list-table::
+   :header-rows: 1
+
+   * - cores
+     - wall time
+     - user CPU
+     - system CPU
+     - result
+   * - 8, shared with other builds
+     - 42 min 14 s
+     - 162.3 min
+     - 11.7 min
+     - every target passed
+
+On two cores the same work needs at least 87 minutes of wall time, half of
+its CPU time, on a machine as loaded as this one, and the steps that take it
+are the Verilator builds, the mutants and the ``top`` runs. The largest
+single items are the build of the ``top`` testbench (23.5 CPU minutes, 214
+MB of C++), its Verilator run (19.1) and the enumerator and tree builds
+(12.6 and 15.5).
+
 Phases
 ------
 
