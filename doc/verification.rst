@@ -967,9 +967,10 @@ Status
 
 ``make test`` runs the testbench in both simulators against the design and
 the model, once for each of the four top-level groups: ``top``,
-``top_walk``, ``top_ingress`` and ``top_reduced``. Every phase of every group
-passes in both simulators, and ``KNOWN_ISSUES`` is empty. The figures below
-come from one run of ``make test`` on the four groups.
+``top_walk``, ``top_ingress`` and ``top_reduced``. Every phase that each
+simulator runs (see *Running*) passes, and ``KNOWN_ISSUES`` is empty. The
+figures below come from one run of ``make test`` on the four groups, made
+while the four-state simulator still ran every phase of ``top``.
 
 .. list-table::
    :header-rows: 1
