@@ -14,8 +14,8 @@ KNOWN_ISSUES :=
 
 SEED ?= 1
 COVERAGE ?= 1
-# The top group's four-state run takes about 17 minutes of one core, and on two cores CI runs it beside the others.
-# The testbenches stop a run that makes no progress on their own.
+# The longest runs take five to ten minutes of one core, and on two cores CI runs them beside the others. The
+# testbenches stop a run that makes no progress on their own.
 TEST_TIMEOUT ?= 3600
 JOBS ?= $(shell nproc)
 VERILATOR_JOBS ?= $(JOBS)
