@@ -179,15 +179,16 @@ and 241 CPU minutes in all.
      - 164.3, incomplete
      - 173.8
 
-The whole run of this scheme was measured as follows, on a clean clone and
-with the recipe timing left out. ``taskset`` pins the second run to two
-cores, so that ``nproc`` gives 2:
+The whole run of this scheme was measured as follows, on a clean clone, with
+the timing shell of the table given to every make through ``MAKEFLAGS``.
+``taskset`` pins the second run to two cores, so that ``nproc`` gives 2:
 
 .. code-block:: sh
 
    git clone REPOSITORY /tmp/ci-clone && cd /tmp/ci-clone
-   HOME=$(mktemp -d) CI=true /usr/bin/time -f "%e s %U s %S s" bash .ci/run
-   HOME=$(mktemp -d) CI=true /usr/bin/time -f "%e s %U s %S s" taskset -c 6,7 bash .ci/run
+   export HOME=$(mktemp -d) CI=true MAKEFLAGS=SHELL=/PATH/TO/TIMING-SHELL
+   /usr/bin/time -f "%e s %U s %S s" bash .ci/run
+   /usr/bin/time -f "%e s %U s %S s" taskset -c 6,7 bash .ci/run
 
 .. list-table::
    :header-rows: 1
