@@ -4,10 +4,14 @@ TESTS := sqr rotate llr egress chstore regs enum kbest tree top top_walk top_ing
 # the register testbench again at the reduced build's sizes
 TESTS += regs_reduced
 
+# the 8-chain build's tests, each on the testbench of its 4-chain counterpart
+TESTS += sqr_rx8 rotate_rx8 chstore_rx8 top_rx8 regs_rx8
+
 # reference model self-tests, each a command
-MODEL_TESTS := model model_reduced
+MODEL_TESTS := model model_reduced model_rx8
 model_command := python3 dv/model/test_model.py
 model_reduced_command := env HSD_REDUCED_BUILD=1 python3 dv/model/test_model.py
+model_rx8_command := env HSD_RX8_BUILD=1 python3 dv/model/test_model.py
 
 # failing tests that stay in the suite, each listed with its reason in the README's known issues
 KNOWN_ISSUES :=
@@ -61,7 +65,7 @@ TEST_BUILD_FLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS O
 group_flags = $(if $(filter $(1),$(MUTANT_TESTS)),--output-groups 0)
 
 # tests whose chains take longest, started first
-LONG_TESTS := top tree enum
+LONG_TESTS := top top_rx8 tree enum sqr_rx8
 TEST_DIRS := $(addprefix $(BUILD)/test/,$(foreach test,$(LONG_TESTS),$(filter $(test),$(TESTS))) $(filter-out $(LONG_TESTS),$(TESTS)))
 VECTOR_STATUS := $(TEST_DIRS:%=%/vectors.status)
 VERILATOR_STATUS := $(TEST_DIRS:%=%/verilator.status)
@@ -328,6 +332,7 @@ endef
 # longest run does not set the wall time. Each part but the last names its scenarios, and the last takes the rest.
 VERILATOR_PARTS_top := backpressure,midamble_swap_frozen,commit_midamble \
   deadline,ppdu_boundary,idle_tables,random_mix,qam64,framing
+VERILATOR_PARTS_top_rx8 := backpressure,midamble_swap_frozen
 
 $(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.status $(BUILD)/test/$$(call build_of,$$*)/build.status
 	rm -rf $@ $(@D)/coverage.dat $(@D)/part*
@@ -373,6 +378,7 @@ $(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.s
 # numeric corners where a table or array read out of range gives an unknown that Verilator would not show.
 FOURSTATE_SCENARIOS_top := qpsk_ppdu gain_change reset registers framing idle_tables commit_in_apply far_point \
   identical_columns min_noise
+FOURSTATE_SCENARIOS_top_rx8 := qpsk_ppdu far_point full_scale_columns min_noise reset registers
 
 $(FOURSTATE_STATUS): $(BUILD)/test/%/fourstate.status: $(BUILD)/test/%/vectors.status
 	rm -f $@

@@ -26,7 +26,10 @@ writes at the reduced sizes (``HSD_REDUCED_BUILD=1`` in the environment). The
 model's self-tests run at both sizes (``model`` and ``model_reduced``), and
 ``dv/tb/regs_reduced`` runs the register testbench on the reduced build,
 where the RU table drops and saturates the fields that the build does not
-hold. The
+hold. The 8-chain build's tests (``sqr_rx8``, ``rotate_rx8``,
+``chstore_rx8``, ``top_rx8`` and ``regs_rx8``) compile the testbench of their
+4-chain counterpart with ``+define+HSD_RX8_BUILD``, and ``model_rx8`` runs
+the model's self-tests with ``HSD_RX8_BUILD=1``. The
 testbench takes the folder as ``+vecdir=DIR`` and runs every phase listed in
 its ``run.cfg``, or only those of one scenario with ``+scenario=NAME``. All
 phases of one run share one latency value. A scenario that the model cannot
@@ -76,6 +79,10 @@ override):
        ``commit_in_apply`` (tables and banks read before they are written),
        ``far_point``, ``identical_columns`` and ``min_noise`` (numeric
        corners)
+   * - ``top_rx8``
+     - every phase
+     - ``qpsk_ppdu``, ``far_point``, ``full_scale_columns``, ``min_noise``,
+       ``reset`` (four phases) and ``registers``
 
 The phases keep the order of ``run.cfg``. Every phase starts from reset, but
 memories and registers without reset keep what the phases before left in
@@ -86,11 +93,12 @@ phase has written yet. Its address is then unknown while the macro is
 enabled, and the macro model's assertion fails for the whole phase.
 
 In Verilator the ``top`` group runs as three parts side by side on one
-build (``VERILATOR_PARTS_top``), so that on many cores its longest run does
-not set the wall time. The first two parts name their scenarios and the
-third takes the rest, so a new scenario cannot be left out. Each part is a
-run of its own from power-up, with its own stall streams, and checks that
-every phase reads the same LATENCY register, equal to the package constant.
+build (``VERILATOR_PARTS_top``), and ``top_rx8`` as two, so that on many
+cores their longest run does not set the wall time. Every part but the last
+names its scenarios and the last takes the rest, so a new scenario cannot be
+left out. Each part is a run of its own from power-up, with its own stall
+streams, and checks that every phase reads the same LATENCY register, equal
+to the package constant.
 The test passes when every part passes, and the parts' coverage is merged.
 
 ``make mutants`` compares each row of ``dv/mutants/table.tsv`` with the run
@@ -210,6 +218,39 @@ are the Verilator builds, the mutants and the ``top`` runs. The largest
 single items are the build of the ``top`` testbench (23.5 CPU minutes, 214
 MB of C++), its Verilator run (19.1) and the enumerator and tree builds
 (12.6 and 15.5).
+
+The figures above leave out the 8-chain build's tests. Their cost is
+estimated from their 4-chain counterparts in the same run, scaled by the
+size of the C++ that Verilator wrote for the 8-chain unit testbenches
+(``sqr_rx8`` 81 MB against 28 MB, ``chstore_rx8`` 11.6 MB against 9.3 MB,
+``regs_rx8`` and ``rotate_rx8`` within 10 percent) and, for ``top_rx8``, by
+its phases and the larger QR:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - estimate
+     - CPU minutes
+   * - ``sqr_rx8``
+     - build and runs of ``sqr`` times 2.9
+     - 9
+   * - ``rotate_rx8``, ``chstore_rx8``, ``regs_rx8``
+     - their 4-chain counterparts, 10 to 25 percent more
+     - 8
+   * - ``top_rx8``
+     - build of ``top`` times 1.25, with the QR's share tripled; the
+       Verilator run of ``top`` times 0.9 (19 phases, 290,000 data beats
+       against 31 and 418,000, each cycle 1.3 times as long); the
+       four-state run of ``top`` times 0.9; vectors of ``top`` times 1
+     - 56
+   * - ``model_rx8``
+     - ``model`` times 1.5
+     - 4
+
+With them the run takes about 77 more CPU minutes, 250 in all on a machine
+as loaded as this one, which on two cores is at least two hours. The
+8-chain top-level build and run are two thirds of it.
 
 Phases
 ------
