@@ -4,18 +4,23 @@ TESTS := sqr rotate llr egress chstore regs enum kbest tree top top_walk top_ing
 # the register testbench again at the reduced build's sizes
 TESTS += regs_reduced
 
+# the 8-chain build's tests, each on the testbench of its 4-chain counterpart
+TESTS += sqr_rx8 rotate_rx8 chstore_rx8 top_rx8 regs_rx8
+
 # reference model self-tests, each a command
-MODEL_TESTS := model model_reduced
+MODEL_TESTS := model model_reduced model_rx8
 model_command := python3 dv/model/test_model.py
 model_reduced_command := env HSD_REDUCED_BUILD=1 python3 dv/model/test_model.py
+model_rx8_command := env HSD_RX8_BUILD=1 python3 dv/model/test_model.py
 
 # failing tests that stay in the suite, each listed with its reason in the README's known issues
 KNOWN_ISSUES :=
 
 SEED ?= 1
 COVERAGE ?= 1
-# the top group alone takes about six minutes of one core, and CI runs it beside the others
-TEST_TIMEOUT ?= 1200
+# The longest runs take five to ten minutes of one core, and on two cores CI runs them beside the others. The
+# testbenches stop a run that makes no progress on their own.
+TEST_TIMEOUT ?= 3600
 JOBS ?= $(shell nproc)
 VERILATOR_JOBS ?= $(JOBS)
 BUILD := build
@@ -32,32 +37,35 @@ RTL_LIST := rtl/hsd.f
 MODEL_LIST := dv/models.f
 MODEL_DIR := dv/models
 WAIVERS := rtl/lint_waivers.vlt
-RTL_FILES := $(filter %.sv,$(shell cat $(RTL_LIST) 2>/dev/null))
 FORMAT_FILES = $(sort $(wildcard rtl/*.sv rtl/*.svh) $(shell find dv -name '*.sv' -o -name '*.svh'))
 FORMAT := verible-verilog-format --indentation_spaces 2 --column_limit 120
 OPEN_TOOLS := verilator slang verible-verilog-format yosys yosys-abc yosys-smtbmc sby yices-smt2 bitwuzla python3 g++ timeout
 VERILATOR_VERSION := 5.052
 
-# the whole design once its top lands, each unit alone before that
-ifneq ($(filter rtl/hsd_top.sv,$(RTL_FILES)),)
-LINT_TOPS := hsd_top
-else
-LINT_TOPS := $(basename $(notdir $(filter-out %_pkg.sv,$(RTL_FILES))))
-endif
-
-# the macro models only declare the macros, so their own warnings are waived here and in the waiver file,
-# and the reduced layout build is linted at its top as well
-LINT_LISTS := $(RTL_LIST) $(if $(LINT_TOPS),$(wildcard $(MODEL_LIST)))
+# builds that lint and elab read, each a file list whose top is hsd_top
+BUILD_LISTS := $(RTL_LIST) rtl/hsd_rx8.f rtl/hsd_reduced.f
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
   --x-assign unique --x-initial unique -j $(VERILATOR_JOBS)
 VERILATOR_RUN_FLAGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 
+# the C++ compiles go through a cache in the build folder, so a mutant build recompiles only the files it changes
+export OBJCACHE := $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 # the test builds count coverage, so make test coverage builds and runs each testbench once
-TEST_VERILATOR_FLAGS = $(VERILATOR_FLAGS) $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+TEST_VERILATOR_FLAGS = $(VERILATOR_FLAGS) $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) $(TEST_BUILD_FLAGS)
+
+# unoptimized C++ unless a test's verilator.flags asks for more, because most runs take less time than the
+# optimizer
+TEST_BUILD_FLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+
+# A test that mutants name compiles every C++ file alone, so that a mutant build finds all but the few files that
+# the fault changes in the compiler cache. Grouped files shift their borders with any change in size.
+group_flags = $(if $(filter $(1),$(MUTANT_TESTS)),--output-groups 0)
 
 # tests whose chains take longest, started first
-LONG_TESTS := top tree enum
+LONG_TESTS := top top_rx8 tree enum sqr_rx8
 TEST_DIRS := $(addprefix $(BUILD)/test/,$(foreach test,$(LONG_TESTS),$(filter $(test),$(TESTS))) $(filter-out $(LONG_TESTS),$(TESTS)))
 VECTOR_STATUS := $(TEST_DIRS:%=%/vectors.status)
 VERILATOR_STATUS := $(TEST_DIRS:%=%/verilator.status)
@@ -71,7 +79,7 @@ build_of = $(shell set -- $$(cat dv/tb/$(1)/tb.f 2>/dev/null); base=$${2:-}; bas
 BUILD_STATUS :=
 $(foreach dir,$(TEST_DIRS),$(eval BUILD_STATUS += $(filter-out $(BUILD_STATUS),$(BUILD)/test/$(call build_of,$(notdir $(dir)))/build.status)))
 
-.PHONY: all lint test elab format format-check mutants accuracy check-tools clean FORCE test-runs synth synth-rx8 formal formal-runs pnr
+.PHONY: all lint test elab format format-check mutants mutant-runs accuracy check-tools clean FORCE test-runs synth synth-rx8 formal formal-runs pnr
 
 all: lint test elab
 
@@ -83,36 +91,32 @@ check-tools:
 	verilator --version | grep -q '^Verilator $(VERILATOR_VERSION) ' || { echo "verilator is not $(VERILATOR_VERSION)"; missing=1; }
 	exit $$missing
 
+# the macro models only declare the macros, so their own warnings are waived here and in the waiver file
 lint:
 	mkdir -p $(BUILD)/lint
-	failed=0
-	for top in $(or $(LINT_TOPS),none); do
-	  if [ $$top = none ]; then verilator_top=; slang_top=--lint-only; else verilator_top="--top-module $$top"; slang_top="--top $$top"; fi
-	  log=$(BUILD)/lint/$$top.verilator.log
-	  if verilator --lint-only -Wall $(WAIVERS) $(LINT_LISTS:%=-f %) $$verilator_top >$$log 2>&1; then
-	    echo "lint verilator $$top: clean"
-	  else
-	    cat $$log; echo "lint verilator $$top: FAILED"; failed=1
-	  fi
-	  log=$(BUILD)/lint/$$top.slang.log
-	  if slang -Werror --suppress-warnings '$(MODEL_DIR)/*' $(LINT_LISTS:%=-f %) $$slang_top >$$log 2>&1; then
-	    echo "lint slang $$top: clean"
-	  else
-	    cat $$log; echo "lint slang $$top: FAILED"; failed=1
-	  fi
+	if ! grep -qx 'rtl/hsd_top.sv' $(RTL_LIST); then
+	  echo "lint: FAILED, $(RTL_LIST) does not list rtl/hsd_top.sv"; exit 1
+	fi
+	rm -f $(BUILD)/lint/*.status
+	for list in $(BUILD_LISTS); do
+	  name=$$(basename $$list .f)
+	  verilator --lint-only -Wall $(WAIVERS) -f $$list -f $(MODEL_LIST) --top-module hsd_top \
+	    >$(BUILD)/lint/$$name.verilator.log 2>&1 && echo clean >$(BUILD)/lint/$$name.verilator.status &
+	  slang -Werror --suppress-warnings '$(MODEL_DIR)/*' -f $$list -f $(MODEL_LIST) --top hsd_top \
+	    >$(BUILD)/lint/$$name.slang.log 2>&1 && echo clean >$(BUILD)/lint/$$name.slang.status &
 	done
-	log=$(BUILD)/lint/reduced.verilator.log
-	if verilator --lint-only -Wall $(WAIVERS) -f $(REDUCED_LIST) -f $(MODEL_LIST) --top-module hsd_top >$$log 2>&1; then
-	  echo "lint verilator reduced hsd_top: clean"
-	else
-	  cat $$log; echo "lint verilator reduced hsd_top: FAILED"; failed=1
-	fi
-	log=$(BUILD)/lint/reduced.slang.log
-	if slang -Werror --suppress-warnings '$(MODEL_DIR)/*' -f $(REDUCED_LIST) -f $(MODEL_LIST) --top hsd_top >$$log 2>&1; then
-	  echo "lint slang reduced hsd_top: clean"
-	else
-	  cat $$log; echo "lint slang reduced hsd_top: FAILED"; failed=1
-	fi
+	wait
+	failed=0
+	for list in $(BUILD_LISTS); do
+	  name=$$(basename $$list .f)
+	  for tool in verilator slang; do
+	    if [ -f $(BUILD)/lint/$$name.$$tool.status ]; then
+	      echo "lint $$tool $$name: clean"
+	    else
+	      cat $(BUILD)/lint/$$name.$$tool.log; echo "lint $$tool $$name: FAILED"; failed=1
+	    fi
+	  done
+	done
 	exit $$failed
 
 elab:
@@ -120,11 +124,16 @@ elab:
 	if ! grep -qx 'rtl/hsd_top.sv' $(RTL_LIST); then
 	  echo "elab: FAILED, $(RTL_LIST) does not list rtl/hsd_top.sv, so there is no design to read yet"; exit 1
 	fi
-	if $(ELAB_COMMAND) >$(BUILD)/elab/elab.log 2>&1; then
-	  echo "elab: clean"
-	else
-	  cat $(BUILD)/elab/elab.log; echo "elab: FAILED"; exit 1
-	fi
+	failed=0
+	for list in $(BUILD_LISTS); do
+	  name=$$(basename $$list .f)
+	  if $(call elab_command,$$list) >$(BUILD)/elab/$$name.log 2>&1; then
+	    echo "elab $$name: clean"
+	  else
+	    cat $(BUILD)/elab/$$name.log; echo "elab $$name: FAILED"; failed=1
+	  fi
+	done
+	exit $$failed
 
 format:
 	$(FORMAT) --inplace $(FORMAT_FILES)
@@ -132,8 +141,24 @@ format:
 format-check:
 	$(FORMAT) --verify --inplace $(FORMAT_FILES)
 
-mutants:
-	dv/mutants/run.sh
+# Each row is compared with its test's own run, from the same build folder and vectors. Under make test the rows
+# start among the test runs, as soon as the tests they name have finished.
+MUTANT_TESTS := $(sort $(shell grep -v '^#' dv/mutants/table.tsv | cut -f6))
+MUTANT_STATUS := $(BUILD)/mutants/run.status
+
+mutants: $(if $(filter test,$(MAKECMDGOALS)),test-all-runs,mutant-runs)
+	cat $(BUILD)/mutants/run.log 2>/dev/null || echo "mutants: FAILED, the rows did not run"
+	[ "$$(cat $(MUTANT_STATUS) 2>/dev/null)" = pass ]
+
+mutant-runs:
+	rm -f $(MUTANT_STATUS)
+	$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) --output-sync=target $(MUTANT_STATUS) \
+	  || echo "mutants: some runs stopped early"
+
+$(MUTANT_STATUS): $(filter $(VERILATOR_STATUS),$(MUTANT_TESTS:%=$(BUILD)/test/%/verilator.status)) FORCE
+	mkdir -p $(@D)
+	rm -f $@
+	if dv/mutants/run.sh >$(@D)/run.log 2>&1; then echo pass >$@; else echo fail >$@; fi
 
 # detection accuracy of the RTL, with the bit-true model beside it, against the floating-point references
 ACCURACY_DIR := $(BUILD)/accuracy
@@ -237,13 +262,13 @@ test: test-all-runs
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
 test-all-runs:
-	rm -f $(BUILD)/test/summary.txt
+	rm -f $(BUILD)/test/summary.txt $(MUTANT_STATUS)
 	$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) --output-sync=target test-runs \
-	  || echo "test: some runs stopped early"
+	  WITH_MUTANTS=$(filter mutants,$(MAKECMDGOALS)) || echo "test: some runs stopped early"
 
 # each test's two chains side by side, so that the longest start first
 test-runs: $(foreach dir,$(TEST_DIRS),$(dir)/fourstate.status $(dir)/verilator.status) \
-  $(MODEL_TESTS:%=$(BUILD)/test/%/model.status)
+  $(MODEL_TESTS:%=$(BUILD)/test/%/model.status) $(if $(WITH_MUTANTS),$(MUTANT_STATUS))
 
 $(BUILD)/test/%/model.status: FORCE
 	mkdir -p $(@D)
@@ -252,8 +277,12 @@ $(BUILD)/test/%/model.status: FORCE
 
 FORCE:
 
+# VECTORS=keep leaves vectors that passed in place, as the mutant runs do with their test's vectors
+VECTORS ?= write
+
 $(VECTOR_STATUS): $(BUILD)/test/%/vectors.status: FORCE
 	mkdir -p $(@D)
+	if [ $(VECTORS) = keep ] && [ "$$(cat $@ 2>/dev/null)" = pass ]; then exit 0; fi
 	rm -f $@
 	if [ ! -f dv/tb/$*/tb.f ]; then echo "$*: dv/tb/$*/tb.f is missing" >$(@D)/vectors.log; echo missing-testbench >$@; exit 0; fi
 	if [ ! -f dv/tb/$*/gen.py ]; then echo pass >$@; exit 0; fi
@@ -262,7 +291,9 @@ $(VECTOR_STATUS): $(BUILD)/test/%/vectors.status: FORCE
 # status words: pass, fail, unparsed, timeout, crash, build-error, or an earlier step's error
 define classify_run
 rc=0
+start=$$(date +%s)
 timeout --kill-after=10 $(TEST_TIMEOUT) $(1) >$(2).log 2>&1 </dev/null || rc=$$?
+echo $$(($$(date +%s) - start)) >$(2).seconds
 closings=$$(grep -cE '^[0-9]+ passed, [0-9]+ failed$$' $(2).log || true)
 if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then status=timeout
 elif [ $$rc -gt 128 ]; then status=crash
@@ -279,22 +310,88 @@ $(BUILD_STATUS): $(BUILD)/test/%/build.status: FORCE
 	mkdir -p $(@D)
 	rm -f $@
 	if [ ! -f dv/tb/$*/tb.f ]; then echo missing-testbench >$@; exit 0; fi
-	if verilator $(TEST_VERILATOR_FLAGS) $$(cat dv/tb/$*/verilator.flags 2>/dev/null) --top-module tb -Mdir $(@D)/verilator \
+	# a test without flags of its own takes those of the testbench whose list it includes
+	flags=dv/tb/$*/verilator.flags
+	[ -f $$flags ] || flags=$$(sed -n 's|^-f \(dv/tb/[a-z0-9_]*/\)tb\.f$$|\1verilator.flags|p' dv/tb/$*/tb.f | tail -n 1)
+	if verilator $(TEST_VERILATOR_FLAGS) $(call group_flags,$*) $$(cat $${flags:-/dev/null} 2>/dev/null) \
+	  --top-module tb -Mdir $(@D)/verilator \
 	  -o Vtb -f dv/tb/$*/tb.f >$(@D)/verilator.build.log 2>&1; then echo pass >$@; else echo build-error >$@; fi
 
 .SECONDEXPANSION:
+# run.cfg of some scenarios in a folder below the test's own: names, 1 to take the others instead, run.cfg, output
+define select_scenarios
+awk -v names="$(1)" -v others=$(2) '
+    BEGIN { count = split(names, list); for (i = 1; i <= count; i++) wanted[list[i]] = 1 }
+    NR == 1 { print; next }
+    ($$1 in wanted) != others { if ($$2 != "-") $$2 = "../" $$2; print; found[$$1] = 1 }
+    END { if (!others) for (name in wanted) if (!(name in found)) { print name " is not in run.cfg" >"/dev/stderr"; bad = 1 }
+          exit bad }' $(3) >$(4)
+endef
+
+# A group whose Verilator run is split runs its parts side by side on the same build, so that on many cores its
+# longest run does not set the wall time. Each part but the last names its scenarios, and the last takes the rest.
+VERILATOR_PARTS_top := backpressure,midamble_swap_frozen,commit_midamble \
+  deadline,ppdu_boundary,idle_tables,random_mix,qam64,framing
+VERILATOR_PARTS_top_rx8 := backpressure,midamble_swap_frozen
+
 $(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.status $(BUILD)/test/$$(call build_of,$$*)/build.status
-	rm -f $@ $(@D)/coverage.dat
+	rm -rf $@ $(@D)/coverage.dat $(@D)/part*
 	for step in $^; do
 	  if [ "$$(cat $$step)" != pass ]; then cat $$step >$@; exit 0; fi
 	done
-	$(call classify_run,$(dir $(word 2,$^))verilator/Vtb +vecdir=$(@D) $(VERILATOR_RUN_FLAGS) \
-	  $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(@D)/coverage.dat),$(@D)/verilator)
+	if [ -z "$(VERILATOR_PARTS_$*)" ]; then
+	  $(call classify_run,$(dir $(word 2,$^))verilator/Vtb +vecdir=$(@D) $(VERILATOR_RUN_FLAGS) \
+	    $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(@D)/coverage.dat),$(@D)/verilator)
+	  exit 0
+	fi
+	listed=
+	part=0
+	for names in $(VERILATOR_PARTS_$*) others; do
+	  part=$$((part + 1))
+	  folder=$(@D)/part$$part
+	  mkdir -p $$folder
+	  if [ $$names = others ]; then chosen=$$listed; others=1; else chosen=$${names//,/ }; others=0; listed="$$listed $$chosen"; fi
+	  if ! $(call select_scenarios,$$chosen,$$others,$(@D)/run.cfg,$$folder/run.cfg) 2>$$folder/verilator.log; then
+	    echo vectors-error >$$folder/verilator.status
+	    continue
+	  fi
+	  (
+	    $(call classify_run,$(dir $(word 2,$^))verilator/Vtb +vecdir=$$folder $(VERILATOR_RUN_FLAGS) \
+	      $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$$folder/coverage.dat),$$folder/verilator)
+	  ) &
+	done
+	wait
+	cat $(@D)/part*/verilator.log >$(@D)/verilator.log
+	sort -n $(@D)/part*/verilator.seconds 2>/dev/null | tail -n 1 >$(@D)/verilator.seconds
+	status=pass
+	for folder in $(@D)/part*; do
+	  [ "$$(cat $$folder/verilator.status 2>/dev/null)" = pass ] || { status=$$(cat $$folder/verilator.status 2>/dev/null || echo missing); break; }
+	done
+	if [ $$status = pass ] && [ $(COVERAGE) = 1 ] && \
+	  ! verilator_coverage --write $(@D)/coverage.dat $(@D)/part*/coverage.dat >>$(@D)/verilator.log 2>&1; then
+	  status=coverage-merge-error
+	fi
+	echo $$status >$@
+
+# Scenarios of a top-level group that the four-state run keeps, the others run in Verilator only. They start
+# from unknown state, reset in traffic, read tables and banks before anything is written, and drive the
+# numeric corners where a table or array read out of range gives an unknown that Verilator would not show.
+FOURSTATE_SCENARIOS_top := qpsk_ppdu gain_change reset registers framing idle_tables commit_in_apply far_point \
+  identical_columns min_noise
+FOURSTATE_SCENARIOS_top_rx8 := qpsk_ppdu far_point full_scale_columns min_noise reset registers
 
 $(FOURSTATE_STATUS): $(BUILD)/test/%/fourstate.status: $(BUILD)/test/%/vectors.status
 	rm -f $@
 	if [ "$$(cat $<)" != pass ]; then cat $< >$@; exit 0; fi
-	$(call classify_run,$(call fourstate_run,dv/tb/$*/tb.f,$(SEED)) +vecdir=$(@D),$(@D)/fourstate)
+	vecdir=$(@D)
+	if [ -n "$(FOURSTATE_SCENARIOS_$*)" ]; then
+	  vecdir=$(@D)/fourstate
+	  mkdir -p $$vecdir
+	  if ! $(call select_scenarios,$(FOURSTATE_SCENARIOS_$*),0,$(@D)/run.cfg,$$vecdir/run.cfg) 2>$(@D)/fourstate.log; then
+	    echo vectors-error >$@; exit 0
+	  fi
+	fi
+	$(call classify_run,$(call fourstate_run,dv/tb/$*/tb.f,$(SEED)) +vecdir=$$vecdir,$(@D)/fourstate)
 
 # synthesis of the whole design or of one unit (SYNTH_TOP=hsd_llr, SYNTH_PARAMS="LEVEL=7" for a tree level)
 SYNTH_TOP ?= hsd_top
