@@ -332,7 +332,7 @@ endef
 # longest run does not set the wall time. Each part but the last names its scenarios, and the last takes the rest.
 VERILATOR_PARTS_top := backpressure,midamble_swap_frozen,commit_midamble \
   deadline,ppdu_boundary,idle_tables,random_mix,qam64,framing
-VERILATOR_PARTS_top_rx8 := backpressure,midamble_swap_frozen
+VERILATOR_PARTS_top_rx8 := backpressure_rx8,midamble_swap_frozen_rx8
 
 $(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.status $(BUILD)/test/$$(call build_of,$$*)/build.status
 	rm -rf $@ $(@D)/coverage.dat $(@D)/part*
