@@ -255,6 +255,17 @@ With them the run takes about 77 more CPU minutes, 250 in all on a machine
 as loaded as this one, which on two cores is at least two hours. The
 8-chain top-level build and run are two thirds of it.
 
+The version with the 8-chain build's tests was then measured on a clean
+clone with an empty ``HOME``, without the timing shell. Pinned to six cores
+(``taskset -c 0-5 bash .ci/run``, with a second clean-clone run pinned to
+the other two cores beside it), every target passed in 37 minutes 3 seconds
+of wall time and 214 CPU minutes (201.4 user, 13.0 system). Half of that,
+107 minutes, bounds a two-core run from below, so CI misses the 75-minute
+target on two cores and is close to the two-hour limit there. The run
+pinned to two cores (``taskset -c 6,7 bash .ci/run``) had not finished its
+builds after 38 minutes and gave no figure. The longest single runs were
+the Verilator parts of ``top_rx8`` (909 s) and ``top`` (625 s).
+
 Phases
 ------
 
@@ -1083,6 +1094,16 @@ while the four-state simulator still ran every phase of ``top``.
      - 178
      - 5
      - 12
+
+The 8-chain group ``top_rx8`` was run in the clean-clone CI run of the
+version that added it, with the four-state simulator on its own scenario
+list. Verilator passed 525,400 checks on 169,806 tones in its two parts and
+the four-state simulator 228,466 checks on 75,323 tones. Every tone left 322
+cycles after its data beat, equal to the LATENCY register, 20 and 15
+symbols passed at full rate, and no data beat waited (bound ``W`` of 138
+cycles at the 8-chain build's QR depth). In the same run the QR testbench at
+eight chains (``sqr_rx8``) timed a full refresh at 4,226 cycles, which is
+``4096 + 130``.
 
 Every LLR beat matched the model, and every measured tone gave its build's
 single latency, which also equals the LATENCY register. Every symbol that

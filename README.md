@@ -122,7 +122,7 @@ their row says so, and of release 1.0 otherwise.
 
 | figure | build | result | requirement | make target |
 | --- | --- | --- | --- | --- |
-| latency, every tone of every top-level phase | 4-chain | 322 cycles (one value) | one value, at most 400 | `test` (top) |
+| latency, every tone of every top-level phase | 4-chain | 322 cycles (one value) on 435,053 tones in Verilator | one value, at most 400 | `test` (top) |
 | latency, every tone of every top-level phase | 8-chain | 322 cycles (one value) on 169,806 tones | one value, at most 400 | `test` (top_rx8) |
 | 4,096-tone symbols with TREADY high | 4-chain | 4,096 + 322 cycles | 4,096 + L | `test` (top) |
 | 4,096-tone 4096-QAM symbols with TREADY high | 8-chain | 4,096 + 322 cycles, 20 symbols | 4,096 + L | `test` (top_rx8) |
@@ -183,10 +183,14 @@ proofs*). The run times are those of a CI run, beside the other targets:
 
 | proof | configuration | depth | run time |
 | --- | --- | --- | --- |
-| K-selection returns exactly the K least children, in order | hsd_kbest, K = 4 | bounded, 23 cycles | 47 s |
-| every child list comes out complete and in non-decreasing distance | hsd_enum with hsd_list_advance, 2 streams, K = 4, PAM 4 | bounded, 19 cycles | 1,129 s |
-| every accepted tone leaves exactly L non-stall cycles later, in order, under any stall pattern | hsd_timing and hsd_egress, shipped freeze delay and FIFO, segments of 2 stages | unbounded | 11 s |
-| a tone gets the whole record of its bank's current set | hsd_chstore, 4 tones | unbounded | 55 s |
+| K-selection returns exactly the K least children, in order | hsd_kbest, K = 4 | bounded, 23 cycles | 66 s |
+| every child list comes out complete and in non-decreasing distance | hsd_enum with hsd_list_advance, 2 streams, K = 4, PAM 4 | bounded, 19 cycles | 215 s |
+| every accepted tone leaves exactly L non-stall cycles later, in order, under any stall pattern | hsd_timing and hsd_egress, shipped freeze delay and FIFO, segments of 2 stages | unbounded | 25 s |
+| a tone gets the whole record of its bank's current set | hsd_chstore, 4 tones | unbounded | 68 s |
+
+The proofs' units (K-selection, enumeration, timing, egress and the
+channel store) do not depend on the chain count, so each proof stands for
+both shipped builds.
 
 ## Known issues
 
@@ -261,17 +265,31 @@ proofs*). The run times are those of a CI run, beside the other targets:
   `claim_meets_swap` and `start_inside_fresh` cover those two cases.
 - `make mutants` runs each mutant's test in Verilator only, while `make
   test` runs every testbench in both simulators.
+- The four-state simulator runs only some scenarios of the `top` and
+  `top_rx8` groups (start-up, reset, registers, tables read before they are
+  written and the numeric corners, listed in *Verification*, *Running*),
+  and Verilator runs every phase. A shorter list in the four-state
+  simulator showed that after a reset in mid-traffic, when no phase has
+  written the active RU table copy, the RU walk steps on entries read from
+  that never-written copy, so its read address becomes unknown in the
+  four-state run. The full list writes the copy first (`gain_change`), and
+  the design does not yet keep the walk still on a copy that was never
+  written.
 - Nine of the ten units have a testbench of their own, where the
   requirements keep unit testbenches for the hardest units.
 - `rtl/hsd_enum.sv` holds about 630 lines of logic, past the split point of
   about 600 lines.
 - Verilator 5.052 takes `$past` of a signal inside a generate loop from the
   loop's first pass, so the QR's checks keep `$past` outside generate loops.
-- `.ci/run` took 37.9 minutes on a clean clone with an empty HOME, while a
-  layout and its equivalence check shared the machine. That is above the
-  half-hour aim. Verilator's C++ compiles share make's job pool with the
-  long simulation runs, which then wait for free slots, and the enumerator
-  proof alone takes about 19 minutes beside them.
+- CI misses its time targets. A clean-clone `.ci/run` with the 8-chain
+  build's tests passed in 37.1 minutes on six cores of this machine (with a
+  two-core run beside it) and took 214 minutes of CPU time (user and
+  system), so on two cores it needs at least 107 minutes, against the
+  75-minute target and close to the two-hour limit. A run pinned to two
+  cores did not finish in the time available and gave no figure. Most of
+  the CPU goes to the Verilator builds (the `top` and `top_rx8` testbenches
+  above all), the mutant rebuilds and the long `top` and `top_rx8` runs
+  (see *Verification*, *CI run time*).
 - Verilator 5.052 never counts the taken side of an `if` whose body is a
   `return`, so both clamps of the enumerator's distance saturation are
   reached by the enum testbench but excluded from branch coverage with that
