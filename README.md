@@ -167,15 +167,19 @@ Flip-flops of the 4-chain build by unit (`synth`, release 1.0):
 | hsd_ingress | 2,382 |
 | hsd_regs | 918 |
 
-Line and branch coverage of the RTL over all Verilator runs is 99.5 and
-100.0 percent after the exclusions in `dv/coverage/exclusions.txt`, each with
-its reason, and 93.8 and 97.5 percent per instance before them. Every cover
-point of the testbenches (63) and of the RTL (21) is hit (`coverage`).
-Of the 30 mutants in `dv/mutants/table.tsv` (deliberate test bugs), 28 are
-caught by their tests and two survive as waived, each with its reason in the
-table (`mutants`). Six rows whose lines were rewritten left the table, and
-six more were drawn in their place. Four rows that had been chosen by hand,
-not drawn by the script, were taken out.
+Line and branch coverage of the RTL over all Verilator runs of both shipped
+builds and the reduced build is 99.4 and 100.0 percent after the exclusions
+in `dv/coverage/exclusions.txt`, each with its reason, and 97.0 and 97.4
+percent per instance before them. Every cover point of the testbenches (63)
+and of the RTL (21) is hit (`coverage`). Of the 36 mutants in
+`dv/mutants/table.tsv` (deliberate test bugs), 34 are caught by their tests
+and two survive as waived, each with its reason in the table (`mutants`).
+The six newest rows were drawn by `dv/mutants/draw.sh --add 6 --since`
+on the lines that the 8-chain change added, three in control logic. Earlier,
+six rows whose lines were rewritten left the table and six more were drawn
+in their place, and four rows that had been chosen by hand, not drawn by
+the script, were taken out. Rows whose lines only moved follow their text
+to its new line number.
 
 `make formal` proves four properties with SymbiYosys, each also written as a
 concurrent assertion that the simulations run (see *Verification*, *Formal
