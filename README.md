@@ -187,10 +187,10 @@ proofs*). The run times are those of a CI run, beside the other targets:
 
 | proof | configuration | depth | run time |
 | --- | --- | --- | --- |
-| K-selection returns exactly the K least children, in order | hsd_kbest, K = 4 | bounded, 23 cycles | 66 s |
-| every child list comes out complete and in non-decreasing distance | hsd_enum with hsd_list_advance, 2 streams, K = 4, PAM 4 | bounded, 19 cycles | 215 s |
-| every accepted tone leaves exactly L non-stall cycles later, in order, under any stall pattern | hsd_timing and hsd_egress, shipped freeze delay and FIFO, segments of 2 stages | unbounded | 25 s |
-| a tone gets the whole record of its bank's current set | hsd_chstore, 4 tones | unbounded | 68 s |
+| K-selection returns exactly the K least children, in order | hsd_kbest, K = 4 | bounded, 23 cycles | 64 s |
+| every child list comes out complete and in non-decreasing distance | hsd_enum with hsd_list_advance, 2 streams, K = 4, PAM 4 | bounded, 19 cycles | 189 s |
+| every accepted tone leaves exactly L non-stall cycles later, in order, under any stall pattern | hsd_timing and hsd_egress, shipped freeze delay and FIFO, segments of 2 stages | unbounded | 12 s |
+| a tone gets the whole record of its bank's current set | hsd_chstore, 4 tones | unbounded | 55 s |
 
 The proofs' units (K-selection, enumeration, timing, egress and the
 channel store) do not depend on the chain count, so each proof stands for
