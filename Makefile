@@ -188,32 +188,40 @@ accuracy:
 FORMAL_PROOFS := kbest:bmc enum:bmc latency:prove chstore:prove
 FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 1200
-FORMAL_STATUS := $(foreach proof,$(FORMAL_PROOFS),$(BUILD)/formal/$(subst :,_,$(proof)).status)
+
+# the proofs read the 4-chain build's package, or another build's with FORMAL_DEFINES=HSD_RX8_BUILD
+FORMAL_DEFINES ?=
+FORMAL_DIR := $(BUILD)/formal$(addprefix -,$(FORMAL_DEFINES))
+FORMAL_STATUS := $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_DIR)/$(subst :,_,$(proof)).status)
 
 formal:
-	rm -f $(BUILD)/formal/summary.txt
+	rm -f $(FORMAL_DIR)/summary.txt
 	$(MAKE) --no-print-directory -j$(FORMAL_JOBS) --output-sync=target formal-runs || echo "formal: some runs stopped early"
 	passed=0; failed=0
 	for proof in $(FORMAL_PROOFS); do
 	  name=$${proof/:/_}
-	  status=$$(cat $(BUILD)/formal/$$name.status 2>/dev/null || echo "missing")
+	  status=$$(cat $(FORMAL_DIR)/$$name.status 2>/dev/null || echo "missing")
 	  echo "$$name: $$status"
 	  if [[ $$status == pass* ]]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi
 	done
-	echo "$$passed passed, $$failed failed" | tee $(BUILD)/formal/summary.txt
+	echo "$$passed passed, $$failed failed" | tee $(FORMAL_DIR)/summary.txt
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
 formal-runs: $(FORMAL_STATUS)
 
 # a bounded pass names its depth, anything but PASS from sby fails
-$(FORMAL_STATUS): $(BUILD)/formal/%.status: FORCE
+$(FORMAL_STATUS): $(FORMAL_DIR)/%.status: FORCE
 	mkdir -p $(@D)
 	rm -rf $@ $(@D)/$*
 	proof=$*; file=$${proof%_*}; task=$${proof##*_}
+	sed 's/read_slang -DFORMAL/& $(addprefix -D,$(FORMAL_DEFINES))/' dv/formal/$$file.sby >$(@D)/$*.sby
+	if [ -n "$(FORMAL_DEFINES)" ] && cmp -s dv/formal/$$file.sby $(@D)/$*.sby; then
+	  echo "fail (the proof's script does not take the defines)" >$@; exit 0
+	fi
 	mode=$$(sed -n "s/^$$task: mode //p" dv/formal/$$file.sby)
 	depth=$$(sed -n "s/^$$task: depth //p" dv/formal/$$file.sby)
 	start=$$(date +%s); rc=0
-	(cd dv/formal && TMPDIR=/tmp timeout --kill-after=10 $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$(@D)/$* $$file.sby $$task) \
+	(cd dv/formal && TMPDIR=/tmp timeout --kill-after=10 $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$(@D)/$* $(CURDIR)/$(@D)/$*.sby $$task) \
 	  >$(@D)/$*.log 2>&1 </dev/null || rc=$$?
 	seconds=$$(( $$(date +%s) - start ))
 	result=$$(cut -d' ' -f1 $(@D)/$*/status 2>/dev/null || true)

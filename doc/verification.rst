@@ -912,6 +912,14 @@ property. The concurrent form of the same property runs in simulation (see
      - ABC PDR
      - unbounded
 
+The proofs read the 4-chain build's package, which is what CI runs. The
+K-selection, enumerator, timing and egress units have the same sizes in
+both shipped builds, and the channel store's record grows from 792 to 1,320
+bits at eight chains. ``make formal FORMAL_DEFINES=HSD_RX8_BUILD`` runs the
+same proofs with the 8-chain build's package, with results under
+``build/formal-HSD_RX8_BUILD``, and all four passed there with the depths
+above.
+
 The harnesses are in ``dv/formal`` and drive the units at their ports only.
 Each starts from reset. A bounded proof ends one step after the first
 cycle in which a tone can leave the unit, because the clocked assertion is

@@ -192,9 +192,12 @@ proofs*). The run times are those of a CI run, beside the other targets:
 | every accepted tone leaves exactly L non-stall cycles later, in order, under any stall pattern | hsd_timing and hsd_egress, shipped freeze delay and FIFO, segments of 2 stages | unbounded | 12 s |
 | a tone gets the whole record of its bank's current set | hsd_chstore, 4 tones | unbounded | 55 s |
 
-The proofs' units (K-selection, enumeration, timing, egress and the
-channel store) do not depend on the chain count, so each proof stands for
-both shipped builds.
+The proofs read the 4-chain build's package, and CI runs them so. Of the
+proved units only the channel store differs between the shipped builds (its
+record is wider at eight chains), and `make formal
+FORMAL_DEFINES=HSD_RX8_BUILD` runs the same four proofs on the 8-chain
+build's package: all four pass there too (kbest 174 s, enum 378 s, latency
+37 s, chstore 140 s, on a machine shared with other runs).
 
 ## Known issues
 
