@@ -160,19 +160,27 @@ $(MUTANT_STATUS): $(filter $(VERILATOR_STATUS),$(MUTANT_TESTS:%=$(BUILD)/test/%/
 	rm -f $@
 	if dv/mutants/run.sh >$(@D)/run.log 2>&1; then echo pass >$@; else echo fail >$@; fi
 
-# detection accuracy of the RTL, with the bit-true model beside it, against the floating-point references
-ACCURACY_DIR := $(BUILD)/accuracy
+# detection accuracy of the RTL, with the bit-true model beside it, against the floating-point references, on
+# the 4-chain build or with ACCURACY_BUILD=rx8 on the 8-chain build
+ACCURACY_BUILD ?= full
+ACCURACY_RX8 := $(filter rx8,$(ACCURACY_BUILD))
+ACCURACY_DIR := $(BUILD)/accuracy$(if $(ACCURACY_RX8),-rx8)
 ACCURACY_CASES := qam16 qam64 qam1k
+ACCURACY_MODEL := env HSD_REDUCED_BUILD= HSD_RX8_BUILD=$(if $(ACCURACY_RX8),1) python3 -m dv.model.accuracy
 
 # the model searches the SNRs and writes the vectors while the testbench builds
 accuracy:
+	if [ "$(ACCURACY_BUILD)" != full ] && [ "$(ACCURACY_BUILD)" != rx8 ]; then
+	  echo "accuracy: FAILED, ACCURACY_BUILD is full or rx8, not '$(ACCURACY_BUILD)'"; exit 1
+	fi
 	rm -rf $(ACCURACY_DIR)
 	mkdir -p $(ACCURACY_DIR)
-	python3 -m dv.model.accuracy --write $(ACCURACY_DIR) &
+	$(ACCURACY_MODEL) --write $(ACCURACY_DIR) &
 	writer=$$!
 	built=0
-	verilator $(VERILATOR_FLAGS) $$(cat dv/tb/accuracy/verilator.flags) --top-module tb -Mdir $(ACCURACY_DIR)/verilator \
-	  -o Vtb -f dv/tb/accuracy/tb.f >$(ACCURACY_DIR)/verilator.build.log 2>&1 && built=1
+	verilator $(VERILATOR_FLAGS) $$(cat dv/tb/accuracy/verilator.flags) $(if $(ACCURACY_RX8),+define+HSD_RX8_BUILD) \
+	  --top-module tb -Mdir $(ACCURACY_DIR)/verilator -o Vtb -f dv/tb/accuracy/tb.f \
+	  >$(ACCURACY_DIR)/verilator.build.log 2>&1 && built=1
 	wait $$writer
 	if [ $$built = 1 ]; then
 	  for name in $(ACCURACY_CASES); do
@@ -182,7 +190,7 @@ accuracy:
 	else
 	  echo "accuracy: the testbench did not build, see $(ACCURACY_DIR)/verilator.build.log"
 	fi
-	python3 -m dv.model.accuracy --rtl $(ACCURACY_DIR)
+	$(ACCURACY_MODEL) --rtl $(ACCURACY_DIR)
 
 # proofs, each a task of a .sby file under dv/formal, run FORMAL_JOBS at a time with one solver each
 FORMAL_PROOFS := kbest:bmc enum:bmc latency:prove chstore:prove
