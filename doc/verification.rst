@@ -818,9 +818,16 @@ on the RTL. The model writes one PPDU per constellation (16-QAM, 64-QAM and
 1024-QAM) of 20,000 tones over i.i.d. Rayleigh 4x4 channels with uniform
 symbols and noise at the operating SNR. The PPDU has five symbols, each
 with its own channel set and a marked start beat, and the tones past 20,000
-in the last symbol are skipped. The operating SNR is the one at which the
+in the last symbol are skipped. The SNR is the ratio of the received power
+of the four unit-energy streams to the noise power at each receive chain.
+The operating SNR is the one at which the
 reference reaches a bit error rate of 1e-3 on the same draw. It is found by
 bisection with the reference given in the table below.
+
+``make accuracy ACCURACY_BUILD=rx8`` makes the same run on the 8-chain
+build, over 8x4 channels, in ``build/accuracy-rx8`` instead of
+``build/accuracy``. The testbench is then compiled with
+``+define+HSD_RX8_BUILD`` and the model runs with ``HSD_RX8_BUILD=1``.
 
 The accuracy testbench (``dv/tb/accuracy``) drives ``hsd_top`` in Verilator.
 It replays the model's command list strictly in order, each command
@@ -1125,7 +1132,76 @@ In the same run the QR testbench (``sqr``) timed a full refresh of 4,096
 tones in consecutive cycles at 4,214 cycles from the first beat to the last
 record, both included, which is ``4096 + 118``.
 
-In ``make accuracy`` every one of the 20,480 tones of each of the three
-runs gave a latency of 322 cycles, equal to the model's ``L`` and the
-LATENCY register, and each run's five symbols passed at full rate. Every LLR
-beat of the three runs matched the model.
+``make accuracy`` and ``make accuracy ACCURACY_BUILD=rx8`` were run on
+this version, and every check of both passed. In each of the six runs all
+20,480 LLR beats matched the model, every one of the 20,480 tones gave a
+latency of 322 cycles, equal to the model's ``L`` and the LATENCY register,
+and the five symbols passed at full rate. The bit error rates count the
+first 20,000 tones (320,000, 480,000 and 800,000 bits for 16-QAM, 64-QAM
+and 1024-QAM). The RTL's figure equals the model's in every run. For
+16-QAM the reference is exhaustive max-log, and for 64-QAM and 1024-QAM it is
+the floating-point K-best itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - build
+     - constellation
+     - SNR (dB)
+     - reference BER
+     - float K-best BER
+     - RTL BER
+     - limit
+   * - ``accuracy``
+     - 4-chain
+     - 16-QAM
+     - 21.92
+     - 9.906e-4
+     - 1.175e-3
+     - 1.178e-3
+     - 1.6e-3
+   * - ``accuracy ACCURACY_BUILD=rx8``
+     - 8-chain
+     - 16-QAM
+     - 15.35
+     - 1.009e-3
+     - 1.134e-3
+     - 1.134e-3
+     - 1.6e-3
+   * - ``accuracy``
+     - 4-chain
+     - 64-QAM
+     - 28.96
+     - 9.958e-4
+     - 9.958e-4
+     - 1.004e-3
+     - 1.095e-3
+   * - ``accuracy ACCURACY_BUILD=rx8``
+     - 8-chain
+     - 64-QAM
+     - 21.53
+     - 9.979e-4
+     - 9.979e-4
+     - 9.896e-4
+     - 1.098e-3
+   * - ``accuracy``
+     - 4-chain
+     - 1024-QAM
+     - 42.37
+     - 9.862e-4
+     - 9.862e-4
+     - 9.725e-4
+     - 1.085e-3
+   * - ``accuracy ACCURACY_BUILD=rx8``
+     - 8-chain
+     - 1024-QAM
+     - 33.25
+     - 9.875e-4
+     - 9.875e-4
+     - 1.002e-3
+     - 1.086e-3
+
+Each target ran on two cores shared with a synthesis job and took 24
+minutes of wall time at four chains and 30 minutes at eight. The testbench
+build (12 and 19 minutes) ran beside the model's SNR search.

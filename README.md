@@ -134,9 +134,12 @@ their row says so, and of release 1.0 otherwise.
 | QR accuracy, R against NumPy on the same column order, 1,000 random 8x4 channels with condition number up to 100 and 21 corner cases | 8-chain | worst -73.9 dB, mean -84.2 dB | below -50 dB | `test` (sqr_rx8) |
 | two identical full-scale columns (every coefficient -2048 - 2048j) | 4-chain and 8-chain | QR overflow flag low, no saturation counted | no overflow on legal input | `test` (sqr, sqr_rx8, top, top_rx8) |
 | data wait behind a channel set, QR depth D | 4-chain | worst D + 4 at D = 41 and 301, bound W = D + 8 | about the QR depth | `test` (chstore) |
-| 16-QAM BER at 21.92 dB, where exhaustive max-log gives 9.91e-4 | 4-chain | RTL 1.178e-3 (model 1.178e-3) | at most 1.6e-3 | `accuracy` |
+| 16-QAM BER at 21.92 dB, where exhaustive max-log gives 9.91e-4 | 4-chain | RTL 1.178e-3 (model 1.178e-3, float K-best 1.175e-3) | at most 1.6e-3 | `accuracy` |
+| 16-QAM BER at 15.35 dB, where exhaustive max-log gives 1.01e-3 | 8-chain | RTL 1.134e-3 (model 1.134e-3, float K-best 1.134e-3) | at most 1.6e-3 | `accuracy ACCURACY_BUILD=rx8` |
 | 64-QAM BER at 28.96 dB against float K-best 9.96e-4 | 4-chain | RTL 1.004e-3 (model 1.004e-3) | within 10 percent | `accuracy` |
+| 64-QAM BER at 21.53 dB against float K-best 9.98e-4 | 8-chain | RTL 9.896e-4 (model 9.896e-4) | within 10 percent | `accuracy ACCURACY_BUILD=rx8` |
 | 1024-QAM BER at 42.37 dB against float K-best 9.86e-4 | 4-chain | RTL 9.725e-4 (model 9.725e-4) | within 10 percent | `accuracy` |
+| 1024-QAM BER at 33.25 dB against float K-best 9.88e-4 | 8-chain | RTL 1.002e-3 (model 1.002e-3) | within 10 percent | `accuracy ACCURACY_BUILD=rx8` |
 | whole design at the ASAP7 slow corner, 1,876 ps | 4-chain | worst setup slack +137 ps by the synthesis layout estimate | 533 MHz | `synth` |
 | whole design size | 4-chain | 5.54 million cells, 1.16 million flip-flops, 1.08 mm2 with 82 + 4 macros | about 1.2 million flip-flops planned | `synth` |
 | QR alone at the ASAP7 slow corner, 1,876 ps | 8-chain | 2.33 million cells, 454,244 flip-flops, 0.38 mm2, worst setup slack +85 ps by the synthesis layout estimate | 533 MHz | `synth-rx8` (QR job) |
@@ -146,12 +149,12 @@ their row says so, and of release 1.0 otherwise.
 | synthesized reduced netlist from X in the four-state simulator | reduced | reset leaves every control output known; `reduced_ppdu` matches the model | pass | `pnr` |
 | reduced build against the model at its own sizes | reduced | top_reduced, regs_reduced and model_reduced pass | pass | `test` |
 
-The rows measured by `accuracy`, `synth` and `pnr` on the 4-chain and
-reduced builds are those of release 1.0, and the others are of this version.
-The accuracy figures come from the RTL run over 20,480 tones each, with the
+The rows measured by `synth` and `pnr` on the 4-chain and reduced builds
+are those of release 1.0, and the others are of this version. The accuracy
+figures of both builds come from the RTL run over 20,480 tones each, with the
 model's beside them. Every LLR beat of those runs matched the model, and
 every tone left 322 cycles after its data beat, equal to the LATENCY
-register (`accuracy`).
+register (`accuracy`, `accuracy ACCURACY_BUILD=rx8`).
 
 Flip-flops of the 4-chain build by unit (`synth`, release 1.0):
 
