@@ -87,7 +87,9 @@ it.
 
 Three targets run outside CI. `make accuracy` runs 20,000 tones per
 constellation through the RTL in Verilator and compares every LLR beat with
-the model bit for bit (about 15 minutes, most of it the model's SNR search).
+the model bit for bit, on the 4-chain build or, with `ACCURACY_BUILD=rx8`,
+on the 8-chain build (24 and 30 minutes on two cores shared with other runs,
+most of it the model's SNR search).
 `make synth` synthesizes the 4-chain build flat, or one unit with
 `SYNTH_TOP=NAME`. `make synth-rx8` synthesizes the 8-chain build as two
 jobs, the QR alone and then the rest of the top with the QR as a box whose
@@ -210,9 +212,6 @@ build's package: all four pass there too (kbest 174 s, enum 378 s, latency
   so the 8-chain build has no joint report yet: no port-to-port list, no
   figures for the paths between units, and no flip-flop count by unit
   (`synth-rx8`).
-- `make accuracy` has not been run on the 8-chain build. The model's SNR
-  search brackets for 8 x 4 channels are estimates, checked only by a
-  200-tone self-test of the model.
 - `make pnr`, `make synth` of the 4-chain build and `make accuracy` have not
   been run on this version. Its changes reach the 4-chain build as well: the
   QR's rotation coefficients gained register copies (540 flip-flops at four
@@ -267,7 +266,7 @@ build's package: all four pass there too (kbest 174 s, enum 378 s, latency
 - The gate-level run of the reduced netlist leaves out the latency check
   that binds to nets inside `hsd_top`, which a flat netlist does not keep.
   Latency is still checked at the ports. It runs one scenario.
-- `make accuracy` takes about 15 minutes and does not run in CI, and
+- `make accuracy` takes 24 to 30 minutes a build and does not run in CI, and
   neither does the random soak of `dv/tb/top/soak.py`. The soak never puts
   a set's first beat one cycle before a marked start, nor a start inside a
   symbol on a set whose first pair may not be written yet, because their
