@@ -408,9 +408,11 @@ RX8-3. RX8-4 was found while the change was built.
      - The 8-chain build is synthesized as two jobs: the QR alone, and the
        rest of the top flat with the QR as a box whose pins are timed as one
        register stage, which keeps the port-to-port and cross-unit paths.
-     - ``make synth-rx8``: the QR job ran (2.33 million cells, +85 ps by
-       the layout estimate); the job for the rest of the top has not
-       finished, so the row is not yet covered
+     - ``make synth-rx8``: the QR job (2.32 million cells, +129 ps by the
+       layout estimate) and the job for the rest of the top (4.82 million
+       cells, +147 ps, 12.2 GB at its peak) pass the joint report, with
+       port-to-port paths on APB only and every QR pin at least +636 ps on
+       the top's side
    * - RX8-2
      - Eight chains with every coefficient at -2048 - 2048j and two
        identical columns: the QR element reaches 131,072 LSB/16 against an

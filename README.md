@@ -111,10 +111,9 @@ the model.
 
 Release 1.0 (the 4-chain build) was stated on the previous version, on which
 every sign-off check passed. This version adds the 8-chain build and is not
-a release. CI (`make lint test elab coverage formal mutants`) passes on it,
-but `make pnr`, `make synth` of the 4-chain build and `make accuracy` have not
-been run on this version, and the 8-chain build's synthesis and accuracy
-runs are incomplete (see the known issues). Release 1.1 will be stated once
+a release. CI (`make lint test elab coverage formal mutants`), `make synth`,
+`make synth-rx8` and `make pnr` pass on it, but `make accuracy` has not been
+run on this version (see the known issues). Release 1.1 will be stated once
 both builds pass every check. The figures below are of this version where
 their row says so, and of release 1.0 otherwise.
 
@@ -137,35 +136,38 @@ their row says so, and of release 1.0 otherwise.
 | 16-QAM BER at 21.92 dB, where exhaustive max-log gives 9.91e-4 | 4-chain | RTL 1.178e-3 (model 1.178e-3) | at most 1.6e-3 | `accuracy` |
 | 64-QAM BER at 28.96 dB against float K-best 9.96e-4 | 4-chain | RTL 1.004e-3 (model 1.004e-3) | within 10 percent | `accuracy` |
 | 1024-QAM BER at 42.37 dB against float K-best 9.86e-4 | 4-chain | RTL 9.725e-4 (model 9.725e-4) | within 10 percent | `accuracy` |
-| whole design at the ASAP7 slow corner, 1,876 ps | 4-chain | worst setup slack +137 ps by the synthesis layout estimate | 533 MHz | `synth` |
+| whole design at the ASAP7 slow corner, 1,876 ps | 4-chain | worst setup slack +149 ps by the synthesis layout estimate | 533 MHz | `synth` |
 | whole design size | 4-chain | 5.54 million cells, 1.16 million flip-flops, 1.08 mm2 with 82 + 4 macros | about 1.2 million flip-flops planned | `synth` |
-| QR alone at the ASAP7 slow corner, 1,876 ps | 8-chain | 2.33 million cells, 454,244 flip-flops, 0.38 mm2, worst setup slack +85 ps by the synthesis layout estimate | 533 MHz | `synth-rx8` (QR job) |
-| paths from an input port to an output port | 4-chain | APB only (PADDR to PSLVERR, PENABLE to PREADY), besides the reset gate | stream outputs from registers | `synth` |
-| layout of the reduced build at 533 MHz, slow and fast corners | reduced | setup +68.4 and +678.8 ps, hold +32.9 and +13.1 ps, no router DRC violation, no unrouted net, 590,153 cells on 488 x 488 um | no negative slack, no violation | `pnr` |
+| whole design at the ASAP7 slow corner, 1,876 ps, as two jobs | 8-chain | worst setup slack +147 ps (rest of the top, QR as a box) and +129 ps (QR alone) by the synthesis layout estimate, every QR pin at least +636 ps on the top's side | 533 MHz | `synth-rx8` |
+| whole design size | 8-chain | 7.14 million cells, 1.47 million flip-flops, 1.52 mm2 with 136 + 4 macros, of which the QR 2.32 million cells, 457,428 flip-flops and 0.38 mm2 | about 8 million cells planned | `synth-rx8` |
+| paths from an input port to an output port | 4-chain and 8-chain | APB only (PADDR to PSLVERR, PENABLE to PREADY), besides the reset gate | stream outputs from registers | `synth`, `synth-rx8` |
+| layout of the reduced build at 533 MHz, slow and fast corners | reduced | setup +81.9 and +677.8 ps, hold +38.3 and +17.0 ps, no router DRC violation, no unrouted net, 598,387 cells on 488 x 488 um | no negative slack, no violation | `pnr` |
 | equivalence of the routed reduced netlist with its RTL | reduced | all 17 jobs equal: the routed netlist with the synthesized one register by register, 10 kept units against the RTL with the others boxed, and three chained units (rotate and the QR's two rotations) against the RTL through their own syntheses and paired with their copies | an answer, equal | `pnr` |
 | synthesized reduced netlist from X in the four-state simulator | reduced | reset leaves every control output known; `reduced_ppdu` matches the model | pass | `pnr` |
 | reduced build against the model at its own sizes | reduced | top_reduced, regs_reduced and model_reduced pass | pass | `test` |
 
-The rows measured by `accuracy`, `synth` and `pnr` on the 4-chain and
-reduced builds are those of release 1.0, and the others are of this version.
+The rows measured by `accuracy` are those of release 1.0, and the others
+are of this version.
 The accuracy figures come from the RTL run over 20,480 tones each, with the
 model's beside them. Every LLR beat of those runs matched the model, and
 every tone left 322 cycles after its data beat, equal to the LATENCY
 register (`accuracy`).
 
-Flip-flops of the 4-chain build by unit (`synth`, release 1.0):
+Flip-flops by unit (`synth` for the 4-chain build, `synth-rx8` for the
+8-chain build, where the QR comes from its own job):
 
-| unit | flip-flops |
-| --- | --- |
-| hsd_tree (8 levels of hsd_enum and hsd_kbest, and the level delay lines) | 913,443 |
-| hsd_sqr | 171,047 |
-| hsd_timing | 24,229 |
-| hsd_llr | 19,953 |
-| hsd_rotate | 18,519 |
-| hsd_chstore | 8,970 |
-| hsd_egress | 3,072 |
-| hsd_ingress | 2,382 |
-| hsd_regs | 918 |
+| unit | 4-chain | 8-chain |
+| --- | --- | --- |
+| hsd_tree (8 levels of hsd_enum and hsd_kbest, and the level delay lines) | 913,443 | 914,840 |
+| hsd_sqr | 171,970 | 457,428 |
+| hsd_timing | 24,229 | 24,229 |
+| hsd_llr | 19,953 | 19,953 |
+| hsd_rotate | 18,519 | 27,619 |
+| hsd_chstore | 8,970 | 14,882 |
+| hsd_egress | 3,072 | 3,072 |
+| hsd_ingress | 2,382 | 3,918 |
+| hsd_regs | 919 | 918 |
+| total | 1,163,457 | 1,466,859 |
 
 Line and branch coverage of the RTL over all Verilator runs of both shipped
 builds and the reduced build is 99.4 and 100.0 percent after the exclusions
@@ -198,19 +200,12 @@ both shipped builds.
 
 ## Known issues
 
-- The 8-chain build's synthesis is incomplete. Its QR job ran (figures
-  above), but the job for the rest of the top, with the QR as a box, needs
-  about 17 GB and was stopped at 11.7 GB when other work shared the machine,
-  so the 8-chain build has no joint report yet: no port-to-port list, no
-  figures for the paths between units, and no flip-flop count by unit
-  (`synth-rx8`).
 - `make accuracy` has not been run on the 8-chain build. The model's SNR
   search brackets for 8 x 4 channels are estimates, checked only by a
   200-tone self-test of the model.
-- `make pnr`, `make synth` of the 4-chain build and `make accuracy` have not
-  been run on this version. Its changes reach the 4-chain build as well: the
-  QR's rotation coefficients gained register copies (540 flip-flops at four
-  chains) and the QR's record rounding was rewritten for any field width,
+- `make accuracy` has not been run on this version. Its changes reach the
+  4-chain build as well: the QR's rotation coefficients gained register
+  copies and the QR's record rounding was rewritten for any field width,
   with the same results at four chains.
 - The QR's `o_valid`, `o_tag` and `o_overflow` reach the channel store's
   write control and the register block's interrupt logic through a few
