@@ -346,9 +346,9 @@ endef
 
 # A group whose Verilator run is split runs its parts side by side on the same build, so that on many cores its
 # longest run does not set the wall time. Each part but the last names its scenarios, and the last takes the rest.
-VERILATOR_PARTS_top := backpressure,midamble_swap_frozen,commit_midamble \
-  deadline,ppdu_boundary,idle_tables,random_mix,qam64,framing
-VERILATOR_PARTS_top_rx8 := backpressure_rx8,midamble_swap_frozen_rx8
+VERILATOR_PARTS_top := backpressure,midamble_swap_frozen,commit_midamble,idle_tables,qam64,framing \
+  deadline,ppdu_boundary,random_mix,full_scale_columns
+VERILATOR_PARTS_top_rx8 := backpressure_rx8,midamble_swap_frozen_rx8,full_scale_columns random_mix_rx8,reset
 
 $(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.status $(BUILD)/test/$$(call build_of,$$*)/build.status
 	rm -rf $@ $(@D)/coverage.dat $(@D)/part*
@@ -392,8 +392,8 @@ $(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.s
 # Scenarios of a top-level group that the four-state run keeps, the others run in Verilator only. They start
 # from unknown state, reset in traffic, read tables and banks before anything is written, and drive the
 # numeric corners where a table or array read out of range gives an unknown that Verilator would not show.
-FOURSTATE_SCENARIOS_top := qpsk_ppdu gain_change reset registers framing idle_tables commit_in_apply far_point \
-  identical_columns min_noise
+FOURSTATE_SCENARIOS_top := qpsk_ppdu commit_in_apply reset registers framing idle_tables far_point identical_columns \
+  min_noise
 FOURSTATE_SCENARIOS_top_rx8 := qpsk_ppdu far_point full_scale_columns min_noise reset registers
 
 $(FOURSTATE_STATUS): $(BUILD)/test/%/fourstate.status: $(BUILD)/test/%/vectors.status

@@ -77,8 +77,9 @@ override):
      - every phase
    * - ``top``
      - every phase
-     - ``qpsk_ppdu`` (the first phase, from unknown state), ``gain_change``,
-       ``reset`` (four phases), ``registers``, ``framing``, ``idle_tables``,
+     - ``qpsk_ppdu`` (the first phase, from unknown state), ``reset`` (four
+       phases, a reset in traffic and accesses in the first cycle after
+       it), ``registers``, ``framing``, ``idle_tables`` and
        ``commit_in_apply`` (tables and banks read before they are written),
        ``far_point``, ``identical_columns`` and ``min_noise`` (numeric
        corners)
@@ -90,13 +91,19 @@ override):
 The phases keep the order of ``run.cfg``. Every phase starts from reset, but
 memories and registers without reset keep what the phases before left in
 them, so a shorter list can reach a state that the whole group does not.
-Without ``gain_change``, the ``reset`` phases follow ``qpsk_ppdu`` directly,
-and after the reset in mid-traffic the RU walk reads the table copy that no
-phase has written yet. Its address is then unknown while the macro is
-enabled, and the macro model's assertion fails for the whole phase.
+For this reason ``commit_in_apply`` comes before ``reset`` in the group, and
+its two applied commits write both RU table copies. Without them, the
+``reset`` phases follow ``qpsk_ppdu`` directly, and after the reset in
+mid-traffic the RU walk reads the table copy that no phase has written yet.
+Its address is then unknown while the macro is enabled, and the macro
+model's assertion fails for the whole phase. In ``top_rx8`` the two commits
+of ``full_scale_columns`` and of ``min_noise`` come before ``reset``. The
+other scenarios of ``top`` reach no state of this kind: ``gain_change``, for
+example, commits new gain and clip values over registers and banks that the
+phase has written, and runs in Verilator only.
 
-In Verilator the ``top`` group runs as three parts side by side on one
-build (``VERILATOR_PARTS_top``), and ``top_rx8`` as two, so that on many
+In Verilator the ``top`` and ``top_rx8`` groups each run as three parts side
+by side on one build (``VERILATOR_PARTS_top`` and ``VERILATOR_PARTS_top_rx8``), so that on many
 cores their longest run does not set the wall time. Every part but the last
 names its scenarios and the last takes the rest, so a new scenario cannot be
 left out. Each part is a run of its own from power-up, with its own stall
@@ -129,17 +136,27 @@ the wall time from below.
 The CPU time is cut where it is spent, without dropping a check:
 
 * the testbenches' C++ is compiled without optimization, except for the
-  tests whose runs are long (``top``, ``tree``, ``enum``, ``kbest`` and
-  ``chstore`` optimize their per-cycle code at ``-O1`` in their
-  ``verilator.flags``), and code that runs once is never optimized,
+  tests whose runs are long (``tree``, ``enum``, ``kbest`` and ``chstore``
+  optimize their per-cycle code at ``-O1`` in their ``verilator.flags``, and
+  the top-level tests at ``-Og``), and code that runs once is never
+  optimized. The top-level model compiles at ``-Og`` in two thirds of the
+  time of ``-O1`` and runs a quarter slower, and unoptimized it runs six
+  times slower than at ``-O1``,
 * every compile goes through ``ccache``, and the tests that mutants name
   compile each C++ file alone, so a mutant rebuilds its verilated model but
   finds most objects in the cache,
 * a mutant takes its test's vectors and build flags, and its test's run is
   its baseline, instead of a copy that writes vectors and builds from
   scratch,
-* the four-state simulator runs the ``top`` scenarios of the table above,
-  and Verilator runs ``top`` in three parts side by side,
+* the four-state simulator runs the ``top`` and ``top_rx8`` scenarios of
+  the table above, and Verilator runs each of the two groups in three
+  parts side by side,
+* the top-level scenarios hold only the symbols that their checks need, and
+  write a channel set alongside a symbol where the set is not under test
+  (see *Phase lengths*),
+* the vector writer keeps the model's beats in memory for the stimulus
+  files and writes the transmitted bits only for the phases that check
+  signs,
 * the enumerator proof runs on Bitwuzla, which decides its 19 steps in
   3.5 CPU minutes, where Yices had needed about 19.
 
@@ -395,10 +412,11 @@ Test plan
      - what it checks
      - covers
    * - qpsk_ppdu
-     - A QPSK PPDU with four streams, of four symbols after one channel set, with an RU
-       table and a commit before the PPDU start, derotation phase and slope
-       on every symbol, skipped tones and the counters after the drain. The
-       output is never stalled. Register reset values are checked first.
+     - A QPSK PPDU with four streams, of two symbols after one channel set,
+       with an RU table and a commit before the PPDU start, derotation phase
+       and slope on every symbol, skipped tones and the counters after the
+       drain. The output is never stalled. Register reset values are checked
+       first.
      - requirement 1 (latency), throughput acceptance, requirement 3, build
        order step 1
    * - backpressure
@@ -432,7 +450,9 @@ Test plan
        early TLAST and a missing TLAST, with the flags and counters.
      - interface section *Symbol framing*, missing-channel path
    * - qam16, qam64
-     - Noise-free and noisy PPDUs at 16-QAM and 64-QAM.
+     - A noise-free and a noisy PPDU of one symbol each, at 16-QAM and
+       64-QAM. The noisy channel set is written alongside the noise-free
+       symbol.
      - DR-2, requirement 3 (labels, scaling)
    * - qam4096
      - A noise-free 4096-QAM PPDU with four streams and the output never
@@ -465,11 +485,12 @@ Test plan
        of the 8-chain build
    * - min_noise
      - Noise-variance codes 0, 1 and 65,535, each with its own channel set
-       and marked symbol.
+       and marked symbol. The second and third sets are written alongside the
+       symbol before them.
      - corner case minimum noise
    * - midamble_swap_frozen
-     - A midamble swap to a set written during the preceding symbols, with
-       stalls landing around the marked beat and long stalls.
+     - A midamble swap to a set written during the PPDU-start symbol before
+       it, with stalls landing around the marked beat and long stalls.
      - corner case midamble swap while frozen, DR-1, DR-6, DR-9
    * - commit_midamble
      - A commit made mid-PPDU before a midamble, with the table changing only
@@ -489,7 +510,7 @@ Test plan
        start that does, with the counters after each drain.
      - interface sections *Reset* and *Shadowed registers and commits*
    * - noise_free_all
-     - A noise-free PPDU of three symbols over scaled unitary channels, which
+     - A noise-free PPDU of two symbols over scaled unitary channels, which
        mix every stream into every receive chain and keep every sample
        inside 12 bits. The RU table holds every constellation from BPSK to
        4096-QAM with four streams, BPSK with one and two streams, and RUs
@@ -564,8 +585,8 @@ Test plan
        run with random stalls.
      - interface section *Channel banks*, no-channel tag
    * - claim_meets_swap (``top_ingress``)
-     - A set's first beat is accepted one cycle before a marked start,
-       three times. The mark swaps in the ready set, and the new set claims
+     - A set's first beat is accepted one cycle before a marked start.
+       The mark swaps in the ready set, and the new set claims
        the other bank one cycle later.
      - interface section *Requests that meet*, ``c_claim_behind_swap``
    * - framing_random (``top_walk``)
@@ -629,6 +650,95 @@ framing, tables and timing that do not depend on the chain count and run
 on the 4-chain build only. Every scenario reads the LATENCY register,
 whose CHAINS field (bits 17:16) must read 0 on the 4-chain build, 1 on the
 8-chain build and 2 on the reduced build.
+
+Phase lengths
+-------------
+
+Every cycle of a run evaluates the whole design, whatever the ports carry,
+so the run time of a phase is set by its full symbols and by the channel
+sets that are written while no symbol runs, 4,096 cycles each. A scenario
+holds only the symbols that its checks need, and where a scenario does not
+test the set on its own, the next channel set is written alongside the
+symbol before the one that swaps it in. The table gives what each scenario
+whose length was cut must still reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - scenario
+     - full symbols, sets
+     - what the length must reach
+   * - ``qpsk_ppdu``, the ``backpressure`` phases and the first and third
+       ``reset`` phases, which replay it
+     - 2, 1
+     - A symbol whose 4,096 beats pass at full rate for the throughput
+       check, an unmarked start between two symbols, so that the symbol
+       and tone counters restart under every stall pattern of
+       ``backpressure``, a second symbol with nonzero derotation phase and
+       slope, and more than 6,024 data beats for the reset that the first
+       ``reset`` phase places 0 to 24 cycles after data beat 6,000.
+   * - ``gain_change``
+     - 3, 1
+     - The PPDU-start symbol before the commit, so that the commit and the
+       refused writes behind it fall inside a PPDU, the symbol with the
+       PPDU flag and no mark, which must not apply the commit, and the PPDU
+       start that does.
+   * - ``reset``, second phase
+     - 3, 1 alongside
+     - The start beat that meets the first channel beat after reset, the
+       PPDU start that applies the table and swaps, and a mark with nothing
+       to swap in.
+   * - ``qam16``, ``qam64``
+     - 2, 2 (1 alongside)
+     - One noise-free and one noisy PPDU start, each with its own set, gain
+       and derotation. The tones of one symbol already take every
+       constellation point through the same labels and scaling, so a
+       second symbol per PPDU only repeated them with other data.
+   * - ``qam4096``
+     - 2, 1
+     - A symbol at full rate for the throughput acceptance at 4096-QAM, and
+       a derotated one, both with the sign check on every kept LLR.
+   * - ``ru_switch``, ``identical_columns``
+     - 1, 1
+     - Every RU boundary of the table, and every kind of equal or zero
+       column, lies within one symbol.
+   * - ``min_noise``
+     - 3, 3 (2 alongside)
+     - One marked symbol for each of the noise codes 0, 1 and 65,535, each
+       on its own set.
+   * - ``midamble_swap_frozen``
+     - 2, 2 (1 alongside)
+     - One midamble swap per phase under the phase's stall pattern, to a
+       set written alongside the PPDU-start symbol. The other shapes of the
+       ``boundary`` pattern fall on the marked beats of the other
+       ``boundary`` phases of the same run.
+   * - ``commit_midamble``
+     - 3, 2 (1 alongside)
+     - The PPDU start on the old table, the midamble swap that must keep the
+       old table while the commit is pending, and the PPDU start that
+       applies the new one.
+   * - ``idle_tables``
+     - 4, 1
+     - The marked symbol before any commit or set, the swap while the RU
+       copy is invalid, the symbol with the PPDU flag that does not apply the
+       commit, and the PPDU start that does.
+   * - ``noise_free_all``
+     - 2, 1
+     - Every constellation and stream count of the table within one symbol,
+       once without and once with derotation.
+   * - ``claim_meets_swap``
+     - none, 3
+     - One claim held behind a swap. The phase runs with the output never
+       stalled and without gaps, so each repetition had the same timing and
+       the same bank roles with other data.
+
+The other scenarios keep their length. ``deadline`` needs one full symbol
+for each of the six stretch lengths, ``ppdu_boundary`` its three PPDUs and
+``framing`` each of its symbols, and the model's self-tests check their
+counters and deadlines symbol by symbol. ``full_scale_columns`` needs its
+sets written apart, because its counters are read between them, and
+``random_mix`` takes its length from its seed.
 
 Invariants
 ----------

@@ -129,11 +129,19 @@ def new_scenario(name, entries, gain=None):
     return scenario
 
 
-def send_symbol(scenario, rng, h, noise=0.0, skip=SKIPPED, mark=False, ppdu=False, phase=0, slope=0, known=True):
+def send_symbol(scenario, rng, h, noise=0.0, skip=SKIPPED, mark=False, ppdu=False, phase=0, slope=0, known=True,
+                beside=None):
+    """beside: channel beats written alongside the symbol, whose first beat meets the symbol's first beat."""
     modulation, streams = tone_config(scenario, mark and ppdu)
     x, bits = transmit(rng, modulation, streams)
     y = received(rng, h, x, noise, phase, slope)
-    return scenario.data(hm.DataBeats.symbol(y, skip, mark=mark, ppdu=ppdu, phase=phase, slope=slope), bits if known else None)
+    if beside is not None:
+        scenario.sync(2)
+    beats = hm.DataBeats.symbol(y, skip, mark=mark, ppdu=ppdu, phase=phase, slope=slope)
+    out = scenario.data(beats, bits if known else None)
+    if beside is not None:
+        scenario.channel(beside)
+    return out
 
 
 def ppdu(scenario, rng, h, nv, symbols, noise, phases=None, first_mark=True):
@@ -157,25 +165,24 @@ def qpsk_ppdu(seed, name="qpsk_ppdu"):
     scenario.write(hm.A_GAIN, 0x0005)
     scenario.write_ru(all_streams(hm.MOD_QPSK))
     scenario.commit()
-    phases = [(0, 0)] + [(int(rng.integers(0, 65536)), int(rng.integers(-300, 300))) for _ in range(3)]
-    ppdu(scenario, rng, rayleigh(rng, 300.0), 16, 4, 16.0, phases)
+    phases = [(0, 0), (int(rng.integers(0, 65536)), int(rng.integers(-300, 300)))]
+    ppdu(scenario, rng, rayleigh(rng, 300.0), 16, 2, 16.0, phases)
     scenario.drain()
     register_checks(scenario)
     return scenario
 
 
-def backpressure(seed):
-    return qpsk_ppdu(seed, "backpressure")
-
-
 def qam_pair(name, seed, code, noisy_scale, noisy_nv, gains):
     rng = np.random.default_rng(seed)
     scenario = new_scenario(name, all_streams(code), gains[0])
-    ppdu(scenario, rng, clean_channel(rng), 1, 2, 0.0, [(0, 0), (0x2000, 40)])
+    clean, noisy = clean_channel(rng), rayleigh(rng, noisy_scale)
+    scenario.channel(hm.ChannelBeats.channel_set(clean, 1))
+    send_symbol(scenario, rng, clean, mark=True, ppdu=True, phase=0x2000, slope=40,
+                beside=hm.ChannelBeats.channel_set(noisy, noisy_nv))
     scenario.write(hm.A_GAIN, gains[1])
     scenario.write_ru(all_streams(code))
     scenario.commit()
-    ppdu(scenario, rng, rayleigh(rng, noisy_scale), noisy_nv, 2, 4.0 * np.sqrt(noisy_nv), [(0, 0), (0x9000, -25)])
+    send_symbol(scenario, rng, noisy, 4.0 * np.sqrt(noisy_nv), mark=True, ppdu=True, phase=0x9000, slope=-25)
     scenario.drain()
     register_checks(scenario)
     return scenario
@@ -192,7 +199,7 @@ def qam64(seed):
 def qam4096(seed, code=hm.MOD_QAM4K, name="qam4096"):
     rng = np.random.default_rng(seed)
     scenario = new_scenario(name, all_streams(code), 0x0020)
-    ppdu(scenario, rng, clean_channel(rng), 0, 3, 0.0, [(0, 0), (0x1000, 3), (0xF000, -3)])
+    ppdu(scenario, rng, clean_channel(rng), 0, 2, 0.0, [(0, 0), (0x1000, 3)])
     scenario.drain()
     register_checks(scenario)
     return scenario
@@ -214,7 +221,7 @@ def ru_switch(seed):
         hm.ru_entry(3000, True, True, 1, (29, 0, 0, 0), (6, 0, 0, 0)),
     ]
     scenario = new_scenario("ru_switch", entries, gain=0x0008)
-    ppdu(scenario, rng, rayleigh(rng, 350.0), 4, 2, 8.0)
+    ppdu(scenario, rng, rayleigh(rng, 350.0), 4, 1, 8.0)
     scenario.drain()
     register_checks(scenario)
     return scenario
@@ -250,7 +257,7 @@ def identical_columns(seed):
     h[:, :, 1] = h[:, :, 0]
     h[::7, :, 3] = h[::7, :, 2]
     h[::11, :, 2] = 0
-    ppdu(scenario, rng, h, 4, 2, 8.0)
+    ppdu(scenario, rng, h, 4, 1, 8.0)
     scenario.drain()
     register_checks(scenario)
     return scenario
@@ -306,16 +313,20 @@ def min_noise(seed):
         hm.ru_entry(3072, True, True, 2, (1, 2, 0, 0), (1, 0, 0, 0)),
     ]
     scenario = new_scenario("min_noise", entries, 0x0001)
-    for number, nv in enumerate((0, 1, 0xFFFF)):
-        h = rayleigh(rng, 500.0)
-        if number < 2:
-            h[::5, :, 2] = 0
+    codes = (0, 1, 0xFFFF)
+    channels = [rayleigh(rng, 500.0) for _ in codes]
+    for h in channels[:2]:
+        h[::5, :, 2] = 0
+    scenario.channel(hm.ChannelBeats.channel_set(channels[0], codes[0]))
+
+    # each later set is written alongside the symbol before it
+    for number, (h, nv) in enumerate(zip(channels, codes)):
         if number == 2:
             scenario.write(hm.A_GAIN, 0x0800)
             scenario.write_ru(entries)
             scenario.commit()
-        scenario.channel(hm.ChannelBeats.channel_set(h, nv))
-        send_symbol(scenario, rng, h, 0.0 if nv < 2 else 1024.0, mark=True, ppdu=number != 1)
+        beside = hm.ChannelBeats.channel_set(channels[number + 1], codes[number + 1]) if number < 2 else None
+        send_symbol(scenario, rng, h, 0.0 if nv < 2 else 1024.0, mark=True, ppdu=number != 1, beside=beside)
     scenario.drain()
     register_checks(scenario)
     return scenario
@@ -326,7 +337,7 @@ def gain_change(seed):
     table = all_streams(hm.MOD_QAM16)
     scenario = new_scenario("gain_change", table, 0x0080)
     h = rayleigh(rng, 300.0)
-    ppdu(scenario, rng, h, 64, 2, 32.0)
+    ppdu(scenario, rng, h, 64, 1, 32.0)
 
     # new gain and clip for the next ppdu, committed mid-ppdu; a commit exchanges the RU copies too
     scenario.write(hm.A_GAIN, 0x0030)
@@ -342,7 +353,6 @@ def gain_change(seed):
     scenario.read(hm.A_STATUS)
     send_symbol(scenario, rng, h, 32.0, ppdu=True)
     send_symbol(scenario, rng, h, 32.0, mark=True, ppdu=True)
-    send_symbol(scenario, rng, h, 32.0)
     scenario.drain()
     register_checks(scenario)
     scenario.read(hm.A_GAIN)
@@ -372,7 +382,6 @@ def reset(seed):
     scenario.commit()
     send_symbol(scenario, rng, h, 16.0, mark=True, ppdu=True)
     send_symbol(scenario, rng, h, 16.0, mark=True)
-    send_symbol(scenario, rng, h, 16.0, mark=True, ppdu=True)
     scenario.drain()
     register_checks(scenario)
     return scenario
@@ -381,17 +390,12 @@ def reset(seed):
 def midamble_swap_frozen(seed):
     rng = np.random.default_rng(seed)
     scenario = new_scenario("midamble_swap_frozen", all_streams(hm.MOD_QAM16), 0x0020)
-    first, second, third = (rayleigh(rng, 300.0) for _ in range(3))
-    ppdu(scenario, rng, first, 16, 1, 16.0)
+    first, second = rayleigh(rng, 300.0), rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(first, 16))
 
-    # each set is written during the symbol before its midamble
-    modulation, streams = tone_config(scenario)
-    for h_now, h_next in ((first, second), (second, third)):
-        x, bits = transmit(rng, modulation, streams)
-        scenario.sync(2)
-        scenario.data(hm.DataBeats.symbol(received(rng, h_now, x, 16.0), SKIPPED), bits)
-        scenario.channel(hm.ChannelBeats.channel_set(h_next, 16))
-        send_symbol(scenario, rng, h_next, 16.0, mark=True)
+    # the set is written during the symbol before its midamble
+    send_symbol(scenario, rng, first, 16.0, mark=True, ppdu=True, beside=hm.ChannelBeats.channel_set(second, 16))
+    send_symbol(scenario, rng, second, 16.0, mark=True)
     scenario.drain()
     register_checks(scenario)
     return scenario
@@ -410,16 +414,14 @@ def commit_midamble(seed):
     ]
     scenario = new_scenario("commit_midamble", old_table, 0x0006)
     first, second = rayleigh(rng, 300.0), rayleigh(rng, 300.0)
-    ppdu(scenario, rng, first, 16, 2, 16.0)
+    scenario.channel(hm.ChannelBeats.channel_set(first, 16))
+    send_symbol(scenario, rng, first, 16.0, mark=True, ppdu=True, beside=hm.ChannelBeats.channel_set(second, 16))
     scenario.write(hm.A_GAIN, 0x0004)
     scenario.write_ru(new_table)
     scenario.commit()
-    scenario.channel(hm.ChannelBeats.channel_set(second, 16))
     send_symbol(scenario, rng, second, 16.0, mark=True)
-    send_symbol(scenario, rng, second, 16.0)
     scenario.read(hm.A_CTRL)
     send_symbol(scenario, rng, second, 16.0, mark=True, ppdu=True)
-    send_symbol(scenario, rng, second, 16.0)
     scenario.drain()
     register_checks(scenario)
     return scenario
@@ -538,7 +540,6 @@ def idle_tables(seed):
     scenario.commit()
     scenario.data(hm.DataBeats.symbol(y, SKIPPED, ppdu=True))
     send_symbol(scenario, rng, h, 16.0, mark=True, ppdu=True)
-    send_symbol(scenario, rng, h, 16.0)
     scenario.drain()
     register_checks(scenario)
     return scenario
@@ -572,7 +573,7 @@ def noise_free_all(seed):
 
     # the largest 4096-QAM vector has norm 3.41, so a gain below 598 keeps every sample inside 12 bits
     h = unitary_channel(rng, 420.0, 590.0)
-    ppdu(scenario, rng, h, 0, 3, 0.0, [(0, 0), (0x4000, 17), (0xC123, -29)])
+    ppdu(scenario, rng, h, 0, 2, 0.0, [(0, 0), (0xC123, -29)])
     scenario.drain()
     register_checks(scenario)
     return scenario
@@ -1018,19 +1019,17 @@ def claim_meets_swap(seed):
 
     # a set's first beat is taken one cycle before a marked start, so its claim waits in the channel slice
     # behind the swap, and the mark takes the ready set
-    for _ in range(3):
-        ready = rayleigh(rng, 300.0)
-        scenario.channel(hm.ChannelBeats.channel_set(ready, 6))
-        scenario.data(channel_symbol(rng, h, 30, last=False))
-        scenario.sync(2)
-        closing = hm.DataBeats.select(channel_symbol(rng, h, 31), slice(30, 31))
-        scenario.data(hm.DataBeats.concat([closing, channel_symbol(rng, ready, 40, mark=True)]))
-        following = rayleigh(rng, 300.0)
-        scenario.channel(hm.ChannelBeats.channel_set(following, 6))
-        scenario.drain()
-        scenario.read(hm.A_STATUS)
-        scenario.data(channel_symbol(rng, following, 20, mark=True))
-        h = following
+    ready = rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(ready, 6))
+    scenario.data(channel_symbol(rng, h, 30, last=False))
+    scenario.sync(2)
+    closing = hm.DataBeats.select(channel_symbol(rng, h, 31), slice(30, 31))
+    scenario.data(hm.DataBeats.concat([closing, channel_symbol(rng, ready, 40, mark=True)]))
+    following = rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(following, 6))
+    scenario.drain()
+    scenario.read(hm.A_STATUS)
+    scenario.data(channel_symbol(rng, following, 20, mark=True))
     scenario.drain()
     register_checks(scenario)
     return scenario
@@ -1358,7 +1357,6 @@ def y_stray(rng, count):
 
 SCENARIOS = {
     "qpsk_ppdu": qpsk_ppdu,
-    "backpressure": backpressure,
     "gain_change": gain_change,
     "reset": reset,
     "registers": registers,

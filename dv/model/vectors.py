@@ -111,18 +111,24 @@ class Scenario:
         return hm.LlrBeats.concat(self.llr_beats)
 
     # files
-    def write_files(self, folder):
+    def beat_lines(self):
+        """Lines of ch_beats.hex and data_beats.hex: TUSER, TLAST and TDATA in hex."""
+        ch_width, data_width, data_tuser_width = hex_width(CH_TDATA_W), hex_width(DATA_TDATA_W), hex_width(DATA_TUSER_W)
+        ch_lines = [f"{beats.tuser(n):x} {int(beats.last[n]):x} {beats.tdata(n):0{ch_width}x}"
+                    for beats in self.channel_beats for n in range(len(beats))]
+        data_lines = [f"{beats.tuser(n):0{data_tuser_width}x} {int(beats.last[n]):x} {beats.tdata(n):0{data_width}x}"
+                      for beats in self.data_beats for n in range(len(beats))]
+        return ch_lines, data_lines
+
+    def write_files(self, folder, beats=True, signs=True):
+        """beats and signs: write the beat files and sent_bits.hex, which a caller that takes the beats from
+        beat_lines() or checks no signs leaves out."""
         folder = Path(folder) / self.name
         folder.mkdir(parents=True, exist_ok=True)
-        ch_width, data_width = hex_width(CH_TDATA_W), hex_width(DATA_TDATA_W)
-        with open(folder / "ch_beats.hex", "w") as stream:
-            for beats in self.channel_beats:
-                for n in range(len(beats)):
-                    stream.write(f"{beats.tuser(n):x} {int(beats.last[n]):x} {beats.tdata(n):0{ch_width}x}\n")
-        with open(folder / "data_beats.hex", "w") as stream:
-            for beats in self.data_beats:
-                for n in range(len(beats)):
-                    stream.write(f"{beats.tuser(n):0{hex_width(DATA_TUSER_W)}x} {int(beats.last[n]):x} {beats.tdata(n):0{data_width}x}\n")
+        if beats:
+            ch_lines, data_lines = self.beat_lines()
+            (folder / "ch_beats.hex").write_text("".join(f"{line}\n" for line in ch_lines))
+            (folder / "data_beats.hex").write_text("".join(f"{line}\n" for line in data_lines))
         with open(folder / "llr_expected.hex", "w") as stream:
             for beats in self.llr_beats:
                 # byte LANE_LLR * t + j of tdata is llr[t, j], so the hex text is the byte row reversed
@@ -137,7 +143,7 @@ class Scenario:
         (folder / "apb.txt").write_text("\n".join(self.commands + ["end"]) + "\n")
         (folder / "waits.txt").write_text("".join(f"{value}\n" for value in self.model.beat_needs))
         (folder / "deadlines.txt").write_text("".join(f"{value}\n" for value in self.model.symbol_deadlines))
-        if self.sent_bits and all(bits is not None for bits in self.sent_bits):
+        if signs and self.sent_bits and all(bits is not None for bits in self.sent_bits):
             with open(folder / "sent_bits.hex", "w") as stream:
                 for bits in self.sent_bits:
                     weights = np.left_shift(np.int64(1), np.arange(LLR_BYTES, dtype=np.int64)).astype(object)

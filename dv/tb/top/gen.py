@@ -33,12 +33,13 @@ class Phase:
 SCENARIOS = {
     "qpsk_ppdu": [Phase("qpsk_ppdu", regcheck=True, throughput=True)],
     "backpressure": [
-        Phase("backpressure", ready="random", data_gap=2),
-        Phase("backpressure", ready="single", data_gap=3, ch_gap=2),
-        Phase("backpressure", ready="long"),
-        Phase("backpressure", ready="boundary"),
+        Phase("qpsk_ppdu", ready="random", data_gap=2),
+        Phase("qpsk_ppdu", ready="single", data_gap=3, ch_gap=2),
+        Phase("qpsk_ppdu", ready="long"),
+        Phase("qpsk_ppdu", ready="boundary"),
     ],
     "gain_change": [Phase("gain_change", throughput=True)],
+    "commit_in_apply": [Phase("commit_in_apply")],
     "reset": [
         Phase("qpsk_ppdu", ready="random", cut=6000),
         Phase("reset", overlap=True),
@@ -64,7 +65,6 @@ SCENARIOS = {
     "noise_free_all": [Phase("noise_free_all", hard=True, throughput=True)],
     "ppdu_boundary": [Phase("ppdu_boundary"), Phase("ppdu_boundary", ready="boundary")],
     "deadline": [Phase("deadline", ready="stretch", needs="miss,meet,edge,overflow"), Phase("deadline", ready="long")],
-    "commit_in_apply": [Phase("commit_in_apply")],
     "framing_walk": [Phase("framing_walk"), Phase("framing_walk", ready="single")],
     "framing_random": [Phase("framing_random"), Phase("framing_random", ready="random", data_gap=2)],
     "short_sets_wait": [Phase("short_sets_wait", needs="held_by_channel,released_by_cut,slice_full")],
@@ -78,8 +78,8 @@ SCENARIOS = {
                            Phase("random_mix", ready="long", seed=44)],
     "random_mix_soak": [Phase("random_mix")],
     "backpressure_rx8": [
-        Phase("backpressure", ready="random", data_gap=2),
-        Phase("backpressure", ready="single", data_gap=3, ch_gap=2),
+        Phase("qpsk_ppdu", ready="random", data_gap=2),
+        Phase("qpsk_ppdu", ready="single", data_gap=3, ch_gap=2),
     ],
     "midamble_swap_frozen_rx8": [Phase("midamble_swap_frozen", ready="boundary")],
     "random_mix_rx8": [Phase("random_mix", ready="single", data_gap=2, ch_gap=1, seed=15)],
@@ -109,13 +109,13 @@ REGISTERED_GROUPS = {"top", "top_walk", "top_ingress", "top_reduced", "top_rx8"}
 
 
 class Translation:
-    """Turns the model's command list and beat files into the testbench's stimulus files."""
+    """Turns the model's command list and beats into the testbench's stimulus files."""
 
-    def __init__(self, folder):
+    def __init__(self, folder, ch_lines, data_lines, llr_count):
         self.folder = folder
-        self.ch_lines = self._lines("ch_beats.hex")
-        self.data_lines = self._lines("data_beats.hex")
-        self.llr_count = len(self._lines("llr_expected.hex"))
+        self.ch_lines = [line.split() for line in ch_lines]
+        self.data_lines = [line.split() for line in data_lines]
+        self.llr_count = llr_count
         self.ch_items = []
         self.data_items = []
         self.apb_items = []
@@ -283,6 +283,7 @@ def main(argv=None):
     out = Path(args.out)
     (out / "model").mkdir(parents=True, exist_ok=True)
     available = model_scenarios()
+    signed = {phase.source for name in names for phase in SCENARIOS[name] if phase.hard}
     written = {}
     lines = ["# scenario directory ready data_gap ch_gap cut overlap regcheck hard throughput needs"]
     for name in names:
@@ -292,9 +293,11 @@ def main(argv=None):
                     print(f"{name}: the model has no scenario {phase.source}")
                     written[phase.source] = None
                 else:
+                    # the beats go to the stimulus files only, and the sent bits where a phase checks signs
                     scenario = available[phase.source](phase.seed or args.seed)
-                    folder = scenario.write_files(out / "model")
-                    translation = Translation(folder)
+                    folder = scenario.write_files(out / "model", beats=False, signs=phase.source in signed)
+                    llr_count = sum(len(beats) for beats in scenario.llr_beats)
+                    translation = Translation(folder, *scenario.beat_lines(), llr_count)
                     translation.run()
                     translation.write()
                     written[phase.source] = folder.relative_to(out).as_posix()

@@ -738,22 +738,16 @@ module tb;
     stretch_step  = 0;
     last_progress = cycle;
 
-    // with overlap the first beats wait through the last reset cycle and the apb read starts right after it
-    if (phase.overlap) begin
-      fork
-        drive_ch();
-        drive_data();
-      join_none
-      @(posedge clk);
-    end
+    // With overlap the first beats wait through the last reset cycle and the apb read starts right after it.
+    // The stream drivers are forked in one place only, because Verilator inlines each call into its own
+    // coroutine.
+    fork
+      drive_ch();
+      drive_data();
+    join_none
+    if (phase.overlap) @(posedge clk);
     rst_n <= 1;
     release_cycle = cycle;
-    if (!phase.overlap) begin
-      fork
-        drive_ch();
-        drive_data();
-      join_none
-    end
     fork
       drive_apb();
       watch_cut();
