@@ -53,8 +53,16 @@ VERILATOR_RUN_FLAGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 export OBJCACHE := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-# the test builds count coverage, so make test coverage builds and runs each testbench once
-TEST_VERILATOR_FLAGS = $(VERILATOR_FLAGS) $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) $(TEST_BUILD_FLAGS)
+# numpy's BLAS threads only spin beside the other jobs, so every Python step keeps to one
+export OPENBLAS_NUM_THREADS := 1
+
+# The test builds count coverage, so make test coverage builds and runs each testbench once. Line and branch
+# points are counted by the top-level tests and, for the few points that only unit tests reach, by llr and the
+# 8-chain rotate, chstore and regs tests. The unit tests below count their cover points only, which makes their C++
+# and every mutant build on it a fifth to two fifths smaller.
+LINE_COVERAGE_OFF := sqr sqr_rx8 rotate chstore regs regs_reduced enum kbest tree egress
+coverage_flags = $(if $(filter 1,$(COVERAGE)),$(if $(filter $(1),$(LINE_COVERAGE_OFF)),,--coverage-line) --coverage-user)
+TEST_VERILATOR_FLAGS = $(VERILATOR_FLAGS) $(call coverage_flags,$*) $(TEST_BUILD_FLAGS)
 
 # unoptimized C++ unless a test's verilator.flags asks for more, because most runs take less time than the
 # optimizer
@@ -141,24 +149,39 @@ format:
 format-check:
 	$(FORMAT) --verify --inplace $(FORMAT_FILES)
 
-# Each row is compared with its test's own run, from the same build folder and vectors. Under make test the rows
-# start among the test runs, as soon as the tests they name have finished.
-MUTANT_TESTS := $(sort $(shell grep -v '^#' dv/mutants/table.tsv | cut -f6))
+# Each row is compared with its test's own run, from the same build folder and vectors. Every row is a target of
+# its own that waits only for the test it names, so under make test a row starts as soon as its test has passed.
+MUTANT_ROWS := $(shell grep -v '^#' dv/mutants/table.tsv | cut -f1,6 | tr '\t' ':')
+MUTANT_TESTS = $(sort $(foreach row,$(MUTANT_ROWS),$(call row_test,$(row))))
 MUTANT_STATUS := $(BUILD)/mutants/run.status
+
+# rows of the tests that start first come first, rows of tests outside TESTS last
+row_id = $(firstword $(subst :, ,$(1)))
+row_test = $(word 2,$(subst :, ,$(1)))
+MUTANT_IDS := $(strip $(foreach dir,$(TEST_DIRS),$(foreach row,$(MUTANT_ROWS),$(if $(filter $(notdir $(dir)),$(call \
+  row_test,$(row))),$(call row_id,$(row))))))
+MUTANT_IDS += $(filter-out $(MUTANT_IDS),$(foreach row,$(MUTANT_ROWS),$(call row_id,$(row))))
+MUTANT_RESULTS := $(MUTANT_IDS:%=$(BUILD)/mutants/%.result)
 
 mutants: $(if $(filter test,$(MAKECMDGOALS)),test-all-runs,mutant-runs)
 	cat $(BUILD)/mutants/run.log 2>/dev/null || echo "mutants: FAILED, the rows did not run"
 	[ "$$(cat $(MUTANT_STATUS) 2>/dev/null)" = pass ]
 
 mutant-runs:
-	rm -f $(MUTANT_STATUS)
+	rm -f $(MUTANT_STATUS) $(BUILD)/mutants/*.result
 	$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) --output-sync=target $(MUTANT_STATUS) \
 	  || echo "mutants: some runs stopped early"
 
-$(MUTANT_STATUS): $(filter $(VERILATOR_STATUS),$(MUTANT_TESTS:%=$(BUILD)/test/%/verilator.status)) FORCE
+$(foreach row,$(MUTANT_ROWS),$(eval $(BUILD)/mutants/$(call row_id,$(row)).result: \
+  $(filter $(VERILATOR_STATUS),$(BUILD)/test/$(call row_test,$(row))/verilator.status)))
+
+$(MUTANT_RESULTS): $(BUILD)/mutants/%.result: FORCE
 	mkdir -p $(@D)
+	dv/mutants/run.sh --row $* || echo run-error >$@
+
+$(MUTANT_STATUS): $(MUTANT_RESULTS)
 	rm -f $@
-	if dv/mutants/run.sh >$(@D)/run.log 2>&1; then echo pass >$@; else echo fail >$@; fi
+	if dv/mutants/run.sh --report $(MUTANT_IDS) >$(@D)/run.log 2>&1; then echo pass >$@; else echo fail >$@; fi
 
 # detection accuracy of the RTL, with the bit-true model beside it, against the floating-point references, on
 # the 4-chain build or with ACCURACY_BUILD=rx8 on the 8-chain build
@@ -278,7 +301,7 @@ test: test-all-runs
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
 test-all-runs:
-	rm -f $(BUILD)/test/summary.txt $(MUTANT_STATUS)
+	rm -f $(BUILD)/test/summary.txt $(MUTANT_STATUS) $(BUILD)/mutants/*.result
 	$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) --output-sync=target test-runs \
 	  WITH_MUTANTS=$(filter mutants,$(MAKECMDGOALS)) || echo "test: some runs stopped early"
 

@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
-# usage: run.sh [ID..]   every row of the table, or the rows named
+# usage: run.sh [ID..]         run every row of the table, or the rows named, then report
+#        run.sh --row ID       run one row and leave its result for a later report
+#        run.sh --report [ID..] report the rows' results from earlier runs
 # make mutants runs each row's test first, and that run is the row's baseline
 set -euo pipefail
 shopt -s nullglob
@@ -11,6 +13,19 @@ work=build/mutants
 tests=build/test
 timeout_floor=${MUTANT_TIMEOUT:-300}
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+
+mode=all
+case ${1:-} in
+  --row)
+    mode=row
+    shift
+    (($# == 1)) || { echo "run.sh: --row takes one row" >&2; exit 1; }
+    ;;
+  --report)
+    mode=report
+    shift
+    ;;
+esac
 
 mapfile -t rows < <(grep -v '^#' "$table" 2>/dev/null | tr '\t' '\037' || true)
 if ((${#rows[@]} == 0)); then
@@ -51,13 +66,10 @@ run_test() {
   cat "$1/build/test/$2/verilator.status" 2>/dev/null || echo no-status
 }
 
-jobs=${MUTANT_JOBS:-$((($(nproc) + 1) / 2))}
 build_jobs=${MUTANT_BUILD_JOBS:-2}
 mkdir -p "$work"
-results=$work/results.tsv
-: >"$results"
 
-# a row's result word into its own folder, so rows can run side by side
+# a row's result word into its own file, so rows can run side by side
 mutate() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 dir=$work/$1 base
   if [[ -z $test ]]; then echo no-test >"$work/$id.result"; return; fi
@@ -88,23 +100,40 @@ for row in "${rows[@]}"; do
   [[ $wanted == "  " || $wanted == *" $id "* ]] || continue
   selected+=("$row")
 done
+if ((${#selected[@]} == 0)); then
+  echo "run.sh: no row of $table is named$wanted" >&2
+  exit 1
+fi
 
-# rows of the slowest tests first, so that no long run starts last
-mapfile -t order < <(
-  for row in "${selected[@]}"; do
-    IFS=$'\037' read -r id file line old new test status kind <<<"$row"
-    printf '%s\t%s\n' "$(cat "$tests/$test/verilator.seconds" 2>/dev/null || echo 0)" "$row"
-  done | sort -t $'\t' -k1,1nr -s | cut -f2-
-)
-
-for row in "${order[@]}"; do
-  IFS=$'\037' read -r id file line old new test status kind <<<"$row"
+if [[ $mode == row ]]; then
+  IFS=$'\037' read -r id file line old new test status kind <<<"${selected[0]}"
   rm -f "$work/$id.result"
-  mutate "$id" "$file" "$line" "$old" "$new" "$test" &
-  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
-done
-wait
+  mutate "$id" "$file" "$line" "$old" "$new" "$test"
+  exit 0
+fi
 
+if [[ $mode == all ]]; then
+  jobs=${MUTANT_JOBS:-$((($(nproc) + 1) / 2))}
+
+  # rows of the slowest tests first, so that no long run starts last
+  mapfile -t order < <(
+    for row in "${selected[@]}"; do
+      IFS=$'\037' read -r id file line old new test status kind <<<"$row"
+      printf '%s\t%s\n' "$(cat "$tests/$test/verilator.seconds" 2>/dev/null || echo 0)" "$row"
+    done | sort -t $'\t' -k1,1nr -s | cut -f2-
+  )
+
+  for row in "${order[@]}"; do
+    IFS=$'\037' read -r id file line old new test status kind <<<"$row"
+    rm -f "$work/$id.result"
+    mutate "$id" "$file" "$line" "$old" "$new" "$test" &
+    while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+  done
+  wait
+fi
+
+results=$work/results.tsv
+: >"$results"
 killed=0
 accepted=0
 open=0

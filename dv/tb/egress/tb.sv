@@ -120,6 +120,7 @@ module tb;
   int                          symbol_low = 0;
   int                          directed_b_id = -1;
   bit                          directed_b_seen = 1'b0;
+  bit                          monitor_due = 1'b0;
 
   // source symbol generator
   int                          source_symbol = -1;
@@ -469,6 +470,15 @@ module tb;
     previous_stall = this_stall;
   endtask
 
+  // The checks run in a process of their own, so the simulator compiles them once instead of at every call of
+  // step. A step sets monitor_due before the falling edge.
+  always @(negedge clk) begin
+    if (monitor_due) begin
+      monitor_due = 1'b0;
+      monitor();
+    end
+  end
+
   // drive the next cycle, then check it
   task automatic step();
     bit accepted_now;
@@ -496,8 +506,8 @@ module tb;
       expected.push_back(make_record(source_id, source_tag, source_symbol));
       next_id++;
     end
+    monitor_due = 1'b1;
     @(negedge clk);
-    monitor();
     @(posedge clk);
     #1;
     last_accepted = accepted_now;

@@ -187,6 +187,7 @@ module tb;
   int               clear_with_event = 0;
   int               saturated_reads = 0;
   int               refused_writes = 0;
+  bit               monitor_due = 1'b0;
 
   task automatic check(input bit condition, input string message);
     if (condition) passed++;
@@ -534,6 +535,15 @@ module tb;
     model = next;
   endtask
 
+  // The checks run in a process of their own, so the simulator compiles them once instead of at every call of
+  // step. A step sets monitor_due before the falling edge.
+  always @(negedge clk) begin
+    if (monitor_due) begin
+      monitor_due = 1'b0;
+      monitor();
+    end
+  end
+
   // apb phase for the coming cycle
   task automatic drive_apb(input int gap_percent);
     if (phase == PHASE_ACCESS && !access_done) begin
@@ -562,11 +572,11 @@ module tb;
     end
   endtask
 
-  // drive one cycle, check it in the middle
+  // drive one cycle, checked in the middle by the monitor process
   task automatic step(input int gap_percent = 0);
     drive_apb(gap_percent);
+    monitor_due = 1'b1;
     @(negedge clk);
-    monitor();
     @(posedge clk);
     #1;
     cycle++;
@@ -681,8 +691,8 @@ module tb;
     for (int index = 0; index < 4; index++) step();
     push(1'b0, A_ID);
     drive_apb(0);
+    monitor_due = 1'b1;
     @(negedge clk);
-    monitor();
     @(posedge clk);
     #1;
     cycle++;
