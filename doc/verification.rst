@@ -283,6 +283,74 @@ pinned to two cores (``taskset -c 6,7 bash .ci/run``) had not finished its
 builds after 38 minutes and gave no figure. The longest single runs were
 the Verilator parts of ``top_rx8`` (909 s) and ``top`` (625 s).
 
+The same version was timed again per make recipe, on a clean clone with an
+empty ``HOME`` and the timing shell, pinned to six cores while other work
+shared the machine. It took 214 CPU minutes (201.3 user, 12.6 system) in 51
+minutes of wall time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - CPU minutes
+     - largest items
+   * - Verilator builds
+     - 88.3
+     - ``top_rx8`` 22.7, ``top`` 18.6, ``tree`` 12.5, ``enum`` 10.3
+   * - mutant builds, 36 rows
+     - 45.5
+     - ``enum`` rows 13.3 (3 rows), ``sqr`` 8.9, ``chstore`` 6.8, ``regs``
+       5.4, the ``top_reduced`` row 4.2
+   * - Verilator runs
+     - 38.6
+     - ``top`` 17.2, ``top_rx8`` 15.1
+   * - four-state runs
+     - 18.5
+     - ``top_rx8`` 5.4, ``top`` 4.1, ``top_ingress`` 3.9
+   * - vector generation
+     - 8.0
+     - ``top`` 4.3, ``top_rx8`` 2.3
+   * - model self-tests, proofs, lint, elaboration and coverage
+     - 13.2
+     - model 6.5, proofs 4.8
+
+The cuts made after that run (shorter top-level phases, ``-Og`` for the top-level tests, ``-O0`` for the
+enumerator and tree tests, line points only where they are needed, the
+register and egress checks in a process of their own, each mutant row a
+make target that starts when its test has passed) keep every test,
+proof, cover point and mutant row. The unit tests ``sqr``, ``sqr_rx8``,
+``rotate``, ``chstore``, ``regs``, ``regs_reduced``, ``enum``, ``kbest``,
+``tree`` and ``egress`` count cover points only (``LINE_COVERAGE_OFF`` in
+the Makefile), since the top-level tests, ``llr`` and the other 8-chain unit
+tests reach every line and branch point that they reach. The cuts were then
+measured
+together on a clean clone with an empty ``HOME``, without the timing shell:
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - wall time
+     - CPU time (user and system)
+     - result
+   * - ``taskset -c 2-7 bash .ci/run``, beside a layout run on four of
+       those cores, the two-core run below and other test runs
+     - 57 min 9 s
+     - 177.8 min (167.6 user, 10.2 system)
+     - every target passed: 22 tests, coverage 99.4 % line and 100 %
+       branch, 63 + 21 cover points, 34 mutants killed and 2 waived, 4
+       proofs
+   * - ``taskset -c 0,1 bash .ci/run``, started at the same time
+     - had not finished when the figures were written (see the known
+       issues)
+     -
+     -
+
+The cut is 17 percent of the CPU time. Half of 177.8 minutes, 89 minutes,
+bounds a two-core run from below, so CI still misses the 75-minute target on
+two cores, and no eight-core figure was measured on a quiet machine. The
+run times above are inflated by the shared machine.
+
 Phases
 ------
 

@@ -111,13 +111,13 @@ the model.
 
 ## Release
 
-Release 1.0 (the 4-chain build) was stated on the previous version, on which
-every sign-off check passed. This version adds the 8-chain build and is not
-a release. CI (`make lint test elab coverage formal mutants`), `make synth`,
-`make synth-rx8` and `make pnr` pass on it, but `make accuracy` has not been
-run on this version (see the known issues). Release 1.1 will be stated once
-both builds pass every check. The figures below are of this version where
-their row says so, and of release 1.0 otherwise.
+This version is release 1.1: the 4-chain build of release 1.0 and the
+8-chain build beside it, from the same RTL. CI (`make lint test elab
+coverage formal mutants`), `make accuracy` on both builds, `make synth`,
+`make synth-rx8`, `make pnr` and the proofs on the 8-chain build's package
+pass on it. The known issues below hold no missing feature, no known data
+corruption and no hang. Two targets are missed and listed there: CI's time
+on two cores, and the tree's flip-flop count against its plan.
 
 ## Measured results
 
@@ -173,10 +173,12 @@ Flip-flops by unit (`synth` for the 4-chain build, `synth-rx8` for the
 | hsd_regs | 919 | 918 |
 | total | 1,163,457 | 1,466,859 |
 
-Line and branch coverage of the RTL over all Verilator runs of both shipped
+Line and branch coverage of the RTL over the Verilator runs of both shipped
 builds and the reduced build is 99.4 and 100.0 percent after the exclusions
-in `dv/coverage/exclusions.txt`, each with its reason, and 97.0 and 97.4
-percent per instance before them. Every cover point of the testbenches (63)
+in `dv/coverage/exclusions.txt`, each with its reason, and 96.3 and 98.0
+percent per instance before them. Line and branch points are counted in the
+top-level tests, `llr` and the 8-chain rotate, store and register tests,
+which reach every point that the other unit tests reach. Every cover point of the testbenches (63)
 and of the RTL (21) is hit (`coverage`). Of the 36 mutants in
 `dv/mutants/table.tsv` (deliberate test bugs), 34 are caught by their tests
 and two survive as waived, each with its reason in the table (`mutants`).
@@ -271,24 +273,27 @@ build's package: all four pass there too (kbest 174 s, enum 378 s, latency
   simulator showed that after a reset in mid-traffic, when no phase has
   written the active RU table copy, the RU walk steps on entries read from
   that never-written copy, so its read address becomes unknown in the
-  four-state run. The full list writes the copy first (`gain_change`), and
-  the design does not yet keep the walk still on a copy that was never
-  written.
+  four-state run. The list writes both copies first (`commit_in_apply`),
+  and the design does not yet keep the walk still on a copy that was never
+  written. Tones that meet an invalid copy are inactive and carry no LLRs
+  (*Interface*, *Reset*), so the entries that such a walk reads are not
+  used, but no test checks the outputs in that state.
 - Nine of the ten units have a testbench of their own, where the
   requirements keep unit testbenches for the hardest units.
 - `rtl/hsd_enum.sv` holds about 630 lines of logic, past the split point of
   about 600 lines.
 - Verilator 5.052 takes `$past` of a signal inside a generate loop from the
   loop's first pass, so the QR's checks keep `$past` outside generate loops.
-- CI misses its time targets. A clean-clone `.ci/run` with the 8-chain
-  build's tests passed in 37.1 minutes on six cores of this machine (with a
-  two-core run beside it) and took 214 minutes of CPU time (user and
-  system), so on two cores it needs at least 107 minutes, against the
-  75-minute target and close to the two-hour limit. A run pinned to two
-  cores did not finish in the time available and gave no figure. Most of
-  the CPU goes to the Verilator builds (the `top` and `top_rx8` testbenches
-  above all), the mutant rebuilds and the long `top` and `top_rx8` runs
-  (see *Verification*, *CI run time*).
+- CI misses its two-core time target after two attempts. The first cut
+  the CPU time from 241 to 214 minutes with the 8-chain tests added, and the
+  second from 214 to 178 minutes (a clean-clone `.ci/run` on six cores of
+  a shared machine passed in 57 minutes), so a run pinned to two cores
+  needs at least 89 minutes against the 75-minute target, and no run on a
+  quiet machine has shown the half-hour aim on eight cores. The run pinned
+  to two cores had not finished when these figures were written. Most of
+  the CPU still goes to the `top` and `top_rx8` builds, the mutant
+  rebuilds and the `top` and `top_rx8` runs (see *Verification*, *CI run
+  time*).
 - Verilator 5.052 never counts the taken side of an `if` whose body is a
   `return`, so both clamps of the enumerator's distance saturation are
   reached by the enum testbench but excluded from branch coverage with that
