@@ -69,6 +69,14 @@ package hsd_pkg;
   localparam int LU_NO_CHANNEL = LU_PPDU + 1;
   localparam int LLR_TUSER_W = LU_NO_CHANNEL + 1;
 
+  // a priori port, the llr port's data layout with a start bit in tuser
+  localparam int AP_TDATA_W = LLR_TDATA_W;
+  localparam int AP_TKEEP_W = LLR_TKEEP_W;
+  localparam int AU_START = 0;
+  localparam int AP_TUSER_W = 1;
+  localparam int AP_SLOTS = 512;
+  localparam int AP_SLOT_W = $clog2(AP_SLOTS);
+
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
 
@@ -226,6 +234,7 @@ package hsd_pkg;
 
   // r_offdiag is row-major over i < j: (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
   typedef struct packed {
+    logic [NV_W-1:0]                  noise_var;
     recip_t                           inv_noise;
     logic [N_STREAM-1:0][PERM_W-1:0]  perm;
     q_cplx_t [N_STREAM-1:0][N_RX-1:0] qh;
@@ -247,7 +256,7 @@ package hsd_pkg;
   localparam int STORE_MACROS_PER_BANK =
       ((STORE_WORD_W + MACRO_WIDTH - 1) / MACRO_WIDTH) * ((STORE_DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH);
   // floorplan budget of one bank, the record must not outgrow it
-  localparam int STORE_MACRO_BUDGET = N_RX > 4 ? 68 : 41;
+  localparam int STORE_MACRO_BUDGET = N_RX > 4 ? 69 : 42;
 
   // detection fixed point, in units of the input sample lsb
   localparam int D_FRAC = 8;
@@ -257,6 +266,19 @@ package hsd_pkg;
   localparam int SYM_W = 7;
   localparam int PD_W = 40;
   localparam logic [PD_W-1:0] PD_SAT = '1;
+
+  // path metric, euclidean distance plus a priori penalty
+  localparam int PM_W = 50;
+  localparam logic [PM_W-1:0] PM_SAT = '1;
+
+  // a priori gain q3.12, product gain * nv_eff, bit weight q * product * 256
+  localparam int GAIN_A_W = 15;
+  localparam int GAIN_A_FRAC = 12;
+  localparam int AP_PRODUCT_W = GAIN_A_W + NV_W;
+  localparam int AP_MAG_MAX = 127;
+  localparam int WEIGHT_SHIFT = 8;
+  localparam int WEIGHT_W = 7 + AP_PRODUCT_W + WEIGHT_SHIFT;
+  localparam int APEN_W = WEIGHT_W + 3;
 
   typedef struct packed {
     logic signed [Z_W-1:0] im;
@@ -276,7 +298,7 @@ package hsd_pkg;
 
   typedef struct packed {
     logic                          valid;
-    logic [PD_W-1:0]               pd;
+    logic [PM_W-1:0]               pd;
     logic [N_LEVEL-1:0][SYM_W-1:0] path;
   } survivor_t;
 
@@ -290,30 +312,88 @@ package hsd_pkg;
 
   // one row of the scaled problem as a level sees it; r_off[j - i - 1] holds
   // column j > i, entries past the last column are zero
+  // ap_llr[k] is the a priori byte of bit b_k of the level's axis, 0 past its bits
   typedef struct packed {
-    level_cfg_t                cfg;
-    logic signed [Z_W-1:0]     z;
-    logic [REFF_W-1:0]         r_diag;
-    reff_cplx_t [N_STREAM-2:0] r_off;
-    inv_reff_t                 inv_r;
+    level_cfg_t                                cfg;
+    logic signed [Z_W-1:0]                     z;
+    logic [REFF_W-1:0]                         r_diag;
+    reff_cplx_t [N_STREAM-2:0]                 r_off;
+    inv_reff_t                                 inv_r;
+    logic [BITS_AXIS_MAX-1:0][LLR_W-1:0]       ap_llr;
+    logic [AP_PRODUCT_W-1:0]                   ap_product;
   } level_row_t;
 
-  // compact child list, one per parent
+  // a priori setup of one level, shared by every parent
   typedef struct packed {
-    logic [PD_W-1:0]         distance;
+    logic [2:0]                                bits;
+    logic [BITS_AXIS_MAX-1:0]                  hard;
+    logic [BITS_AXIS_MAX-1:0][WEIGHT_W-1:0]    weight;
+  } level_apriori_t;
+
+  // one child of a list
+  typedef struct packed {
+    logic                    valid;
+    logic [PM_W-1:0]         metric;
+    logic signed [SYM_W-1:0] symbol;
+  } child_t;
+
+  // one ray of a child list: front metric, euclidean increment to the child after it
+  typedef struct packed {
+    logic [PM_W-1:0]         metric;
     logic [PD_W-1:0]         delta;
     logic signed [SYM_W-1:0] symbol;
     logic [KIDX_W-1:0]       count;
   } ray_t;
 
+  // compact child list after its first two emissions; near is the nearest symbol while pending
   typedef struct packed {
     logic                    valid;
-    logic [PD_W-1:0]         distance;
-    logic signed [SYM_W-1:0] symbol;
     logic                    up;
+    child_t                  head;
+    child_t                  next;
+    child_t                  near;
     ray_t                    toward;
     ray_t                    away;
   } child_list_t;
+
+  // metric plus a signed term, saturation is sticky
+  function automatic logic [PM_W-1:0] metric_add(input logic [PM_W-1:0] metric,
+                                                 input logic signed [PM_W+1:0] term);
+    logic signed [PM_W+2:0] sum;
+    if (metric == PM_SAT) return PM_SAT;
+    sum = $signed({3'b000, metric}) + (PM_W + 3)'(term);
+    if (sum < 0) return '0;
+    if (sum > $signed({3'b000, PM_SAT})) return PM_SAT;
+    return sum[PM_W-1:0];
+  endfunction
+
+  // pam index of a symbol, (s + M - 1) / 2
+  function automatic logic [BITS_AXIS_MAX-1:0] pam_index(input logic signed [SYM_W-1:0] symbol, input logic [2:0] bits);
+    logic signed [SYM_W+1:0] index;
+    index = ((SYM_W + 2)'(symbol) + (SYM_W + 2)'((1 << bits) - 1)) >>> 1;
+    return index[BITS_AXIS_MAX-1:0];
+  endfunction
+
+  function automatic logic symbol_inside(input logic signed [SYM_W-1:0] symbol, input logic [2:0] bits);
+    logic signed [SYM_W+1:0] top;
+    top = (SYM_W + 2)'((1 << bits) - 1);
+    return bits != 0 && symbol[0] && (SYM_W + 2)'(symbol) <= top && (SYM_W + 2)'(symbol) >= -top;
+  endfunction
+
+  // penalty A(s) of a symbol, 0 outside the constellation; bit b_k is label bit bits-1-k
+  function automatic logic [APEN_W-1:0] apriori_penalty(input logic signed [SYM_W-1:0] symbol,
+                                                        input level_apriori_t setup);
+    logic [BITS_AXIS_MAX-1:0] label;
+    logic [APEN_W-1:0] total;
+    total = '0;
+    if (symbol_inside(symbol, setup.bits)) begin
+      label = BITS_AXIS_MAX'(GRAY_TABLE[6'(pam_index(symbol, setup.bits))]);
+      for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+        if (k < int'(setup.bits) && (label[int'(setup.bits)-1-k] != setup.hard[k])) total += APEN_W'(setup.weight[k]);
+      end
+    end
+    return total;
+  endfunction
 
   // llr scale: value = mantissa * 2^-(exponent + LLR_SCALE_BIAS)
   localparam int LLR_SCALE_MANT_W = 16;
@@ -421,6 +501,9 @@ package hsd_pkg;
 
   // tone handed from ingress to rotate at the freeze boundary
   typedef struct packed {
+    logic [AP_SLOT_W-1:0]        ap_slot;
+    logic [GAIN_A_W-1:0]         ap_gain;
+    logic [AP_TDATA_W-1:0]       ap_llr;
     record_t                     record;
     logic                        no_channel;
     logic [CLIP_W-1:0]           clip;
@@ -436,6 +519,8 @@ package hsd_pkg;
 
   // what the llr stage needs, carried beside the tree
   typedef struct packed {
+    logic [AP_SLOT_W-1:0]     ap_slot;
+    logic [AP_PRODUCT_W-1:0]  ap_product;
     logic                     overflow;
     logic                     no_channel;
     logic [N_STREAM-1:0]      lane_valid;
@@ -455,10 +540,10 @@ package hsd_pkg;
   localparam int FREEZE_DELAY = 4;
   localparam int INGRESS_DEPTH = 4;
   localparam int ROTATE_DEPTH = 16;
-  localparam int ENUM_DEPTH = 16;
-  localparam int KBEST_DEPTH = 20;
+  localparam int ENUM_DEPTH = 19;
+  localparam int KBEST_DEPTH = 21;
   localparam int LEVEL_DEPTH = ENUM_DEPTH + KBEST_DEPTH;
-  localparam int LLR_DEPTH = 12;
+  localparam int LLR_DEPTH = 18;
   localparam int EGRESS_DEPTH = 2;
   localparam int EGRESS_FIFO_DEPTH = FREEZE_DELAY + 1;
   localparam int LATENCY = INGRESS_DEPTH + ROTATE_DEPTH + N_LEVEL * LEVEL_DEPTH + LLR_DEPTH + EGRESS_DEPTH;
