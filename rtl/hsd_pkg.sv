@@ -368,11 +368,13 @@ package hsd_pkg;
   endfunction
 
   // pam index of a symbol, (s + M - 1) / 2
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [BITS_AXIS_MAX-1:0] pam_index(input logic signed [SYM_W-1:0] symbol, input logic [2:0] bits);
     logic signed [SYM_W+1:0] index;
     index = ((SYM_W + 2)'(symbol) + (SYM_W + 2)'((1 << bits) - 1)) >>> 1;
     return index[BITS_AXIS_MAX-1:0];
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic symbol_inside(input logic signed [SYM_W-1:0] symbol, input logic [2:0] bits);
     logic signed [SYM_W+1:0] top;
@@ -394,6 +396,47 @@ package hsd_pkg;
     end
     return total;
   endfunction
+
+  // one ray step: the front moves by two toward increasing symbols or away from them
+  function automatic ray_t ray_step(input ray_t ray, input logic increasing, input logic [PD_W-1:0] r2x8,
+                                    input level_apriori_t setup);
+    ray_t stepped;
+    logic signed [SYM_W-1:0] symbol_after;
+    logic signed [PM_W+1:0] term;
+    logic [PD_W:0] delta_sum;
+    symbol_after = increasing ? ray.symbol + SYM_W'(2) : ray.symbol - SYM_W'(2);
+    term = (PM_W + 2)'(ray.delta) + (PM_W + 2)'(apriori_penalty(symbol_after, setup)) -
+        (PM_W + 2)'(apriori_penalty(ray.symbol, setup));
+    stepped.metric = (ray.delta == PD_SAT) ? PM_SAT : metric_add(ray.metric, term);
+    delta_sum = {1'b0, ray.delta} + {1'b0, r2x8};
+    stepped.delta = delta_sum[PD_W] ? PD_SAT : delta_sum[PD_W-1:0];
+    stepped.symbol = symbol_after;
+    stepped.count = ray.count - 1'b1;
+    return stepped;
+  endfunction
+
+  // which front a list emits next: near while pending, then the rays with children left, least metric,
+  // ties to near, then toward, then away
+  typedef enum logic [1:0] {
+    PICK_NEAR   = 2'd0,
+    PICK_TOWARD = 2'd1,
+    PICK_AWAY   = 2'd2,
+    PICK_NONE   = 2'd3
+  } pick_e;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic pick_e front_pick(input child_t near, input ray_t toward, input ray_t away);
+    logic toward_ok;
+    logic away_ok;
+    toward_ok = toward.count != '0;
+    away_ok = away.count != '0;
+    if (near.valid && (!toward_ok || near.metric <= toward.metric) && (!away_ok || near.metric <= away.metric))
+      return PICK_NEAR;
+    if (toward_ok && (!away_ok || toward.metric <= away.metric)) return PICK_TOWARD;
+    if (away_ok) return PICK_AWAY;
+    return PICK_NONE;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // llr scale: value = mantissa * 2^-(exponent + LLR_SCALE_BIAS)
   localparam int LLR_SCALE_MANT_W = 16;
