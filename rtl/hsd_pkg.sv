@@ -345,13 +345,13 @@ package hsd_pkg;
     logic [KIDX_W-1:0]       count;
   } ray_t;
 
-  // compact child list after its first two emissions; near is the nearest symbol while pending
+  // compact child list after its first two emissions; nearest is the nearest symbol while pending
   typedef struct packed {
     logic                    valid;
     logic                    up;
     child_t                  head;
     child_t                  next;
-    child_t                  near;
+    child_t                  nearest;
     ray_t                    toward;
     ray_t                    away;
   } child_list_t;
@@ -415,8 +415,8 @@ package hsd_pkg;
     return stepped;
   endfunction
 
-  // which front a list emits next: near while pending, then the rays with children left, least metric,
-  // ties to near, then toward, then away
+  // which front a list emits next: the nearest symbol while pending, then the rays with children left, least metric,
+  // ties to the nearest, then toward, then away
   typedef enum logic [1:0] {
     PICK_NEAR   = 2'd0,
     PICK_TOWARD = 2'd1,
@@ -425,12 +425,12 @@ package hsd_pkg;
   } pick_e;
 
   // verilator lint_off UNUSEDSIGNAL
-  function automatic pick_e front_pick(input child_t near, input ray_t toward, input ray_t away);
+  function automatic pick_e front_pick(input child_t nearest, input ray_t toward, input ray_t away);
     logic toward_ok;
     logic away_ok;
     toward_ok = toward.count != '0;
     away_ok = away.count != '0;
-    if (near.valid && (!toward_ok || near.metric <= toward.metric) && (!away_ok || near.metric <= away.metric))
+    if (nearest.valid && (!toward_ok || nearest.metric <= toward.metric) && (!away_ok || nearest.metric <= away.metric))
       return PICK_NEAR;
     if (toward_ok && (!away_ok || toward.metric <= away.metric)) return PICK_TOWARD;
     if (away_ok) return PICK_AWAY;
