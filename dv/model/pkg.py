@@ -51,9 +51,20 @@ DATA_TUSER_W = DU_SLOPE + SLOPE_W
 LANE_LLR = 2 * BITS_AXIS_MAX
 LLR_TDATA_W = N_STREAM * LANE_LLR * LLR_W
 LLR_TKEEP_W = LLR_TDATA_W // 8
+
+# a priori port, the llr layout with a start bit in tuser
+AP_TDATA_W = LLR_TDATA_W
+AP_TKEEP_W = LLR_TKEEP_W
+AU_START = 0
+AP_TUSER_W = 1
+AP_SLOTS = 512
+AP_SLOT_W = (AP_SLOTS - 1).bit_length()
 SYMCNT_W = 16
 USER_W = 8
 RU_ENTRIES = 256
+
+# channel store floorplan, macros of one bank
+STORE_MACRO_BUDGET = 69 if N_RX > 4 else 42
 
 # chain-count code in the LATENCY register
 CHAINS_CODE = {8: 1, 2: 2}.get(N_RX, 0)
@@ -85,6 +96,8 @@ B_W = 26
 PD_W = 40
 A_LIMIT = 1 << (PD_W // 2)
 PD_SAT = (1 << PD_W) - 1
+PM_W = 50
+PM_SAT = (1 << PM_W) - 1
 SYM_W = 7
 KMOD_FRAC = 17
 IKMOD_FRAC = 10
@@ -96,12 +109,21 @@ GAIN_W = 16
 CLIP_W = 7
 DEADLINE_W = 16
 
+# a priori gain q3.12, product gain * nv_eff, bit weight q * product * 256
+GAIN_A_W = 15
+GAIN_A_FRAC = 12
+AP_PRODUCT_W = GAIN_A_W + NV_W
+AP_MAG_MAX = 127
+WEIGHT_SHIFT = 8
+WEIGHT_W = 7 + AP_PRODUCT_W + WEIGHT_SHIFT
+APEN_W = WEIGHT_W + 3
+
 # pipeline depths
 INGRESS_DEPTH = 4
 ROTATE_DEPTH = 16
-ENUM_DEPTH = 16
-KBEST_DEPTH = 20
-LLR_DEPTH = 12
+ENUM_DEPTH = 19
+KBEST_DEPTH = 21
+LLR_DEPTH = 18
 EGRESS_DEPTH = 2
 LATENCY = INGRESS_DEPTH + ROTATE_DEPTH + N_LEVEL * (ENUM_DEPTH + KBEST_DEPTH) + LLR_DEPTH + EGRESS_DEPTH
 

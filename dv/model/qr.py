@@ -191,6 +191,7 @@ def qr_tone(h, nv):
         "qh": qh,
         "perm": order,
         "inv_noise": list(inv_noise_recip(y_nv, t_nv)),
+        "noise_var": nv_eff,
         "overflow": overflow,
     }
 
@@ -328,4 +329,4 @@ def qr(h, nv):
         [np.where(big >= 1 << 35, big >> 24, big >> 23), np.where(big >= 1 << 35, 16 - 2 * t_nv, 17 - 2 * t_nv)],
         axis=1,
     )
-    return Records(r_diag, r_off, qh, order, inv_noise), overflow
+    return Records(r_diag, r_off, qh, order, inv_noise, nv_eff), overflow

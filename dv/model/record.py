@@ -1,6 +1,6 @@
 import numpy as np
 
-from dv.model.pkg import N_OFFDIAG, N_RX, N_STREAM, Q_W, R_W, RECIP_EXP_W, RECIP_MANT_W, to_signed
+from dv.model.pkg import N_OFFDIAG, N_RX, N_STREAM, NV_W, Q_W, R_W, RECIP_EXP_W, RECIP_MANT_W, to_signed
 
 PERM_W = 2
 
@@ -12,15 +12,18 @@ def offdiag_index(row, col):
 class Records:
     """Channel records of a set of tones, one row per tone."""
 
-    FIELDS = ("r_diag", "r_off", "qh", "perm", "inv_noise")
+    FIELDS = ("r_diag", "r_off", "qh", "perm", "inv_noise", "noise_var")
 
-    def __init__(self, r_diag, r_off, qh, perm, inv_noise):
+    def __init__(self, r_diag, r_off, qh, perm, inv_noise, noise_var=None):
         self.r_diag = np.asarray(r_diag, dtype=np.int64).reshape(-1, N_STREAM)
         count = self.r_diag.shape[0]
         self.r_off = np.asarray(r_off, dtype=np.int64).reshape(count, N_OFFDIAG, 2)
         self.qh = np.asarray(qh, dtype=np.int64).reshape(count, N_STREAM, N_RX, 2)
         self.perm = np.asarray(perm, dtype=np.int64).reshape(count, N_STREAM)
         self.inv_noise = np.asarray(inv_noise, dtype=np.int64).reshape(count, 2)
+        # nv_eff = max(nv, 1) as the qr writes it
+        noise_var = np.ones(count) if noise_var is None else noise_var
+        self.noise_var = np.asarray(noise_var, dtype=np.int64).reshape(count)
 
     def __len__(self):
         return self.r_diag.shape[0]
@@ -41,6 +44,7 @@ class Records:
             np.zeros((count, N_STREAM, N_RX, 2)),
             np.tile(np.arange(N_STREAM), (count, 1)),
             np.zeros((count, 2)),
+            np.zeros(count),
         )
 
     def equal(self, other):
@@ -54,7 +58,7 @@ class Records:
         return np.flatnonzero(bad)
 
     def pack(self, tone):
-        # record_t, r_diag[0] at the lsb and inv_noise at the msb
+        # record_t, r_diag[0] at the lsb and noise_var at the msb
         fields = []
         for i in range(N_STREAM):
             fields.append((int(self.r_diag[tone, i]), R_W))
@@ -69,6 +73,7 @@ class Records:
             fields.append((int(self.perm[tone, i]), PERM_W))
         fields.append((int(self.inv_noise[tone, 0]), RECIP_MANT_W))
         fields.append((int(self.inv_noise[tone, 1]), RECIP_EXP_W))
+        fields.append((int(self.noise_var[tone]), NV_W))
         value, position = 0, 0
         for field, width in fields:
             value |= (field & ((1 << width) - 1)) << position
@@ -102,7 +107,8 @@ class Records:
                 out.perm[tone, i] = take(PERM_W, False)
             out.inv_noise[tone, 0] = take(RECIP_MANT_W, False)
             out.inv_noise[tone, 1] = take(RECIP_EXP_W, False)
+            out.noise_var[tone] = take(NV_W, False)
         return out
 
 
-REC_W = N_STREAM * R_W + N_OFFDIAG * 2 * R_W + N_STREAM * N_RX * 2 * Q_W + N_STREAM * PERM_W + RECIP_MANT_W + RECIP_EXP_W
+REC_W = N_STREAM * R_W + N_OFFDIAG * 2 * R_W + N_STREAM * N_RX * 2 * Q_W + N_STREAM * PERM_W + RECIP_MANT_W + RECIP_EXP_W + NV_W

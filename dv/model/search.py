@@ -1,9 +1,31 @@
 import numpy as np
 
-from dv.model.pkg import A_LIMIT, B_W, BITS_IM, BITS_RE, K_BEST, N_LEVEL, N_STREAM, PD_SAT, PD_W, vsat, vusat
+from dv.model.pkg import (
+    A_LIMIT,
+    B_W,
+    BITS_AXIS_MAX,
+    BITS_IM,
+    BITS_RE,
+    GRAY_NP,
+    GRAY_TABLE,
+    K_BEST,
+    LLR_MAX,
+    N_LEVEL,
+    N_STREAM,
+    PD_SAT,
+    PD_W,
+    PM_SAT,
+    PM_W,
+    WEIGHT_SHIFT,
+    vsat,
+    vusat,
+)
 from dv.model.record import offdiag_index
 
 INVALID_KEY = np.int64(1) << 62
+# penalty tables keep all 64 PAM indices at every build, as the gray table does
+PAM_TABLE = 64
+RAY_NEAR, RAY_TOWARD, RAY_AWAY = 0, 1, 2
 
 
 def level_column(level):
@@ -65,112 +87,269 @@ def center(b, r_diag, inv_mantissa, inv_exponent, bits):
     return s0, e0
 
 
-def child_lists(distance, b, r_diag, inv_mantissa, inv_exponent, bits, k_best=K_BEST):
-    """Compact child list of every parent: distance (T, P), the rest broadcast to it."""
-    shape = np.broadcast(distance, b, r_diag, bits).shape
-    r = np.broadcast_to(r_diag, shape)
-    pam = np.broadcast_to(np.left_shift(np.int64(1), bits), shape)
-    used = np.broadcast_to(bits > 0, shape)
+def r2x8(r_diag):
+    """8R^2 as the enumerator hands it to the merge, PD_SAT for R >= 2^20."""
+    r_diag = np.asarray(r_diag, dtype=np.int64)
+    return np.where(r_diag >= A_LIMIT, PD_SAT, vusat(8 * r_diag * r_diag, PD_W))
+
+
+# a priori penalty
+def apriori_setup(ap_bytes, product, bits):
+    """level_apriori_t of levels: ap_bytes (..., 6) signed bytes of the axis, product (...) P, bits (...).
+
+    Returns hard (..., 6) and weight (..., 6), both 0 past the level's bits.
+    """
+    ap_bytes = np.asarray(ap_bytes, dtype=np.int64)
+    bits = np.asarray(bits, dtype=np.int64)
+    carried = np.arange(BITS_AXIS_MAX) < bits[..., None]
+    magnitude = np.minimum(np.abs(ap_bytes), LLR_MAX)
+    hard = np.where(carried, ap_bytes < 0, False).astype(np.int64)
+    weight = np.where(carried, magnitude * np.asarray(product, dtype=np.int64)[..., None] << WEIGHT_SHIFT, 0)
+    return hard, weight
+
+
+def penalty_table(hard, weight, bits):
+    """A(s) by PAM index (..., 64): hard and weight (..., 6), bits (...)."""
+    bits = np.asarray(bits, dtype=np.int64)[..., None]
+    index = np.arange(PAM_TABLE)
+    labels = GRAY_NP[index] & ((np.int64(1) << bits) - 1)
+    table = np.zeros(np.broadcast(bits, index).shape, dtype=np.int64)
+    for k in range(BITS_AXIS_MAX):
+        bit = (labels >> np.maximum(bits - 1 - k, 0)) & 1
+        table += np.where((k < bits) & (bit != hard[..., k : k + 1]), weight[..., k : k + 1], 0)
+    return table
+
+
+def symbol_inside(symbol, bits):
+    pam = np.left_shift(np.int64(1), bits)
+    return (bits > 0) & (symbol % 2 == 1) & (np.abs(symbol) <= pam - 1)
+
+
+def penalty(symbol, table, bits):
+    """A(s) of symbols (T, ...) from per-tone tables (T, 64) and bits broadcast to the symbols; 0 outside."""
+    symbol = np.asarray(symbol, dtype=np.int64)
+    bits = np.broadcast_to(np.asarray(bits, dtype=np.int64), symbol.shape)
+    pam = np.left_shift(np.int64(1), bits)
+    inside = symbol_inside(symbol, bits)
+    index = np.where(inside, (symbol + pam - 1) // 2, 0)
+    flat = index.reshape(symbol.shape[0], -1)
+    found = np.take_along_axis(table, flat, axis=1).reshape(symbol.shape)
+    return np.where(inside, found, 0)
+
+
+def madd(metric, term):
+    """metric + term saturated to PM_W bits, with PM_SAT sticky."""
+    metric = np.asarray(metric, dtype=np.int64)
+    return np.where(metric == PM_SAT, PM_SAT, np.clip(metric + term, 0, PM_SAT))
+
+
+# child lists, vectorized over (T, P)
+def child_lists(metric, parent_valid, b, r_diag, inv_mantissa, inv_exponent, bits, table=None, k_best=K_BEST):
+    """Three-ray child list of every parent and its first k_best emissions in list order.
+
+    metric, parent_valid, b (T, P); r_diag, inv_mantissa, inv_exponent, bits broadcast to them (T, 1);
+    table (T, 64) the level's penalties by PAM index, None for no a priori information.
+    """
+    metric = np.asarray(metric, dtype=np.int64)
+    shape = np.broadcast(metric, b, r_diag, bits).shape
+    tones = shape[0]
+    r = np.broadcast_to(np.asarray(r_diag, dtype=np.int64), shape)
+    level_bits_ = np.broadcast_to(np.asarray(bits, dtype=np.int64), shape)
+    pam = np.left_shift(np.int64(1), level_bits_)
+    used = level_bits_ > 0
+    if table is None:
+        table = np.zeros((tones, PAM_TABLE), dtype=np.int64)
     s0, e0 = center(b, r_diag, inv_mantissa, inv_exponent, bits)
     s0 = np.broadcast_to(s0, shape)
     e0 = np.broadcast_to(e0, shape)
     up = np.where(e0 >= 0, 1, -1)
     a = np.minimum(np.abs(e0), A_LIMIT)
+    clamp = np.abs(e0) >= A_LIMIT
+    large = r >= A_LIMIT
     rr = r * r
+    saturated = (metric == PM_SAT) | clamp
+    e_near = np.where(saturated, PM_SAT, vusat(metric + a * a, PM_W))
+    e_toward = np.where(saturated | large, PM_SAT, vusat(metric + a * a - 4 * r * a + 4 * rr, PM_W))
+    e_away = np.where(saturated | large, PM_SAT, vusat(metric + a * a + 4 * r * a + 4 * rr, PM_W))
+    step_r2x8 = r2x8(r)
+    cap = k_best - 1
+
+    def pen(symbol):
+        return penalty(symbol, table, level_bits_)
+
+    # ray states: front metric, delta and symbol before each emission
+    rays = {}
+    for name, direction, first_metric, delta in (
+        ("toward", up, e_toward, np.where(large, PD_SAT, vusat(12 * rr - 4 * r * a, PD_W))),
+        ("away", -up, e_away, np.where(large, PD_SAT, vusat(12 * rr + 4 * r * a, PD_W))),
+    ):
+        count = np.where(used, np.minimum((pam - 1 - direction * s0) // 2, cap), 0)
+        symbol = s0 + 2 * direction
+        front = madd(first_metric, pen(symbol))
+        metrics = np.empty(shape + (cap + 1,), dtype=np.int64)
+        deltas = np.empty_like(metrics)
+        symbols = np.empty_like(metrics)
+        for index in range(cap + 1):
+            metrics[..., index], deltas[..., index], symbols[..., index] = front, delta, symbol
+            after = symbol + 2 * direction
+            term = delta + pen(after) - pen(symbol)
+            front = np.where(delta == PD_SAT, PM_SAT, madd(front, term))
+            delta = vusat(delta + step_r2x8, PD_W)
+            symbol = after
+        rays[name] = {"metric": metrics, "delta": deltas, "symbol": symbols, "count": count, "step": 2 * direction}
+
+    near_metric = madd(e_near, pen(s0))
+
+    # list order: least front, ties near, toward, away, which is a sort by (running maximum of the ray, ray, position)
+    position = np.arange(cap)
+    candidates_metric = np.concatenate([near_metric[..., None], rays["toward"]["metric"][..., :cap], rays["away"]["metric"][..., :cap]], axis=-1)
+    candidates_symbol = np.concatenate([s0[..., None], rays["toward"]["symbol"][..., :cap], rays["away"]["symbol"][..., :cap]], axis=-1)
+    candidates_ray = np.concatenate([[RAY_NEAR], np.full(cap, RAY_TOWARD), np.full(cap, RAY_AWAY)])
+    candidates_position = np.concatenate([[0], position, position])
+    candidates_valid = np.concatenate(
+        [np.ones(shape + (1,), dtype=bool), position < rays["toward"]["count"][..., None], position < rays["away"]["count"][..., None]], axis=-1
+    )
+    running = np.concatenate(
+        [
+            near_metric[..., None],
+            np.maximum.accumulate(rays["toward"]["metric"][..., :cap], axis=-1),
+            np.maximum.accumulate(rays["away"]["metric"][..., :cap], axis=-1),
+        ],
+        axis=-1,
+    )
+    key = np.where(candidates_valid, (running << 8) | (candidates_ray << 6) | candidates_position, INVALID_KEY)
+    order = np.argsort(key, axis=-1)[..., :k_best]
+    emitted_key = np.take_along_axis(key, order, axis=-1)
+    emitted_valid = (emitted_key < INVALID_KEY) & np.asarray(parent_valid, dtype=bool)[..., None]
+    emitted_metric = np.take_along_axis(candidates_metric, order, axis=-1)
+    emitted_symbol = np.take_along_axis(candidates_symbol, order, axis=-1)
+    emitted_ray = candidates_ray[order]
+
+    # child_list_t after the first two emissions
+    first_two = emitted_ray[..., :2]
+    second_exists = emitted_key[..., 1] < INVALID_KEY
+    taken_toward = (first_two[..., 0] == RAY_TOWARD).astype(np.int64) + ((first_two[..., 1] == RAY_TOWARD) & second_exists)
+    taken_away = (first_two[..., 0] == RAY_AWAY).astype(np.int64) + ((first_two[..., 1] == RAY_AWAY) & second_exists)
+    near_taken = (first_two[..., 0] == RAY_NEAR) | ((first_two[..., 1] == RAY_NEAR) & second_exists)
+    valid = np.broadcast_to(np.asarray(parent_valid, dtype=bool), shape)
     out = {
-        "symbol": s0,
-        "error": e0,
-        "distance": vusat(distance + a * a, PD_W),
-        "up": up,
-        "toward_symbol": s0 + 2 * up,
-        "toward_distance": vusat(distance + a * a - 4 * r * a + 4 * rr, PD_W),
-        "toward_delta": vusat(12 * rr - 4 * r * a, PD_W),
-        "toward_count": np.where(used, np.minimum((pam - 1 - up * s0) // 2, k_best - 1), 0),
-        "away_symbol": s0 - 2 * up,
-        "away_distance": vusat(distance + a * a + 4 * r * a + 4 * rr, PD_W),
-        "away_delta": vusat(12 * rr + 4 * r * a, PD_W),
-        "away_count": np.where(used, np.minimum((pam - 1 + up * s0) // 2, k_best - 1), 0),
-        "r_diag": r,
+        "valid": valid,
+        "up": (up > 0).astype(np.int64),
+        "head_valid": valid,
+        "head_metric": emitted_metric[..., 0],
+        "head_symbol": emitted_symbol[..., 0],
+        "next_valid": valid & second_exists,
+        "next_metric": emitted_metric[..., 1],
+        "next_symbol": emitted_symbol[..., 1],
+        "nearest_valid": valid & ~near_taken,
+        "nearest_metric": near_metric,
+        "nearest_symbol": s0,
     }
+    for name, taken in (("toward", taken_toward), ("away", taken_away)):
+        ray_state = rays[name]
+        for field in ("metric", "delta", "symbol"):
+            out[f"{name}_{field}"] = np.take_along_axis(ray_state[field], taken[..., None], axis=-1)[..., 0]
+        out[f"{name}_count"] = ray_state["count"] - taken
+    decreasing = (np.diff(emitted_metric, axis=-1) < 0) & emitted_valid[..., 1:]
+    out.update(
+        {
+            "symbol": s0,
+            "error": e0,
+            "r2x8": step_r2x8,
+            "emitted_metric": emitted_metric,
+            "emitted_symbol": emitted_symbol,
+            "emitted_valid": emitted_valid,
+            "unsorted": decreasing.any(axis=-1),
+            "rays": rays,
+        }
+    )
     return out
 
 
-def ray(first_distance, first_delta, first_symbol, step, count, r_diag, length):
-    """Children of one ray: (..., length) distances, symbols, valid."""
-    step_delta = 8 * r_diag * r_diag
-    distances = np.empty(first_distance.shape + (length,), dtype=np.int64)
-    dist, delta = first_distance, first_delta
-    for index in range(length):
-        distances[..., index] = dist
-        dist = vusat(dist + delta, PD_W)
-        delta = vusat(delta + step_delta, PD_W)
-    offsets = np.arange(1, length + 1)
-    symbols = first_symbol[..., None] - 2 * step[..., None] + 2 * step[..., None] * offsets
-    valid = offsets <= count[..., None]
-    return distances, symbols, valid
+# compared fields of child_list_t, the others are unspecified
+CHILD_LIST_FIELDS = (
+    "valid", "up", "head_valid", "head_metric", "head_symbol", "next_valid", "next_metric", "next_symbol",
+    "nearest_valid", "nearest_metric", "nearest_symbol",
+    "toward_metric", "toward_delta", "toward_symbol", "toward_count",
+    "away_metric", "away_delta", "away_symbol", "away_count",
+)
 
 
-def expand(lists, k_best=K_BEST):
-    """Every child of every list in list order: distance, symbol, position and valid (..., 2K-1)."""
-    length = k_best - 1
-    up = lists["up"]
-    t_dist, t_sym, t_valid = ray(lists["toward_distance"], lists["toward_delta"], lists["toward_symbol"], up, lists["toward_count"], lists["r_diag"], length)
-    a_dist, a_sym, a_valid = ray(lists["away_distance"], lists["away_delta"], lists["away_symbol"], -up, lists["away_count"], lists["r_diag"], length)
-
-    # two-ray merge, toward ray first on a tie
-    ray_dist = np.concatenate([t_dist, a_dist], axis=-1)
-    ray_sym = np.concatenate([t_sym, a_sym], axis=-1)
-    ray_valid = np.concatenate([t_valid, a_valid], axis=-1)
-    order_key = np.where(ray_valid, (ray_dist << 6) | np.arange(2 * length), INVALID_KEY)
-    rank = np.argsort(np.argsort(order_key, axis=-1, kind="stable"), axis=-1)
-
-    distance = np.concatenate([lists["distance"][..., None], ray_dist], axis=-1)
-    symbol = np.concatenate([lists["symbol"][..., None], ray_sym], axis=-1)
-    valid = np.concatenate([np.ones(up.shape + (1,), dtype=bool), ray_valid], axis=-1)
-    position = np.concatenate([np.zeros(up.shape + (1,), dtype=np.int64), rank + 1], axis=-1)
-
-    # the first child must not exceed the first merged ray child
-    first_ray = np.where(ray_valid, ray_dist, PD_SAT + 1).min(axis=-1)
-    unsorted = lists["distance"] > first_ray
-    return distance, symbol, position, valid, unsorted
+def child_list_mask(lists):
+    """Which fields of child lists (dicts of arrays or of ints) are specified: a dict of bool arrays."""
+    valid = np.asarray(lists["valid"], dtype=bool)
+    mask = {name: valid for name in CHILD_LIST_FIELDS}
+    mask["valid"] = np.ones_like(valid)
+    for name in ("next", "nearest"):
+        live = valid & np.asarray(lists[f"{name}_valid"], dtype=bool)
+        mask[f"{name}_metric"] = live
+        mask[f"{name}_symbol"] = live
+    for name in ("toward", "away"):
+        live = valid & (np.asarray(lists[f"{name}_count"]) != 0)
+        for field in ("metric", "delta", "symbol"):
+            mask[f"{name}_{field}"] = live
+    return mask
 
 
-def select(distance, symbol, position, valid, parent_valid, k_best=K_BEST):
-    """K-best over (T, P, C) children. Returns chosen parent, symbol, distance, valid (T, K)."""
-    tones, parents, children = distance.shape
-    parent_index = np.broadcast_to(np.arange(parents)[None, :, None], distance.shape)
-    ok = valid & parent_valid[:, :, None]
-    key = np.where(ok, (distance << 12) | (parent_index << 6) | position, INVALID_KEY)
-    key = key.reshape(tones, parents * children)
-    part = np.argpartition(key, k_best - 1, axis=1)[:, :k_best]
+def child_list_mismatches(expected, actual):
+    """Names of the specified child list fields where actual differs from expected, with the count of lists."""
+    mask = child_list_mask(expected)
+    bad = {}
+    for name in CHILD_LIST_FIELDS:
+        differs = (np.asarray(expected[name]) != np.asarray(actual[name])) & mask[name]
+        if differs.any():
+            bad[name] = int(np.count_nonzero(differs))
+    return bad
+
+
+def merge(lists, k_best=K_BEST):
+    """K merge steps over the emissions of (T, P) lists. Returns parent, symbol, metric, valid (T, K) in emission order."""
+    metric = lists["emitted_metric"]
+    valid = lists["emitted_valid"]
+    tones, parents, length = metric.shape
+    index_w = max(k_best - 1, 1).bit_length()
+
+    # the least head first, ties to the lowest list: a sort by (running maximum of the list, list, position)
+    running = np.maximum.accumulate(np.where(valid, metric, PM_SAT), axis=-1)
+    list_index = np.arange(parents)[None, :, None]
+    position = np.arange(length)[None, None, :]
+    key = np.where(valid, (running << (2 * index_w)) | (list_index << index_w) | position, INVALID_KEY)
+    key = key.reshape(tones, parents * length)
+    take = min(k_best, key.shape[1])
+    part = np.argpartition(key, take - 1, axis=1)[:, :take]
     part_key = np.take_along_axis(key, part, axis=1)
     order = np.argsort(part_key, axis=1)
     chosen = np.take_along_axis(part, order, axis=1)
     chosen_key = np.take_along_axis(part_key, order, axis=1)
-    flat_symbol = symbol.reshape(tones, -1)
-    flat_distance = distance.reshape(tones, -1)
     return (
-        chosen // children,
-        np.take_along_axis(flat_symbol, chosen, axis=1),
-        np.take_along_axis(flat_distance, chosen, axis=1),
+        chosen // length,
+        np.take_along_axis(lists["emitted_symbol"].reshape(tones, -1), chosen, axis=1),
+        np.take_along_axis(metric.reshape(tones, -1), chosen, axis=1),
         chosen_key < INVALID_KEY,
     )
 
 
 class TreeResult:
-    def __init__(self, distance, valid, paths, b_saturated, unsorted, levels=None):
-        self.distance = distance
+    def __init__(self, metric, valid, paths, b_saturated, unsorted, levels=None):
+        self.metric = metric
         self.valid = valid
         self.paths = paths
         self.b_saturated = b_saturated
         self.unsorted = unsorted
         self.levels = levels
 
+    @property
+    def distance(self):
+        return self.metric
 
-def run_tree(z, r_diag, r_off, inv_mantissa, inv_exponent, bits, k_best=K_BEST, keep_levels=False):
-    """K-best search of T tones. z (T, 4, 2), r_diag (T, 4), r_off (T, 6, 2), inverse (T, 4), bits (T, 8)."""
+
+def run_tree(z, r_diag, r_off, inv_mantissa, inv_exponent, bits, tables=None, k_best=K_BEST, keep_levels=False):
+    """K-best search of T tones. z (T, 4, 2), r_diag (T, 4), r_off (T, 6, 2), inverse (T, 4), bits (T, 8).
+
+    tables (T, 8, 64): penalties by PAM index per level, None for no a priori information.
+    """
     tones = z.shape[0]
-    distance = np.zeros((tones, k_best), dtype=np.int64)
+    metric = np.zeros((tones, k_best), dtype=np.int64)
     valid = np.zeros((tones, k_best), dtype=bool)
     valid[:, 0] = True
     paths = np.zeros((tones, k_best, N_LEVEL), dtype=np.int64)
@@ -182,29 +361,62 @@ def run_tree(z, r_diag, r_off, inv_mantissa, inv_exponent, bits, k_best=K_BEST, 
         b, b_sat = residual(level, z, paths, r_off)
         b_saturated |= (b_sat & valid).any(axis=1)
         lists = child_lists(
-            distance,
+            metric,
+            valid,
             b,
             r_diag[:, column][:, None],
             inv_mantissa[:, column][:, None],
             inv_exponent[:, column][:, None],
             bits[:, level][:, None],
+            None if tables is None else tables[:, level],
             k_best,
         )
-        child_distance, child_symbol, position, child_valid, list_unsorted = expand(lists, k_best)
-        unsorted |= (list_unsorted & valid).any(axis=1)
-        parent, symbol, distance, new_valid = select(child_distance, child_symbol, position, child_valid, valid, k_best)
+        unsorted |= (lists["unsorted"] & valid).any(axis=1)
+        parent, symbol, new_metric, new_valid = merge(lists, k_best)
         paths = np.take_along_axis(paths, parent[:, :, None], axis=1).copy()
         paths[:, :, level] = np.where(new_valid, symbol, 0)
-        distance = np.where(new_valid, distance, 0)
+        new_metric = np.where(new_valid, new_metric, 0)
         if keep_levels:
-            levels.append({"b": b, "lists": lists, "parent_valid": valid.copy(), "parent": parent, "symbol": symbol, "distance": distance.copy(), "valid": new_valid})
-        valid = new_valid
-    return TreeResult(distance, valid, paths, b_saturated, unsorted, levels if keep_levels else None)
+            lists.pop("rays")
+            levels.append({"b": b, "lists": lists, "parent_valid": valid.copy(), "parent": parent, "symbol": symbol, "metric": new_metric.copy(), "valid": new_valid})
+        metric, valid = new_metric, new_valid
+    return TreeResult(metric, valid, paths, b_saturated, unsorted, levels if keep_levels else None)
 
 
-# literal per-tone search on python ints, head-of-list merge as the hardware does it
+# per-tone search on python ints, each list and the merge stepped literally
+def setup_tone(ap_bytes, product, bits):
+    """level_apriori_t of one level on python ints: ap_bytes the axis's bytes (up to 6), product P, bits n."""
+    hard, weight = [0] * BITS_AXIS_MAX, [0] * BITS_AXIS_MAX
+    for k in range(bits):
+        value = int(ap_bytes[k])
+        hard[k] = 1 if value < 0 else 0
+        weight[k] = min(abs(value), LLR_MAX) * int(product) * (1 << WEIGHT_SHIFT)
+    return {"bits": bits, "hard": hard, "weight": weight}
+
+
+def penalty_tone(symbol, setup):
+    bits = setup["bits"] if setup else 0
+    top = (1 << bits) - 1
+    if not setup or bits == 0 or symbol % 2 == 0 or abs(symbol) > top:
+        return 0
+    label = GRAY_TABLE[(symbol + top) // 2]
+    total = 0
+    for k in range(bits):
+        if (label >> (bits - 1 - k)) & 1 != setup["hard"][k]:
+            total += setup["weight"][k]
+    return total
+
+
+def metric_add(metric, term):
+    if metric == PM_SAT:
+        return PM_SAT
+    return min(max(metric + term, 0), PM_SAT)
+
+
 class ListState:
-    def __init__(self, distance, b, r_diag, inv_mantissa, inv_exponent, bits, k_best):
+    """One child list: the nearest symbol while pending and two rays, emitted in list order."""
+
+    def __init__(self, metric, b, r_diag, inv_mantissa, inv_exponent, bits, setup=None, k_best=K_BEST):
         pam = 1 << bits
         if bits:
             s0 = 2 * ((b * inv_mantissa) >> (inv_exponent + 13)) + 1
@@ -218,68 +430,202 @@ class ListState:
             e0 -= 2 * direction * r_diag
         up = 1 if e0 >= 0 else -1
         a = min(abs(e0), A_LIMIT)
+        clamp = abs(e0) >= A_LIMIT
+        large = r_diag >= A_LIMIT
+        stuck = metric == PM_SAT or clamp
         cap = k_best - 1
-        self.r_diag = r_diag
-        self.head = (min(distance + a * a, PD_SAT), s0)
-        self.rays = [
-            {
-                "distance": min(max(distance + a * a - 4 * r_diag * a + 4 * r_diag * r_diag, 0), PD_SAT),
-                "delta": min(max(12 * r_diag * r_diag - 4 * r_diag * a, 0), PD_SAT),
-                "symbol": s0 + 2 * up,
-                "step": 2 * up,
-                "count": min((pam - 1 - up * s0) // 2, cap) if bits else 0,
-            },
-            {
-                "distance": min(distance + a * a + 4 * r_diag * a + 4 * r_diag * r_diag, PD_SAT),
-                "delta": min(12 * r_diag * r_diag + 4 * r_diag * a, PD_SAT),
-                "symbol": s0 - 2 * up,
-                "step": -2 * up,
-                "count": min((pam - 1 + up * s0) // 2, cap) if bits else 0,
-            },
-        ]
+        self.setup = setup
+        self.up = up
+        self.r2x8 = PD_SAT if large else min(8 * r_diag * r_diag, PD_SAT)
+        near = PM_SAT if stuck else min(metric + a * a, PM_SAT)
+        self.nearest = {"pending": True, "metric": metric_add(near, penalty_tone(s0, setup)), "symbol": s0}
+        self.rays = []
+        for sign, centre in ((1, -4 * r_diag * a), (-1, 4 * r_diag * a)):
+            step = 2 * up * sign
+            symbol = s0 + step
+            front = PM_SAT if stuck or large else min(max(metric + a * a + centre + 4 * r_diag * r_diag, 0), PM_SAT)
+            self.rays.append(
+                {
+                    "metric": metric_add(front, penalty_tone(symbol, setup)),
+                    "delta": PD_SAT if large else min(max(12 * r_diag * r_diag + centre, 0), PD_SAT),
+                    "symbol": symbol,
+                    "step": step,
+                    "count": min((pam - 1 - step // 2 * s0) // 2, cap) if bits else 0,
+                }
+            )
 
-    def advance(self):
-        live = [index for index, ray in enumerate(self.rays) if ray["count"] > 0]
-        if not live:
-            self.head = None
-            return
-        pick = min(live, key=lambda index: (self.rays[index]["distance"], index))
-        ray = self.rays[pick]
-        self.head = (ray["distance"], ray["symbol"])
-        ray["distance"] = min(ray["distance"] + ray["delta"], PD_SAT)
-        ray["delta"] = min(ray["delta"] + 8 * self.r_diag * self.r_diag, PD_SAT)
-        ray["symbol"] += ray["step"]
+    @classmethod
+    def from_child_list(cls, lst, r2x8_value, setup=None):
+        """The list state of a child_list_t (dict of ints) past its head and next, for the merge's list advance."""
+        state = cls.__new__(cls)
+        state.setup = setup
+        state.up = 1 if lst["up"] else -1
+        state.r2x8 = r2x8_value
+        state.nearest = {"pending": bool(lst["nearest_valid"]), "metric": lst["nearest_metric"], "symbol": lst["nearest_symbol"]}
+        state.rays = []
+        for name, sign in (("toward", 1), ("away", -1)):
+            state.rays.append(
+                {
+                    "metric": lst[f"{name}_metric"],
+                    "delta": lst[f"{name}_delta"],
+                    "symbol": lst[f"{name}_symbol"],
+                    "step": 2 * state.up * sign,
+                    "count": lst[f"{name}_count"],
+                }
+            )
+        return state
+
+    def emit(self):
+        """The next child (metric, symbol) in list order, or None when the list is exhausted."""
+        toward, away = self.rays
+        toward_ok, away_ok = toward["count"] > 0, away["count"] > 0
+        near = self.nearest
+        if near["pending"] and (not toward_ok or near["metric"] <= toward["metric"]) and (not away_ok or near["metric"] <= away["metric"]):
+            near["pending"] = False
+            return near["metric"], near["symbol"]
+        if toward_ok and (not away_ok or toward["metric"] <= away["metric"]):
+            ray = toward
+        elif away_ok:
+            ray = away
+        else:
+            return None
+        child = (ray["metric"], ray["symbol"])
+        after = ray["symbol"] + ray["step"]
+        if ray["delta"] == PD_SAT:
+            ray["metric"] = PM_SAT
+        else:
+            ray["metric"] = metric_add(ray["metric"], ray["delta"] + penalty_tone(after, self.setup) - penalty_tone(ray["symbol"], self.setup))
+        ray["delta"] = min(ray["delta"] + self.r2x8, PD_SAT)
+        ray["symbol"] = after
         ray["count"] -= 1
+        return child
+
+    def compact(self, valid=True):
+        """Emit the first two children and give the list as child_list_t (a dict of ints)."""
+        head = self.emit()
+        second = self.emit()
+        out = {
+            "valid": int(valid),
+            "up": int(self.up > 0),
+            "head_valid": int(valid),
+            "head_metric": head[0],
+            "head_symbol": head[1],
+            "next_valid": int(valid and second is not None),
+            "next_metric": second[0] if second else 0,
+            "next_symbol": second[1] if second else 0,
+            "nearest_valid": int(valid and self.nearest["pending"]),
+            "nearest_metric": self.nearest["metric"],
+            "nearest_symbol": self.nearest["symbol"],
+        }
+        for name, ray in zip(("toward", "away"), self.rays):
+            for field in ("metric", "delta", "symbol", "count"):
+                out[f"{name}_{field}"] = ray[field]
+        return out
 
 
-def search_tone(z, r_diag, r_off, inv_mantissa, inv_exponent, bits, k_best=K_BEST):
+def merge_lists(lists, k_best=K_BEST):
+    """K literal merge steps. lists: per parent (valid, child_list_t dict, ListState past head and next).
+
+    Returns K survivors (valid, list index, metric, symbol) in emission order.
+    """
+    heads = []
+    for valid, lst, state in lists:
+        queue = []
+        if valid and lst["head_valid"]:
+            queue.append((lst["head_metric"], lst["head_symbol"]))
+            if lst["next_valid"]:
+                queue.append((lst["next_metric"], lst["next_symbol"]))
+        heads.append((queue, state))
+    out = []
+    for _ in range(k_best):
+        live = [index for index, (queue, _) in enumerate(heads) if queue]
+        if not live:
+            out.append((False, 0, 0, 0))
+            continue
+        pick = min(live, key=lambda index: (heads[index][0][0][0], index))
+        queue, state = heads[pick]
+        metric, symbol = queue.pop(0)
+        out.append((True, pick, metric, symbol))
+        if len(queue) == 1:
+            child = state.emit()
+            if child is not None:
+                queue.append(child)
+    return out
+
+
+def search_tone(z, r_diag, r_off, inv_mantissa, inv_exponent, bits, setups=None, k_best=K_BEST, keep_levels=False):
     """One tone: z [[re, im]] * 4, r_diag [4], r_off [[re, im]] * 6, inverse [4], bits [8] as python ints.
 
-    Returns the survivors as (distance, path) in order.
+    setups: level_apriori_t per level (dicts of setup_tone), None for no a priori information.
+    Returns the valid survivors as (metric, path) in emission order, and the levels' child lists on request.
     """
     survivors = [(0, [0] * N_LEVEL)]
+    levels = []
     for level in range(N_LEVEL):
         column = level_column(level)
         imag = level % 2
+        setup = setups[level] if setups else None
         lists = []
-        for distance, path in survivors:
+        for metric, path in survivors:
             total = 0
             for j in range(column + 1, N_STREAM):
                 r_re, r_im = r_off[offdiag_index(column, j)]
                 s_re, s_im = path[2 * (N_STREAM - 1 - j)], path[2 * (N_STREAM - 1 - j) + 1]
                 total += r_re * s_im + r_im * s_re if imag else r_re * s_re - r_im * s_im
             b = min(max(z[column][imag] - total, -(1 << (B_W - 1))), (1 << (B_W - 1)) - 1)
-            lists.append(ListState(distance, b, r_diag[column], inv_mantissa[column], inv_exponent[column], bits[level], k_best))
+            state = ListState(metric, b, r_diag[column], inv_mantissa[column], inv_exponent[column], bits[level], setup, k_best)
+            lists.append((True, state.compact(), state))
         chosen = []
-        for _ in range(k_best):
-            live = [index for index, state in enumerate(lists) if state.head is not None]
-            if not live:
-                break
-            pick = min(live, key=lambda index: (lists[index].head[0], index))
-            distance, symbol = lists[pick].head
-            path = list(survivors[pick][1])
-            path[level] = symbol
-            chosen.append((distance, path))
-            lists[pick].advance()
+        for valid, index, metric, symbol in merge_lists(lists, k_best):
+            if valid:
+                path = list(survivors[index][1])
+                path[level] = symbol
+                chosen.append((metric, path))
+        if keep_levels:
+            levels.append([lst for _, lst, _ in lists])
         survivors = chosen
-    return survivors
+    return (survivors, levels) if keep_levels else survivors
+
+
+# unit-level entry points on python ints
+def residual_tone(level, z_part, row_off, path):
+    """b of one parent and its saturation: row_off [(re, im)] holds column j > i at j - i - 1, path [8] symbols."""
+    column = level_column(level)
+    imag = level % 2
+    total = 0
+    for j in range(column + 1, N_STREAM):
+        r_re, r_im = row_off[j - column - 1]
+        s_re, s_im = path[2 * (N_STREAM - 1 - j)], path[2 * (N_STREAM - 1 - j) + 1]
+        total += r_re * s_im + r_im * s_re if imag else r_re * s_re - r_im * s_im
+    low, high = -(1 << (B_W - 1)), (1 << (B_W - 1)) - 1
+    value = z_part - total
+    return min(max(value, low), high), not low <= value <= high
+
+
+def enum_tone(level, row, parents, k_best=K_BEST):
+    """One level of one tone as the enumerator sees it.
+
+    row: dict with bits, z (the row's part), r_diag, r_off [(re, im)] by j - i - 1, inv_mantissa, inv_exponent,
+    ap_llr [6] and ap_product. parents: [(valid, metric, path)].
+    Returns child_list_t dicts, the list states past head and next, level_apriori_t, 8R^2, b and its saturation.
+    """
+    setup = setup_tone(row.get("ap_llr", [0] * BITS_AXIS_MAX), row.get("ap_product", 0), row["bits"])
+    out = {"lists": [], "states": [], "setup": setup, "b": [], "b_saturated": []}
+    for valid, metric, path in parents:
+        b, saturated = residual_tone(level, row["z"], row["r_off"], path)
+        state = ListState(metric, b, row["r_diag"], row["inv_mantissa"], row["inv_exponent"], row["bits"], setup, k_best)
+        out["lists"].append(state.compact(bool(valid)))
+        out["states"].append(state)
+        out["b"].append(b)
+        out["b_saturated"].append(saturated)
+    out["r2x8"] = int(r2x8(row["r_diag"]))
+    return out
+
+
+def kbest_tone(lists, setup, r2x8_value, k_best=K_BEST):
+    """The merge of one level from child_list_t dicts, level_apriori_t and 8R^2.
+
+    Returns K survivors (valid, list index, metric, symbol) in emission order.
+    """
+    entries = [(bool(lst["valid"]), lst, ListState.from_child_list(lst, r2x8_value, setup)) for lst in lists]
+    return merge_lists(entries, k_best)

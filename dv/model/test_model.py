@@ -12,7 +12,7 @@ import numpy as np
 
 from dv.model import accuracy, detect, float_ref, llr, pkg, qr, rotate, scenarios, search, vectors
 from dv.model import hsd_model as hm
-from dv.model.record import REC_W, Records
+from dv.model.record import REC_W, Records, offdiag_index
 
 TESTS = []
 N_RX, N_STREAM, K_BEST, N_TONE, LANE_LLR = pkg.N_RX, pkg.N_STREAM, pkg.K_BEST, pkg.N_TONE, pkg.LANE_LLR
@@ -58,11 +58,25 @@ def package_tables_match():
         "LATENCY", "CH_TDATA_W", "DATA_TDATA_W", "DATA_TUSER_W", "LLR_TDATA_W", "LLR_TKEEP_W", "LLR_TUSER_W",
         "LU_SYMBOL", "LU_USER", "LU_LANE_VALID", "LU_RU_IDX", "LU_PPDU", "LU_NO_CHANNEL", "DU_PHASE", "DU_SLOPE",
         "Z_W", "REFF_W", "B_W", "PD_W", "D_FRAC", "SYM_W", "LLR_SCALE_BIAS", "INVR_EXP_W", "GAIN_W", "CLIP_W",
-        "N_RX", "N_STREAM", "K_BEST", "N_TONE", "R_W",
+        "N_RX", "N_STREAM", "K_BEST", "N_TONE", "R_W", "NV_W",
+        "PM_W", "GAIN_A_W", "GAIN_A_FRAC", "AP_PRODUCT_W", "AP_MAG_MAX", "WEIGHT_W", "WEIGHT_SHIFT", "APEN_W",
+        "AP_SLOTS", "AP_SLOT_W", "AP_TDATA_W", "AP_TKEEP_W", "AP_TUSER_W", "AU_START",
+        "ENUM_DEPTH", "KBEST_DEPTH", "LLR_DEPTH", "STORE_MACRO_BUDGET",
     ):
         assert pkg.eval_package_int(params, name) == getattr(pkg, name), name
     assert pkg.eval_package_int(params, "SQR_DEPTH") == qr.SQR_DEPTH
     assert -(-2 * REC_W // 39) * -(-N_TONE // 2 // 2048) <= pkg.eval_package_int(params, "STORE_MACRO_BUDGET")
+    assert pkg.LATENCY == (200 if pkg.REDUCED_BUILD else 360)
+    assert (pkg.PM_SAT, pkg.PD_SAT) == ((1 << 50) - 1, (1 << 40) - 1) and pkg.APEN_W == 49 and pkg.WEIGHT_W == 46
+    assert pkg.AP_PRODUCT_W == 31 and pkg.AP_SLOT_W == 9 and pkg.AP_TDATA_W == (64 if pkg.REDUCED_BUILD else 384)
+
+    # the saturation values are all ones of their widths, and record_t has noise_var as its top field
+    text = pkg._select_build((pkg.repo_root() / "rtl" / "hsd_pkg.sv").read_text())
+    assert re.search(r"logic\s*\[PM_W-1:0\]\s*PM_SAT\s*=\s*'1;", text) and re.search(r"logic\s*\[PD_W-1:0\]\s*PD_SAT\s*=\s*'1;", text)
+    body = re.search(r"typedef struct packed \{([^}]*)\}\s*record_t;", text).group(1)
+    fields = re.findall(r"(\w+);", body)
+    assert fields == ["noise_var", "inv_noise", "perm", "qh", "r_offdiag", "r_diag"], fields
+    assert re.search(r"logic\s*\[NV_W-1:0\]\s*noise_var;", body)
 
     # the chain code, a nested conditional on N_RX
     text = pkg._select_build((pkg.repo_root() / "rtl" / "hsd_pkg.sv").read_text())
@@ -200,16 +214,22 @@ def rotation_tree_shape():
 
 @test
 def record_pack_roundtrip():
-    # record_t of the package: 792 bits at four chains, 1,320 at eight, 212 at two chains and two streams
-    assert REC_W == {2: 212, 4: 792, 8: 1320}[N_RX]
-    assert -(-2 * REC_W // 39) == {2: 11, 4: 41, 8: 68}[N_RX]
+    # record_t of the package: 808 bits at four chains, 1,336 at eight, 228 at two chains and two streams
+    assert REC_W == {2: 228, 4: 808, 8: 1336}[N_RX]
+    assert -(-2 * REC_W // 39) == {2: 12, 4: 42, 8: 69}[N_RX]
     rng = np.random.default_rng(4)
-    records, _ = qr.qr(random_channels(rng, 20), rng.integers(0, 1000, size=20))
+    nv = rng.integers(0, 1000, size=20)
+    nv[:2] = [0, 0xFFFF]
+    records, _ = qr.qr(random_channels(rng, 20), nv)
+    assert np.array_equal(records.noise_var, np.maximum(nv, 1))
+    scalar, _ = qr.qr_tones(random_channels(np.random.default_rng(4), 3), nv[:3])
+    assert np.array_equal(scalar.noise_var, np.maximum(nv[:3], 1))
     values = [records.pack(t) for t in range(20)]
     assert all(v < 1 << REC_W for v in values)
     assert Records.unpack(values).equal(records)
     assert values[0] & ((1 << pkg.R_W) - 1) == records.r_diag[0, 0]
-    assert values[0] >> (REC_W - 4) == records.inv_noise[0, 1]
+    assert values[0] >> (REC_W - pkg.NV_W) == 1 and values[1] >> (REC_W - pkg.NV_W) == 0xFFFF
+    assert (values[0] >> (REC_W - pkg.NV_W - 4)) & 15 == records.inv_noise[0, 1]
 
     # field positions of the record layout
     one = Records.empty(1)
@@ -329,8 +349,8 @@ def slice_lands_within_one_step():
         assert ((s0 % 2) == 1).all() and (np.abs(s0) <= pam - 1).all()
         edge = np.abs(s0 + 2 * np.sign(e0)) > pam - 1
         assert ((np.abs(e0) <= r_diag) | edge).all(), bits
-        lists = search.child_lists(np.zeros_like(b[:300]), b[:300], r_diag[:300], mantissa[:300], exponent[:300], bits)
-        assert not search.expand(lists)[4].any(), bits
+        lists = search.child_lists(np.zeros_like(b[:300]), True, b[:300], r_diag[:300], mantissa[:300], exponent[:300], bits)
+        assert not lists["unsorted"].any(), bits
 
 
 @test
@@ -350,50 +370,255 @@ def llr_scale_cases():
 # enumeration and selection
 @test
 def child_lists_follow_schnorr_euchner():
-    # exact reciprocals: every center at every small PAM gives sorted, complete lists
+    # exact reciprocals and no a priori information: every center at every small PAM gives sorted, complete lists
     for bits in range(1, min(4, pkg.BITS_AXIS_MAX) + 1):
         pam = 1 << bits
         for r_diag in (1, 3, 7, 40, 1000):
             fitting = [(m, e) for e in range(32) for m in [int(round(2 ** (e + 12) / r_diag))] if 2048 <= m <= 4095]
             mantissa, exponent = fitting[0] if fitting else (4095, 0)
             b = np.arange(-(pam + 2) * r_diag, (pam + 2) * r_diag + 1)[:, None]
-            lists = search.child_lists(np.zeros_like(b), b, r_diag, mantissa, exponent, bits)
-            distance, symbol, position, valid, unsorted = search.expand(lists)
-            assert not unsorted.any(), (bits, r_diag)
+            lists = search.child_lists(np.zeros_like(b), True, b, r_diag, mantissa, exponent, bits)
+            assert not lists["unsorted"].any(), (bits, r_diag)
             kept = min(pam, K_BEST)
-            assert (valid.sum(axis=-1) == kept).all()
-            order = np.argsort(np.where(valid, position, 99), axis=-1)
-            ranked = np.take_along_axis(np.where(valid, distance, pkg.PD_SAT + 1), order, axis=-1)
-            assert (np.diff(ranked[:, :, :kept], axis=-1) >= 0).all()
-            ranked_symbols = np.take_along_axis(symbol, order, axis=-1)[:, 0, :kept]
+            valid = lists["emitted_valid"]
+            assert (valid.sum(axis=-1) == kept).all() and valid[..., :kept].all()
+            got = lists["emitted_metric"][:, 0, :kept]
+            assert (np.diff(got, axis=-1) >= 0).all()
             exact = np.sort(np.abs(b - r_diag * np.arange(-(pam - 1), pam, 2)[None, :]), axis=1)[:, :kept] ** 2
-            got = np.take_along_axis(distance, order, axis=-1)[:, 0, :kept]
             assert np.array_equal(got, exact), (bits, r_diag)
-            assert (np.abs(ranked_symbols) <= pam - 1).all()
+            symbols = lists["emitted_symbol"][:, 0, :kept]
+            assert np.array_equal(np.abs(b - r_diag * symbols) ** 2, exact)
+            assert (np.abs(symbols) <= pam - 1).all() and (symbols % 2 == 1).all()
 
 
 @test
 def single_symbol_levels():
-    lists = search.child_lists(np.array([[5]]), np.array([[-7]]), 3, 2048, 0, 0)
-    distance, symbol, position, valid, unsorted = search.expand(lists)
-    assert valid.sum() == 1 and symbol[0, 0, 0] == 0 and distance[0, 0, 0] == 5 + 49
+    lists = search.child_lists(np.array([[5]]), True, np.array([[-7]]), 3, 2048, 0, 0)
+    assert lists["emitted_valid"].sum() == 1 and lists["emitted_symbol"][0, 0, 0] == 0 and lists["emitted_metric"][0, 0, 0] == 5 + 49
+    assert lists["head_metric"][0, 0] == 5 + 49 and not lists["next_valid"][0, 0] and not lists["nearest_valid"][0, 0]
+    assert lists["toward_count"][0, 0] == 0 and lists["away_count"][0, 0] == 0
 
-    # a is limited to 2^20 before squaring, and D0 saturates at 2^40 - 1
+    # a is limited to 2^20 before squaring, and |e0| >= 2^20 clamps E0 to PM_SAT
     b = np.array([[(1 << 20) - 1, 1 << 20, -(1 << 25)]])
-    lists = search.child_lists(np.full((1, 3), 5), b, 20, 2048, 0, 0)
-    assert lists["distance"].tolist() == [[5 + ((1 << 20) - 1) ** 2, pkg.PD_SAT, pkg.PD_SAT]]
-    assert pkg.PD_SAT == (1 << 40) - 1
+    lists = search.child_lists(np.full((1, 3), 5), True, b, 20, 2048, 0, 0)
+    assert lists["head_metric"].tolist() == [[5 + ((1 << 20) - 1) ** 2, pkg.PM_SAT, pkg.PM_SAT]]
 
     # far outside the largest PAM: a clamped slice, an empty toward ray and a saturated away ray
     r_diag = 1 << 15
     top = pkg.PAM_MAX - 1
     mantissa, exponent = rotate.inv_r_eff(np.array([r_diag]))
-    lists = search.child_lists(np.array([[0]]), np.array([[(1 << 25) - 1]]), r_diag, mantissa[0], exponent[0], pkg.BITS_AXIS_MAX)
-    assert lists["symbol"][0, 0] == top and lists["toward_count"][0, 0] == 0
-    assert lists["away_count"][0, 0] == min(top, K_BEST - 1)
+    lists = search.child_lists(np.array([[0]]), True, np.array([[(1 << 25) - 1]]), r_diag, mantissa[0], exponent[0], pkg.BITS_AXIS_MAX)
+    assert lists["symbol"][0, 0] == top and lists["head_symbol"][0, 0] == top
     literal_e0 = (1 << 25) - 1 - top * r_diag
-    assert lists["error"][0, 0] == literal_e0 and lists["away_distance"][0, 0] == pkg.PD_SAT
-    assert lists["distance"][0, 0] == min(min(abs(literal_e0), 1 << 20) ** 2, pkg.PD_SAT)
+    assert lists["error"][0, 0] == literal_e0 and literal_e0 >= 1 << 20
+    assert lists["head_metric"][0, 0] == pkg.PM_SAT and lists["next_metric"][0, 0] == pkg.PM_SAT
+    assert lists["away_count"][0, 0] == min(top, K_BEST - 1) - 1 and lists["away_metric"][0, 0] == pkg.PM_SAT
+    assert lists["toward_count"][0, 0] == 0
+
+
+def literal_list(metric, b, r_diag, bits, setup=None, k_best=K_BEST):
+    mantissa, exponent = (int(v[0]) for v in rotate.inv_r_eff(np.array([r_diag])))
+    return search.ListState(metric, b, r_diag, mantissa, exponent, bits, setup, k_best)
+
+
+def vector_list(metric, b, r_diag, bits, setup=None, k_best=K_BEST):
+    mantissa, exponent = rotate.inv_r_eff(np.array([[r_diag]]))
+    table = None
+    if setup:
+        table = search.penalty_table(np.array([setup["hard"]]), np.array([setup["weight"]]), np.array([bits]))
+    lists = search.child_lists(np.array([[metric]]), True, np.array([[b]]), r_diag, mantissa, exponent, bits, table, k_best)
+    return {name: int(np.asarray(value)[0, 0]) for name, value in lists.items() if name in search.CHILD_LIST_FIELDS}, lists
+
+
+@test
+def path_metric_beyond_forty_bits():
+    # metrics above 2^40 stay exact, PM_SAT is sticky, and a saturated increment is an infinite one
+    r_diag = 100
+    state = literal_list(1 << 45, 110, r_diag, 2)
+    assert state.nearest["metric"] == (1 << 45) + 100 and state.rays[0]["metric"] == (1 << 45) + 190**2
+    assert state.rays[1]["metric"] == (1 << 45) + 210**2 and state.rays[1]["delta"] == 12 * r_diag**2 + 4 * r_diag * 10
+    emitted = [state.emit() for _ in range(4)]
+    assert emitted == [((1 << 45) + 100, 1), ((1 << 45) + 190**2, 3), ((1 << 45) + 210**2, -1), ((1 << 45) + 410**2, -3)]
+    assert state.emit() is None
+    compact, _ = vector_list(1 << 45, 110, r_diag, 2)
+    assert compact["head_metric"] == (1 << 45) + 100 and compact["next_metric"] == (1 << 45) + 190**2
+
+    # near the top the sums saturate at PM_SAT, and a saturated parent gives saturated children
+    near_top = pkg.PM_SAT - 50
+    assert literal_list(near_top, 110, r_diag, 2).nearest["metric"] == pkg.PM_SAT
+    compact, lists = vector_list(pkg.PM_SAT, 110, r_diag, 2)
+    assert (lists["emitted_metric"][0, 0, :4] == pkg.PM_SAT).all() and lists["emitted_valid"][0, 0, :4].all()
+    assert search.metric_add(pkg.PM_SAT, -5) == pkg.PM_SAT and search.metric_add(3, -5) == 0
+    assert search.madd(np.array([pkg.PM_SAT, 3, pkg.PM_SAT - 1]), np.array([-5, -5, 7])).tolist() == [pkg.PM_SAT, 0, pkg.PM_SAT]
+
+    # R >= 2^20 makes both rays infinite and 8R^2 PD_SAT
+    big = 1 << 20
+    compact, lists = vector_list(0, 3 * big + 5, big, 3)
+    assert int(lists["r2x8"][0, 0]) == pkg.PD_SAT and compact["head_metric"] == 25
+    assert compact["next_metric"] == pkg.PM_SAT and compact["toward_delta"] == pkg.PD_SAT and compact["away_delta"] == pkg.PD_SAT
+    state = literal_list(0, 3 * big + 5, big, 3)
+    assert state.r2x8 == pkg.PD_SAT and state.emit() == (25, 3) and state.emit()[0] == pkg.PM_SAT
+
+    # a ray whose increment reached PD_SAT gives PM_SAT from its next child on, even where the penalty falls
+    r_diag = 1 << 18
+    setup = search.setup_tone([0, 127], 1 << 20, 2)
+    state = literal_list(0, -3 * r_diag + 5, r_diag, 2, setup)
+    toward = state.rays[0]
+    assert toward["count"] == 3 and state.rays[1]["count"] == 0 and toward["delta"] < pkg.PD_SAT
+    assert toward["delta"] + state.r2x8 > pkg.PD_SAT
+    emitted = [state.emit() for _ in range(4)]
+    assert [symbol for _, symbol in emitted] == [-3, -1, 1, 3]
+    assert emitted[2][0] < pkg.PM_SAT and emitted[3][0] == pkg.PM_SAT
+    assert search.penalty_tone(3, setup) < search.penalty_tone(1, setup)
+    _, lists = vector_list(0, -3 * r_diag + 5, r_diag, 2, setup)
+    assert lists["emitted_metric"][0, 0, :4].tolist() == [m for m, _ in emitted]
+
+
+@test
+def three_ray_list_order():
+    # 4-PAM, R = 100, b = 110: s0 = 1, e0 = 10, toward 3, away -1 then -3; gray labels 00 01 11 10 from -3 up
+    def orders(weight0, weight1=0, hard=(0, 0)):
+        setup = {"bits": 2, "hard": list(hard) + [0] * (pkg.BITS_AXIS_MAX - 2), "weight": [weight0, weight1] + [0] * (pkg.BITS_AXIS_MAX - 2)}
+        state = literal_list(0, 110, 100, 2, setup)
+        literal = []
+        while (child := state.emit()) is not None:
+            literal.append(child)
+        compact, lists = vector_list(0, 110, 100, 2, setup)
+        vector = [(int(m), int(s)) for m, s, v in zip(lists["emitted_metric"][0, 0], lists["emitted_symbol"][0, 0], lists["emitted_valid"][0, 0]) if v]
+        assert vector == literal[: len(vector)] and len(vector) == min(4, K_BEST)
+        return literal, compact
+
+    # no a priori information: nearest, toward, away as release 1.1
+    literal, compact = orders(0)
+    assert literal == [(100, 1), (36100, 3), (44100, -1), (168100, -3)]
+    assert compact["nearest_valid"] == 0 and compact["toward_count"] == 0 and compact["away_count"] == 2
+    assert (compact["away_metric"], compact["away_delta"], compact["away_symbol"]) == (44100, 124000, -1)
+
+    # b0 = 1 penalized: both away children come before the nearest symbol, which stays pending
+    literal, compact = orders(10**6)
+    assert literal == [(44100, -1), (168100, -3), (10**6 + 100, 1), (10**6 + 36100, 3)]
+    assert (compact["head_metric"], compact["head_symbol"], compact["next_metric"], compact["next_symbol"]) == (44100, -1, 168100, -3)
+    assert (compact["nearest_valid"], compact["nearest_metric"], compact["nearest_symbol"]) == (1, 10**6 + 100, 1)
+    assert compact["away_count"] == 0 and compact["toward_count"] == 1
+    assert (compact["toward_metric"], compact["toward_delta"], compact["toward_symbol"]) == (10**6 + 36100, 116000, 3)
+
+    # ties: nearest before toward, toward before away
+    literal, _ = orders(0, 36000)
+    assert literal[:3] == [(36100, 1), (36100, 3), (80100, -1)]
+    literal, _ = orders(8000, 0, (0, 1))
+    assert literal[:3] == [(8100, 1), (44100, 3), (44100, -1)]
+
+    # a ray step adds the weight of the one label bit that changes, signed by the hard bit
+    literal, compact = orders(5000, 70000, (0, 1))
+    penalty = {-3: 70000, -1: 0, 1: 5000, 3: 5000 + 70000}
+    distance = {1: 100, 3: 36100, -1: 44100, -3: 168100}
+    assert sorted(literal) == sorted((distance[s] + penalty[s], s) for s in distance)
+
+
+def random_parents(rng, tones, parents, apriori=True):
+    """Random parents and levels for the list and merge checks: metrics, validity, b, R, bits and setups."""
+    metric = rng.integers(0, 1 << 44, size=(tones, parents))
+    pick = rng.random((tones, parents))
+    metric = np.where(pick < 0.1, 0, metric)
+    metric = np.where((pick >= 0.1) & (pick < 0.15), pkg.PM_SAT, metric)
+    metric = np.where((pick >= 0.15) & (pick < 0.2), pkg.PM_SAT - rng.integers(0, 1 << 30, size=(tones, parents)), metric)
+    metric = np.where((pick >= 0.2) & (pick < 0.5), rng.integers(0, 1 << 24, size=(tones, parents)), metric)
+    valid = rng.random((tones, parents)) < 0.85
+    r_diag = np.exp(rng.uniform(np.log(2), np.log(1 << 23), size=tones)).astype(np.int64)
+    r_diag[rng.random(tones) < 0.05] = (1 << 20) + rng.integers(0, 1 << 22)
+    bits = rng.integers(0, pkg.BITS_AXIS_MAX + 1, size=tones)
+    pam = 1 << bits
+    centre = rng.integers(-(pam + 2), pam + 3)[:, None] * r_diag[:, None]
+    b = centre + (rng.standard_normal((tones, parents)) * r_diag[:, None] * rng.uniform(0.1, 3, size=(tones, 1))).astype(np.int64)
+    b[rng.random((tones, parents)) < 0.05] = rng.choice([-(1 << 25), (1 << 25) - 1])
+    b = np.clip(b, -(1 << 25), (1 << 25) - 1)
+    ap_bytes = rng.integers(-128, 128, size=(tones, pkg.BITS_AXIS_MAX))
+    ap_bytes[rng.random((tones, pkg.BITS_AXIS_MAX)) < 0.2] = 0
+    scale = (r_diag.astype(float) ** 2 / 256 / 127 * rng.uniform(0, 8, size=tones)).astype(np.int64)
+    product = np.minimum(np.where(rng.random(tones) < 0.1, rng.integers(0, 1 << 31, size=tones), scale), (1 << 31) - 1)
+    if not apriori:
+        product[:] = 0
+    hard, weight = search.apriori_setup(ap_bytes, product, bits)
+    setups = [search.setup_tone(ap_bytes[t].tolist(), int(product[t]), int(bits[t])) for t in range(tones)]
+    assert all(setups[t]["weight"] == weight[t].tolist() and setups[t]["hard"] == hard[t].tolist() for t in range(tones))
+    table = search.penalty_table(hard, weight, bits)
+    return metric, valid, b, r_diag, bits, table, setups
+
+
+@test
+def child_list_form_matches_literal_lists():
+    # child_list_t and the emission order of the vectorized lists against the list stepped front by front
+    rng = np.random.default_rng(31)
+    tones, parents = 400, 4
+    metric, valid, b, r_diag, bits, table, setups = random_parents(rng, tones, parents)
+    mantissa, exponent = rotate.inv_r_eff(r_diag)
+    lists = search.child_lists(metric, valid, b, r_diag[:, None], mantissa[:, None], exponent[:, None], bits[:, None], table)
+    literal = {name: np.zeros((tones, parents), dtype=np.int64) for name in search.CHILD_LIST_FIELDS}
+    reordered = 0
+    for t in range(tones):
+        for p in range(parents):
+            args = (int(metric[t, p]), int(b[t, p]), int(r_diag[t]), int(mantissa[t]), int(exponent[t]), int(bits[t]), setups[t])
+            state = search.ListState(*args)
+            compact = state.compact(bool(valid[t, p]))
+            for name in search.CHILD_LIST_FIELDS:
+                literal[name][t, p] = compact[name]
+            if not valid[t, p]:
+                continue
+            again = search.ListState(*args)
+            children = [child for child in (again.emit() for _ in range(K_BEST)) if child is not None]
+            count = int(lists["emitted_valid"][t, p].sum())
+            got = list(zip(lists["emitted_metric"][t, p, :count].tolist(), lists["emitted_symbol"][t, p, :count].tolist()))
+            assert got == children, (t, p, got, children)
+            reordered += any(m1 > m2 for (m1, _), (m2, _) in zip(children, children[1:]))
+    assert not search.child_list_mismatches(literal, lists)
+    assert not search.child_list_mismatches(lists, literal)
+    assert reordered > (20 if K_BEST > 4 else 5), reordered
+
+    # the mask leaves the unspecified fields out and keeps the specified ones
+    changed = {name: np.array(value) for name, value in literal.items()}
+    changed["head_metric"] = np.where(changed["valid"] == 0, 12345, changed["head_metric"])
+    changed["next_symbol"] = np.where(changed["next_valid"] == 0, 99, changed["next_symbol"])
+    changed["toward_delta"] = np.where(changed["toward_count"] == 0, 7, changed["toward_delta"])
+    assert not search.child_list_mismatches(literal, changed)
+    changed["away_count"] = changed["away_count"] + (changed["valid"] == 1)
+    assert search.child_list_mismatches(literal, changed) == {"away_count": int(valid.sum())}
+
+
+@test
+def merge_matches_literal_steps():
+    # the vectorized merge against K literal merge steps, and without a priori information the K least children sorted
+    rng = np.random.default_rng(32)
+    for apriori in (True, False):
+        tones = 600 if K_BEST > 4 else 2000
+        metric, valid, b, r_diag, bits, table, setups = random_parents(rng, tones, K_BEST, apriori)
+        mantissa, exponent = rotate.inv_r_eff(r_diag)
+        lists = search.child_lists(metric, valid, b, r_diag[:, None], mantissa[:, None], exponent[:, None], bits[:, None], table)
+        parent, symbol, merged, merged_valid = search.merge(lists)
+        unsorted = 0
+        for t in range(tones):
+            entries = []
+            everything = []
+            for p in range(K_BEST):
+                args = (int(metric[t, p]), int(b[t, p]), int(r_diag[t]), int(mantissa[t]), int(exponent[t]), int(bits[t]), setups[t])
+                state = search.ListState(*args)
+                entries.append((bool(valid[t, p]), state.compact(bool(valid[t, p])), state))
+                if valid[t, p]:
+                    full = search.ListState(*args)
+                    position = 0
+                    while (child := full.emit()) is not None:
+                        everything.append((child[0], p, position, child[1]))
+                        position += 1
+            steps = search.merge_lists(entries)
+            assert [s[0] for s in steps] == merged_valid[t].tolist(), t
+            for rank, (ok, index, value, sym) in enumerate(steps):
+                if ok:
+                    assert (index, value, sym) == (parent[t, rank], merged[t, rank], symbol[t, rank]), (t, rank)
+            survivors = [(value, index, sym) for ok, index, value, sym in steps if ok]
+            unsorted += any(a[0] > c[0] for a, c in zip(survivors, survivors[1:]))
+            if not apriori:
+                least = [(value, p, sym) for value, p, _, sym in sorted(everything)[:K_BEST]]
+                assert survivors == least, t
+        assert (unsorted > 5) if apriori else unsorted == 0, unsorted
 
 
 @test
@@ -422,7 +647,7 @@ def kbest_matches_literal_merge():
             assert tree.valid[t, : len(literal)].all() and not tree.valid[t, len(literal) :].any()
             for rank, (distance, path) in enumerate(literal):
                 assert distance == tree.distance[t, rank] and path == tree.paths[t, rank].tolist(), (modulation, t, rank)
-        assert (np.diff(np.where(tree.valid, tree.distance, pkg.PD_SAT + 1), axis=1) >= 0).all()
+        assert (np.diff(np.where(tree.valid, tree.metric, pkg.PM_SAT + 1), axis=1) >= 0).all()
 
 
 @test
@@ -513,6 +738,194 @@ def llr_magnitude_and_clip():
     assert out.llr[0, 0, 0] == 77 and out.llr[0, 0, 1] == -77
     small = llr.magnitude(np.array([0, 1, 3, 1 << 30]), np.array([1 << 15]), np.array([0]))
     assert list(small[0]) == [1, 1, 1, 127] and list(small[1]) == [False, False, False, True]
+
+
+def random_trees(rng, tones, apriori=True):
+    """Survivor sets with unsorted, tied and saturated metrics, and their side information."""
+    metric = rng.integers(0, 1 << 49, size=(tones, K_BEST))
+    pick = rng.random((tones, K_BEST))
+    metric = np.where(pick < 0.3, rng.integers(0, 1 << 20, size=(tones, K_BEST)), metric)
+    metric = np.where((pick >= 0.3) & (pick < 0.4), pkg.PM_SAT, metric)
+    metric = np.where((pick >= 0.4) & (pick < 0.5), metric[:, :1], metric)
+    valid = rng.random((tones, K_BEST)) < 0.8
+    valid[np.arange(tones), rng.integers(0, K_BEST, size=tones)] = True
+    perm = np.argsort(rng.random((tones, N_STREAM)), axis=1)
+    modulation = np.array(MODS)[rng.integers(0, len(MODS), size=(tones, N_STREAM))]
+    streams = rng.integers(1, N_STREAM + 1, size=tones)
+    records = Records.empty(tones)
+    records.perm[:] = perm
+    bits = search.level_bits(records, modulation, streams)
+    paths = np.zeros((tones, K_BEST, pkg.N_LEVEL), dtype=np.int64)
+    for level in range(pkg.N_LEVEL):
+        pam = 1 << bits[:, level]
+        index = (rng.random((tones, K_BEST)) * pam[:, None]).astype(np.int64)
+        index = np.where(rng.random((tones, K_BEST)) < 0.3, index[:, :1], index)
+        paths[:, :, level] = np.where(bits[:, level : level + 1] > 0, 2 * index - (pam[:, None] - 1), 0)
+    tree = search.TreeResult(metric, valid, paths, np.zeros(tones, dtype=bool), np.zeros(tones, dtype=bool))
+    mantissa = rng.integers(0, 1 << 16, size=tones)
+    exponent = rng.integers(0, 36, size=tones)
+    clip = rng.integers(0, 128, size=tones)
+    lane_valid = rng.random((tones, N_STREAM)) < 0.9
+    ap_llr = rng.integers(-128, 128, size=(tones, N_STREAM, LANE_LLR))
+    ap_llr[rng.random(ap_llr.shape) < 0.2] = 0
+    ap_llr[rng.random(ap_llr.shape) < 0.05] = -128
+    product = np.where(rng.random(tones) < 0.5, rng.integers(0, 1 << 16, size=tones), rng.integers(0, 1 << 31, size=tones))
+    if not apriori:
+        product[:] = 0
+    return tree, perm, bits, mantissa, exponent, clip, lane_valid, ap_llr, product
+
+
+@test
+def llr_vector_matches_per_tone():
+    # the vectorized LLR stage against the per-tone one, with unsorted survivors and a priori bytes
+    rng = np.random.default_rng(33)
+    for apriori in (False, True):
+        tones = 1500
+        tree, perm, bits, mantissa, exponent, clip, lane_valid, ap_llr, product = random_trees(rng, tones, apriori)
+        out = llr.generate(tree, perm, bits, mantissa, exponent, clip, lane_valid, ap_llr, product)
+        for t in range(tones):
+            survivors = list(zip(tree.valid[t].tolist(), tree.metric[t].tolist(), tree.paths[t].tolist()))
+            values, keep, saturated, clipped = llr.llr_tone(
+                survivors, bits[t].tolist(), perm[t].tolist(), int(mantissa[t]), int(exponent[t]), int(clip[t]),
+                lane_valid[t].tolist(), ap_llr[t].tolist(), int(product[t]),
+            )
+            assert out.llr[t].tolist() == values and out.keep[t].tolist() == keep, t
+            assert (bool(out.saturated[t]), bool(out.clipped[t])) == (saturated, clipped), t
+        kept = out.llr[out.keep]
+        assert (kept != 0).all() and (np.abs(kept) <= 127).all() and len(kept) > N_STREAM * tones
+        assert out.saturated.any() and out.clipped.any() and not out.saturated.all()
+
+
+@test
+def llr_best_and_counter_with_unsorted_survivors():
+    # 16-QAM on the real axis of original stream 0: b0 of -3 -1 1 3 is 0 0 1 1, b1 is 0 1 1 0
+    level = pkg.N_LEVEL - 2
+    def tree_of(metrics, symbols, valid=None):
+        count = len(metrics)
+        metric = np.zeros((1, K_BEST), dtype=np.int64)
+        metric[0, :count] = metrics
+        ok = np.zeros((1, K_BEST), dtype=bool)
+        ok[0, :count] = True if valid is None else valid
+        paths = np.zeros((1, K_BEST, pkg.N_LEVEL), dtype=np.int64)
+        paths[0, :count, level] = symbols
+        return search.TreeResult(metric, ok, paths, np.zeros(1, dtype=bool), np.zeros(1, dtype=bool))
+
+    bits = np.zeros((1, pkg.N_LEVEL), dtype=np.int64)
+    bits[0, level] = 2
+    perm = np.arange(N_STREAM)[None, :]
+    lanes = np.ones((1, N_STREAM), dtype=bool)
+    scale = (np.array([1 << 15]), np.array([0]))
+
+    # best is survivor 1 (least metric, the earlier of two equal ones), counters the least of the other bit value
+    tree = tree_of([500, 100, 100, 300], [-3, 1, -1, -1])
+    assert llr.best_survivor(tree.metric, tree.valid)[0] == 1
+    out = llr.generate(tree, perm, bits, *scale, np.array([9]), lanes)
+    assert out.llr[0, 0, 0] == -pkg.rnd(0 * (1 << 15), 20) - 1
+    assert out.llr[0, 0, 1] == -pkg.rnd(400 * (1 << 15), 20)
+
+    # an invalid survivor is never best or counter, and a counter at PM_SAT is absent: the clip value
+    tree = tree_of([50, 100, pkg.PM_SAT, 400], [1, 1, -1, 3], [False, True, True, True])
+    out = llr.generate(tree, perm, bits, *scale, np.array([9]), lanes)
+    assert out.llr[0, 0, 0] == -9 and out.clipped[0]
+    assert out.llr[0, 0, 1] == -pkg.rnd(300 * (1 << 15), 20)
+
+    # a difference beyond 2^40 is exact: 2^41 * 2^-20 * 2^15 * 2^-16 = 2^20, saturated
+    tree = tree_of([7, 7 + (1 << 41)], [1, -1])
+    out = llr.generate(tree, perm, bits, np.array([1]), np.array([21]), np.array([9]), lanes)
+    assert out.llr[0, 0, 0] == -pkg.rnd(1 << 41, 41) and out.llr[0, 0, 0] == -1
+    out = llr.generate(tree, perm, bits, np.array([1 << 15]), np.array([31]), np.array([9]), lanes)
+    assert out.llr[0, 0, 0] == -pkg.rnd((1 << 41) * (1 << 15), 51) == -32 and not out.saturated[0]
+    out = llr.generate(tree, perm, bits, np.array([1 << 15]), np.array([16]), np.array([9]), lanes)
+    assert out.llr[0, 0, 0] == -127 and out.saturated[0]
+    huge = llr.magnitude(np.array([(1 << 51) + 3, (1 << 46) + 1, -((1 << 46) + 1)]), np.array([65535]), np.array([35]))
+    exact = [min(max(pkg.rnd(v * 65535, 55), 1), 127) for v in ((1 << 51) + 3, (1 << 46) + 1, (1 << 46) + 1)]
+    assert huge[0].tolist() == exact and huge[1].tolist() == [pkg.rnd(v * 65535, 55) > 127 for v in ((1 << 51) + 3, (1 << 46) + 1, (1 << 46) + 1)]
+
+
+def apriori_job(rng, count, modulation, streams, strength=1.0):
+    """Tones with received symbols, random a priori bytes (TKEEP applied) and gain_A codes over their range."""
+    h = random_channels(rng, count)
+    nv = np.exp(rng.uniform(0, np.log(3000), size=count)).astype(np.int64)
+    nv[rng.random(count) < 0.1] = 0
+    records, _ = qr.qr(h, nv)
+    x = scenarios.random_symbols(rng, modulation, N_STREAM, count)
+    y = scenarios.received(rng, h, x, 40.0)
+    mods = np.full((count, N_STREAM), modulation)
+    ap_llr = rng.integers(-128, 128, size=(count, N_STREAM, LANE_LLR))
+    ap_llr[rng.random(ap_llr.shape) < 0.15] = 0
+    ap_llr[rng.random(count) < 0.1] = 0
+    gain_a = (np.exp(rng.uniform(0, np.log(32767), size=count)) * strength).astype(np.int64).clip(0, 32767)
+    return detect.ToneJob(records, y, 0, 0, np.arange(count), mods, streams, rng.integers(1, 1 << 16, size=count), rng.integers(0, 128, size=count),
+                          rng.random((count, N_STREAM)) < 0.9, None, ap_llr, gain_a)
+
+
+@test
+def apriori_vector_matches_per_tone():
+    # the vectorized search and LLRs against the per-tone ones on Python integers, with a priori information,
+    # at every constellation and stream count; every third tone also goes through enum_tone and kbest_tone
+    rng = np.random.default_rng(34)
+    count = 24 if K_BEST > 4 else 60
+    reordered = changed = 0
+    for modulation in MODS:
+        for streams in range(1, N_STREAM + 1):
+            job = apriori_job(rng, count, modulation, streams)
+            setup = detect.front(job)
+            tree = search.run_tree(setup["z"], setup["r_diag"], setup["r_off"], setup["inv_mantissa"], setup["inv_exponent"], setup["bits"], setup["tables"])
+            result = detect.detect(job)
+            plain = detect.detect(detect.ToneJob(job.records, job.y, 0, 0, job.tone, job.modulation, job.streams, job.gain, job.clip, job.lane_valid))
+            reordered += int(tree.unsorted.sum())
+            changed += int((result.llr != plain.llr).any(axis=(1, 2)).sum())
+            for t in range(count):
+                bits = setup["bits"][t].tolist()
+                setups = [search.setup_tone(setup["ap_llr"][t, level].tolist(), int(setup["ap_product"][t]), bits[level]) for level in range(pkg.N_LEVEL)]
+                assert [s["weight"] for s in setups] == setup["weight"][t].tolist() and [s["hard"] for s in setups] == setup["hard"][t].tolist()
+                survivors = search.search_tone(
+                    setup["z"][t].tolist(), setup["r_diag"][t].tolist(), setup["r_off"][t].tolist(),
+                    setup["inv_mantissa"][t].tolist(), setup["inv_exponent"][t].tolist(), bits, setups,
+                )
+                assert tree.valid[t, : len(survivors)].all() and not tree.valid[t, len(survivors) :].any(), (modulation, streams, t)
+                for rank, (metric, path) in enumerate(survivors):
+                    assert metric == tree.metric[t, rank] and path == tree.paths[t, rank].tolist(), (modulation, streams, t, rank)
+                if t % 3 == 0:
+                    assert unit_chain(setup, t, setups) == survivors, (modulation, streams, t)
+                padded = [(True, m, p) for m, p in survivors] + [(False, 0, [0] * pkg.N_LEVEL)] * (K_BEST - len(survivors))
+                values, keep, saturated, clipped = llr.llr_tone(
+                    padded, bits, job.records.perm[t].tolist(), int(setup["scale_mantissa"][t]), int(setup["scale_exponent"][t]),
+                    int(job.clip[t]), job.lane_valid[t].tolist(), job.ap_llr[t].tolist(), int(setup["ap_product"][t]),
+                )
+                assert result.llr[t].tolist() == values and result.keep[t].tolist() == keep, (modulation, streams, t)
+                assert (bool(result.llr_saturated[t]), bool(result.clipped[t])) == (saturated, clipped)
+    print(f"    {reordered} tones with reordered lists, {changed} with changed LLRs")
+    total = count * len(MODS) * N_STREAM
+    assert reordered > total // 50 and changed > total // 10, (reordered, changed)
+
+
+def unit_chain(setup, t, setups):
+    """One tone through enum_tone and kbest_tone level by level, the merge continuing from child_list_t alone."""
+    parents = [(True, 0, [0] * pkg.N_LEVEL)] + [(False, 0, [0] * pkg.N_LEVEL)] * (K_BEST - 1)
+    for level in range(pkg.N_LEVEL):
+        column = search.level_column(level)
+        row = {
+            "bits": int(setup["bits"][t, level]),
+            "z": int(setup["z"][t, column, level % 2]),
+            "r_diag": int(setup["r_diag"][t, column]),
+            "r_off": [setup["r_off"][t, offdiag_index(column, j)].tolist() for j in range(column + 1, N_STREAM)],
+            "inv_mantissa": int(setup["inv_mantissa"][t, column]),
+            "inv_exponent": int(setup["inv_exponent"][t, column]),
+            "ap_llr": setup["ap_llr"][t, level].tolist(),
+            "ap_product": int(setup["ap_product"][t]),
+        }
+        enum = search.enum_tone(level, row, parents)
+        assert enum["setup"] == setups[level]
+        steps = search.kbest_tone(enum["lists"], enum["setup"], enum["r2x8"])
+        next_parents = []
+        for valid, index, metric, symbol in steps:
+            path = list(parents[index][2]) if valid else [0] * pkg.N_LEVEL
+            if valid:
+                path[level] = symbol
+            next_parents.append((valid, metric if valid else 0, path))
+        parents = next_parents
+    return [(metric, path) for valid, metric, path in parents if valid]
 
 
 @test
@@ -645,7 +1058,7 @@ def registers_and_errors():
     block = hm.Block()
     assert block.read(hm.A_ID) == (0x48534401, False)
     assert block.read(hm.A_LATENCY) == (pkg.LATENCY | pkg.CHAINS_CODE << 16, False)
-    assert (pkg.LATENCY == 322 or pkg.REDUCED_BUILD) and pkg.CHAINS_CODE == {2: 2, 4: 0, 8: 1}[N_RX]
+    assert (pkg.LATENCY == 360 or pkg.REDUCED_BUILD) and pkg.CHAINS_CODE == {2: 2, 4: 0, 8: 1}[N_RX]
     assert block.read(hm.A_GAIN) == (0x400, False) and block.read(hm.A_CLIP) == (0x7F, False)
     assert block.read(hm.A_STATUS) == (0, False)
     for address in (0x018, 0x02C, 0x124, 0x164, 0x7FC):
