@@ -52,18 +52,21 @@ class Trial:
         return int((decided != self.bits).sum()), self.bits.size
 
 
-def model_llr(trial, y_int, nv):
+def model_llr(trial, y_int, nv, ap_llr=None, ap_gain=0):
+    """Extrinsic LLR bytes of the model, with a priori bytes (T, 4, 12) and gain_A codes where given."""
     records, _ = qr.qr(trial.h, nv)
-    job = detect.ToneJob(records, y_int, 0, 0, np.arange(trial.tones) % N_TONE, trial.modulation, STREAMS, 0x100, 127, np.ones((trial.tones, 4), dtype=bool))
+    job = detect.ToneJob(records, y_int, 0, 0, np.arange(trial.tones) % N_TONE, trial.modulation, STREAMS, 0x100, 127, np.ones((trial.tones, 4), dtype=bool), None, ap_llr, ap_gain)
     return detect.detect(job).llr
 
 
-def exhaustive_llr(trial, y_int, nv):
-    return float_ref.exhaustive_maxlog(trial.hc, y_int[..., 0] + 1j * y_int[..., 1], nv, trial.modulation, STREAMS)
+def exhaustive_llr(trial, y_int, nv, ap_llr=None, ap_gain=0):
+    ap = None if ap_llr is None else float_ref.apriori_natural(ap_llr, np.broadcast_to(ap_gain, (trial.tones,)))
+    return float_ref.exhaustive_maxlog(trial.hc, y_int[..., 0] + 1j * y_int[..., 1], nv, trial.modulation, STREAMS, ap=ap)
 
 
-def kbest_llr(trial, y_int, nv):
-    llr, _, _ = float_ref.kbest(trial.hc, y_int[..., 0] + 1j * y_int[..., 1], nv, trial.modulation, STREAMS)
+def kbest_llr(trial, y_int, nv, ap_llr=None, ap_gain=0):
+    ap = None if ap_llr is None else float_ref.apriori_natural(ap_llr, np.broadcast_to(ap_gain, (trial.tones,)))
+    llr, _, _ = float_ref.kbest(trial.hc, y_int[..., 0] + 1j * y_int[..., 1], nv, trial.modulation, STREAMS, ap=ap)
     return llr
 
 

@@ -133,27 +133,48 @@ def labelled_points(modulation):
     return ordered, width
 
 
-def exhaustive_direct(h, y, nv, modulation, streams=N_STREAM):
-    """Brute-force max-log over every candidate vector, for small sizes only."""
+def apriori_natural(ap_bytes, gain_a):
+    """A priori LLRs in natural units from port bytes and gain_A codes (Q3.12): min(|L|, 127) keeps its sign."""
+    ap_bytes = np.clip(np.asarray(ap_bytes, dtype=np.float64), -127, 127)
+    gain = np.asarray(gain_a, dtype=np.float64) / 4096.0
+    return ap_bytes * gain.reshape(gain.shape + (1,) * (ap_bytes.ndim - gain.ndim))
+
+
+def _apriori(ap, tones, streams, width):
+    """A priori LLRs (T, >= streams, >= width) cut to the candidates, zeros when there are none."""
+    if ap is None:
+        return np.zeros((tones, streams, width))
+    return np.asarray(ap, dtype=np.float64)[:, :streams, :width]
+
+
+def exhaustive_direct(h, y, nv, modulation, streams=N_STREAM, ap=None):
+    """Brute-force max-log over every candidate vector, for small sizes only. With a priori LLRs ap
+    (natural units, positive favours 0) each bit against the sign of its L_A adds |L_A|, and the
+    result is extrinsic."""
     h = np.asarray(h)[:, :, :streams]
     points, labels = stream_points(modulation)
     count, width = labels.shape
     grid = np.array(list(itertools.product(range(count), repeat=streams)), dtype=np.int64)
     x = points[grid].T
     bits = labels[grid].reshape(len(grid), streams * width).astype(bool)
+    ap = _apriori(ap, h.shape[0], streams, width).reshape(h.shape[0], streams * width)
     residual = np.asarray(y)[:, :, None] - h @ x
-    metric = (np.abs(residual) ** 2).sum(axis=1)
+    sigma2 = sigma_lsb(nv) ** 2
+    penalty = np.where(bits[None] != (ap < 0)[:, None, :], np.abs(ap)[:, None, :], 0.0).sum(axis=2)
+    metric = (np.abs(residual) ** 2).sum(axis=1) / sigma2[:, None] + penalty
     one = np.where(bits[None], metric[:, :, None], np.inf).min(axis=1)
     zero = np.where(~bits[None], metric[:, :, None], np.inf).min(axis=1)
-    return ((one - zero) / (sigma_lsb(nv) ** 2)[:, None]).reshape(-1, streams, width)
+    return (one - zero - ap).reshape(-1, streams, width)
 
 
-def exhaustive_maxlog(h, y, nv, modulation, streams=N_STREAM, chunk=256):
+def exhaustive_maxlog(h, y, nv, modulation, streams=N_STREAM, chunk=256, ap=None):
     """Exact max-log LLRs Delta / sigma^2 over every candidate (positive favours 0).
 
     h: complex (T, 4, >= streams), y: complex (T, 4), one constellation for all streams.
     The candidates of streams 1 .. S-1 are enumerated, and stream 0, which only the first
     row of R holds, is minimized per axis in closed form. Returns (T, streams, bits).
+    ap (T, >= streams, >= bits) are a priori LLRs in natural units: a bit against the sign of
+    its L_A adds |L_A| to the metric, and the result is extrinsic (a posteriori minus L_A).
     """
     h = np.asarray(h)[:, :, :streams]
     y = np.asarray(y)
@@ -166,6 +187,13 @@ def exhaustive_maxlog(h, y, nv, modulation, streams=N_STREAM, chunk=256):
     x_rest = points[grid]
     sigma2 = sigma_lsb(nv) ** 2
     out = np.zeros((tones, streams, width))
+    ap = _apriori(ap, tones, streams, width)
+
+    # penalty of every label of every stream in LSB^2, a bit against the sign of L_A costs |L_A| sigma^2
+    codes = np.arange(count)
+    label_bits = (codes[:, None] >> (width - 1 - np.arange(width))[None, :]) & 1
+    label_penalty = np.where(label_bits[None, None] != (ap < 0)[:, :, None, :], np.abs(ap)[:, :, None, :], 0.0).sum(axis=3)
+    label_penalty = label_penalty * sigma2[:, None, None]
 
     # per-axis points of stream 0 and their label bits
     re_points = np.unique(points.real)
@@ -175,8 +203,12 @@ def exhaustive_maxlog(h, y, nv, modulation, streams=N_STREAM, chunk=256):
     re_labels = np.array(re_labels, dtype=bool).reshape(len(re_points), re_bits)
     im_labels = np.array(im_labels, dtype=bool).reshape(len(im_points), width - re_bits)
 
-    def axis_terms(center, scale, axis_points, axis_labels):
-        cost = [(center - scale[:, None] * value) ** 2 for value in axis_points]
+    def axis_terms(center, scale, axis_points, axis_labels, prior, sigma):
+        # prior (T, bits) of the axis, its penalty enters every value of the axis
+        cost = []
+        for value, value_labels in zip(axis_points, axis_labels):
+            extra = np.where(value_labels[None, :] != (prior < 0), np.abs(prior), 0.0).sum(axis=1) * sigma
+            cost.append((center - scale[:, None] * value) ** 2 + extra[:, None])
 
         def lowest(select):
             return np.minimum.reduce([c for c, keep in zip(cost, select) if keep])
@@ -197,14 +229,15 @@ def exhaustive_maxlog(h, y, nv, modulation, streams=N_STREAM, chunk=256):
         for row in range(1, streams):
             c = z[:, row][:, None] - np.einsum("tj,gj->tg", r[:, row, row:], x_rest[:, row - 1 :])
             rest += np.abs(c) ** 2
+        for row in range(1, streams):
+            rest += label_penalty[part, row][:, grid[:, row - 1]]
         c0 = z[:, 0][:, None] - (np.einsum("tj,gj->tg", r[:, 0, 1:], x_rest) if others else 0)
         c0 = np.broadcast_to(c0, rest.shape)
         r00 = r[:, 0, 0].real
-        re_best, re_con = axis_terms(c0.real, r00, re_points, re_labels)
-        im_best, im_con = axis_terms(c0.imag, r00, im_points, im_labels)
+        re_best, re_con = axis_terms(c0.real, r00, re_points, re_labels, ap[part, 0, :re_bits], sigma2[part])
+        im_best, im_con = axis_terms(c0.imag, r00, im_points, im_labels, ap[part, 0, re_bits:], sigma2[part])
         total = rest + re_best + im_best
         shaped = total.reshape((-1,) + (count,) * others)
-        codes = np.arange(count)
         for stream in range(1, streams):
             reduce = tuple(a for a in range(1, others + 1) if a != stream)
             marginal = shaped.min(axis=reduce) if reduce else shaped
@@ -212,21 +245,24 @@ def exhaustive_maxlog(h, y, nv, modulation, streams=N_STREAM, chunk=256):
                 bit = ((codes >> (width - 1 - k)) & 1).astype(bool)
                 one = marginal[:, bit].min(axis=1)
                 zero = marginal[:, ~bit].min(axis=1)
-                out[part, stream, k] = (one - zero) / sigma2[part]
+                out[part, stream, k] = (one - zero) / sigma2[part] - ap[part, stream, k]
         rest_re = rest + re_best
         rest_im = rest + im_best
         for k, (zero, one) in enumerate(re_con):
-            out[part, 0, k] = ((rest_im + one).min(axis=1) - (rest_im + zero).min(axis=1)) / sigma2[part]
+            out[part, 0, k] = ((rest_im + one).min(axis=1) - (rest_im + zero).min(axis=1)) / sigma2[part] - ap[part, 0, k]
         for k, (zero, one) in enumerate(im_con):
-            out[part, 0, re_bits + k] = ((rest_re + one).min(axis=1) - (rest_re + zero).min(axis=1)) / sigma2[part]
+            out[part, 0, re_bits + k] = ((rest_re + one).min(axis=1) - (rest_re + zero).min(axis=1)) / sigma2[part] - ap[part, 0, re_bits + k]
     return out
 
 
-def kbest(h, y, nv, modulation, streams=N_STREAM, k_best=K_BEST, perm=None):
+def kbest(h, y, nv, modulation, streams=N_STREAM, k_best=K_BEST, perm=None, ap=None):
     """Float K-best on the sorted MMSE real tree. modulation (T, 4) per original stream.
 
     Returns LLRs (T, 4, 12) as Delta / sigma^2 with +-inf where no counter-hypothesis survives,
-    a mask of used LLR slots, and the best path (T, 8) of odd integers.
+    a mask of used LLR slots, and the best path (T, 8) of odd integers. ap (T, 4, 12) are a priori
+    LLRs in natural units in the LLR port's layout: a child whose label bit is against the sign of
+    its L_A adds |L_A| sigma^2 to the path metric, every level keeps its K least path metrics, and
+    the LLRs are extrinsic.
     """
     hc = np.asarray(h)
     y = np.asarray(y)
@@ -245,6 +281,8 @@ def kbest(h, y, nv, modulation, streams=N_STREAM, k_best=K_BEST, perm=None):
         column = N_STREAM - 1 - level // 2
         axis_bits = np.vectorize(lambda m: bits_per_axis(m, level % 2 == 1))(column_mod[:, column])
         level_bits[:, level] = np.where(perm[:, column] < streams, axis_bits, 0)
+    ap = np.zeros((tones, N_STREAM, 12)) if ap is None else np.asarray(ap, dtype=np.float64)
+    gray = np.array(GRAY_TABLE)
 
     distance = np.zeros((tones, k_best))
     valid = np.zeros((tones, k_best), dtype=bool)
@@ -267,6 +305,18 @@ def kbest(h, y, nv, modulation, streams=N_STREAM, k_best=K_BEST, perm=None):
         inside = np.where(single, grid == -63, np.abs(grid) <= (pam - 1)[:, None, None])
         points = np.where(single, 0, grid)
         cost = (b[:, :, None] - rr * points) ** 2
+
+        # a priori penalty of every point of the axis, bytes k or n + k of the column's stream lane
+        bits = level_bits[:, level]
+        stream = perm[:, column]
+        index = np.clip((grid[0, 0][None, :] + (1 << bits)[:, None] - 1) // 2, 0, 63)
+        penalty = np.zeros((tones, points.shape[2]))
+        for k in range(int(bits.max(initial=0))):
+            prior = ap[rows, stream, np.minimum(bits * imag + k, 11)]
+            bit = (gray[index] >> np.maximum(bits - 1 - k, 0)[:, None]) & 1
+            against = bit != (prior < 0)[:, None]
+            penalty += np.where((k < bits)[:, None] & against, np.abs(prior)[:, None], 0.0)
+        cost = cost + (penalty * sigma2[:, None])[:, None, :]
         cost = np.where(inside & valid[:, :, None], cost, np.inf)
         position = np.argsort(np.argsort(cost, axis=2, kind="stable"), axis=2)
         cost = np.where(position < k_best, cost, np.inf)
@@ -284,7 +334,6 @@ def kbest(h, y, nv, modulation, streams=N_STREAM, k_best=K_BEST, perm=None):
 
     llr = np.zeros((tones, N_STREAM, 12))
     used = np.zeros((tones, N_STREAM, 12), dtype=bool)
-    gray = np.array(GRAY_TABLE)
     for level in range(N_LEVEL):
         column = N_STREAM - 1 - level // 2
         stream = perm[:, column]
@@ -299,7 +348,7 @@ def kbest(h, y, nv, modulation, streams=N_STREAM, k_best=K_BEST, perm=None):
             found = differs.any(axis=1)
             counter = np.argmax(differs, axis=1)
             magnitude = np.where(found, (distance[rows, counter] - distance[:, 0]) / sigma2, np.inf)
-            value = np.where(bit[:, 0] == 0, magnitude, -magnitude)
+            value = np.where(bit[:, 0] == 0, magnitude, -magnitude) - ap[rows, stream, offset + k]
             llr[rows[active], stream[active], (offset + k)[active]] = value[active]
             used[rows[active], stream[active], (offset + k)[active]] = True
     return llr, used, paths[:, 0]

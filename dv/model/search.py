@@ -112,8 +112,10 @@ def penalty_table(hard, weight, bits):
     """A(s) by PAM index (..., 64): hard and weight (..., 6), bits (...)."""
     bits = np.asarray(bits, dtype=np.int64)[..., None]
     index = np.arange(PAM_TABLE)
-    labels = GRAY_NP[index] & ((np.int64(1) << bits) - 1)
     table = np.zeros(np.broadcast(bits, index).shape, dtype=np.int64)
+    if not np.any(weight):
+        return table
+    labels = GRAY_NP[index] & ((np.int64(1) << bits) - 1)
     for k in range(BITS_AXIS_MAX):
         bit = (labels >> np.maximum(bits - 1 - k, 0)) & 1
         table += np.where((k < bits) & (bit != hard[..., k : k + 1]), weight[..., k : k + 1], 0)
@@ -152,13 +154,11 @@ def child_lists(metric, parent_valid, b, r_diag, inv_mantissa, inv_exponent, bit
     """
     metric = np.asarray(metric, dtype=np.int64)
     shape = np.broadcast(metric, b, r_diag, bits).shape
-    tones = shape[0]
     r = np.broadcast_to(np.asarray(r_diag, dtype=np.int64), shape)
     level_bits_ = np.broadcast_to(np.asarray(bits, dtype=np.int64), shape)
     pam = np.left_shift(np.int64(1), level_bits_)
     used = level_bits_ > 0
-    if table is None:
-        table = np.zeros((tones, PAM_TABLE), dtype=np.int64)
+    apriori = table is not None and bool(np.any(table))
     s0, e0 = center(b, r_diag, inv_mantissa, inv_exponent, bits)
     s0 = np.broadcast_to(s0, shape)
     e0 = np.broadcast_to(e0, shape)
@@ -175,55 +175,68 @@ def child_lists(metric, parent_valid, b, r_diag, inv_mantissa, inv_exponent, bit
     cap = k_best - 1
 
     def pen(symbol):
-        return penalty(symbol, table, level_bits_)
+        if not apriori:
+            return np.zeros(symbol.shape, dtype=np.int64)
+        return penalty(symbol, table, level_bits_.reshape(shape + (1,) * (symbol.ndim - len(shape))))
 
-    # ray states: front metric, delta and symbol before each emission
+    # ray states: front metric, delta and symbol before each emission, as many steps as the longest ray of the batch
+    # needs and at least the two that the compact form reads
+    directions = (("toward", up), ("away", -up))
+    counts = {name: np.where(used, np.minimum((pam - 1 - direction * s0) // 2, cap), 0) for name, direction in directions}
+    steps = min(cap, max(2, max(int(count.max(initial=0)) for count in counts.values())))
     rays = {}
-    for name, direction, first_metric, delta in (
-        ("toward", up, e_toward, np.where(large, PD_SAT, vusat(12 * rr - 4 * r * a, PD_W))),
-        ("away", -up, e_away, np.where(large, PD_SAT, vusat(12 * rr + 4 * r * a, PD_W))),
+    for (name, direction), first_metric, delta in zip(
+        directions,
+        (e_toward, e_away),
+        (np.where(large, PD_SAT, vusat(12 * rr - 4 * r * a, PD_W)), np.where(large, PD_SAT, vusat(12 * rr + 4 * r * a, PD_W))),
     ):
-        count = np.where(used, np.minimum((pam - 1 - direction * s0) // 2, cap), 0)
-        symbol = s0 + 2 * direction
-        front = madd(first_metric, pen(symbol))
-        metrics = np.empty(shape + (cap + 1,), dtype=np.int64)
-        deltas = np.empty_like(metrics)
-        symbols = np.empty_like(metrics)
-        for index in range(cap + 1):
-            metrics[..., index], deltas[..., index], symbols[..., index] = front, delta, symbol
-            after = symbol + 2 * direction
-            term = delta + pen(after) - pen(symbol)
-            front = np.where(delta == PD_SAT, PM_SAT, madd(front, term))
-            delta = vusat(delta + step_r2x8, PD_W)
-            symbol = after
-        rays[name] = {"metric": metrics, "delta": deltas, "symbol": symbols, "count": count, "step": 2 * direction}
+        symbols = s0[..., None] + 2 * direction[..., None] * np.arange(1, steps + 2)
+        penalties = pen(symbols)
+        front = madd(first_metric, penalties[..., 0])
+        deltas = np.minimum(delta[..., None] + step_r2x8[..., None] * np.arange(steps + 1), PD_SAT)
+
+        # the steps in closed form: every exact front is D + distance + A(s) >= 0, so madd only saturates, and
+        # saturation, like an infinite increment, holds for the rest of the ray
+        terms = deltas[..., :steps] + penalties[..., 1:] - penalties[..., :steps]
+        sums = front[..., None] + np.concatenate([np.zeros(shape + (1,), dtype=np.int64), np.cumsum(terms, axis=-1)], axis=-1)
+        infinite = np.concatenate([np.zeros(shape + (1,), dtype=bool), np.logical_or.accumulate(deltas[..., :steps] == PD_SAT, axis=-1)], axis=-1)
+        stuck = infinite | (np.maximum.accumulate(sums, axis=-1) >= PM_SAT) | (front == PM_SAT)[..., None]
+        metrics = np.where(stuck, PM_SAT, sums)
+        rays[name] = {"metric": metrics, "delta": deltas, "symbol": symbols, "count": counts[name], "step": 2 * direction}
 
     near_metric = madd(e_near, pen(s0))
 
     # list order: least front, ties near, toward, away, which is a sort by (running maximum of the ray, ray, position)
-    position = np.arange(cap)
-    candidates_metric = np.concatenate([near_metric[..., None], rays["toward"]["metric"][..., :cap], rays["away"]["metric"][..., :cap]], axis=-1)
-    candidates_symbol = np.concatenate([s0[..., None], rays["toward"]["symbol"][..., :cap], rays["away"]["symbol"][..., :cap]], axis=-1)
-    candidates_ray = np.concatenate([[RAY_NEAR], np.full(cap, RAY_TOWARD), np.full(cap, RAY_AWAY)])
+    position = np.arange(steps)
+    candidates_metric = np.concatenate([near_metric[..., None], rays["toward"]["metric"][..., :steps], rays["away"]["metric"][..., :steps]], axis=-1)
+    candidates_symbol = np.concatenate([s0[..., None], rays["toward"]["symbol"][..., :steps], rays["away"]["symbol"][..., :steps]], axis=-1)
+    candidates_ray = np.concatenate([[RAY_NEAR], np.full(steps, RAY_TOWARD), np.full(steps, RAY_AWAY)])
     candidates_position = np.concatenate([[0], position, position])
     candidates_valid = np.concatenate(
-        [np.ones(shape + (1,), dtype=bool), position < rays["toward"]["count"][..., None], position < rays["away"]["count"][..., None]], axis=-1
+        [np.ones(shape + (1,), dtype=bool), position < counts["toward"][..., None], position < counts["away"][..., None]], axis=-1
     )
     running = np.concatenate(
         [
             near_metric[..., None],
-            np.maximum.accumulate(rays["toward"]["metric"][..., :cap], axis=-1),
-            np.maximum.accumulate(rays["away"]["metric"][..., :cap], axis=-1),
+            np.maximum.accumulate(rays["toward"]["metric"][..., :steps], axis=-1),
+            np.maximum.accumulate(rays["away"]["metric"][..., :steps], axis=-1),
         ],
         axis=-1,
     )
     key = np.where(candidates_valid, (running << 8) | (candidates_ray << 6) | candidates_position, INVALID_KEY)
     order = np.argsort(key, axis=-1)[..., :k_best]
     emitted_key = np.take_along_axis(key, order, axis=-1)
-    emitted_valid = (emitted_key < INVALID_KEY) & np.asarray(parent_valid, dtype=bool)[..., None]
     emitted_metric = np.take_along_axis(candidates_metric, order, axis=-1)
     emitted_symbol = np.take_along_axis(candidates_symbol, order, axis=-1)
     emitted_ray = candidates_ray[order]
+    missing = k_best - order.shape[-1]
+    if missing > 0:
+        pad = np.zeros(shape + (missing,), dtype=np.int64)
+        emitted_key = np.concatenate([emitted_key, pad + INVALID_KEY], axis=-1)
+        emitted_metric = np.concatenate([emitted_metric, pad], axis=-1)
+        emitted_symbol = np.concatenate([emitted_symbol, pad], axis=-1)
+        emitted_ray = np.concatenate([emitted_ray, pad + RAY_NEAR], axis=-1)
+    emitted_valid = (emitted_key < INVALID_KEY) & np.asarray(parent_valid, dtype=bool)[..., None]
 
     # child_list_t after the first two emissions
     first_two = emitted_ray[..., :2]

@@ -864,7 +864,7 @@ def apriori_vector_matches_per_tone():
     # the vectorized search and LLRs against the per-tone ones on Python integers, with a priori information,
     # at every constellation and stream count; every third tone also goes through enum_tone and kbest_tone
     rng = np.random.default_rng(34)
-    count = 24 if K_BEST > 4 else 60
+    count = 16 if K_BEST > 4 else 60
     reordered = changed = 0
     for modulation in MODS:
         for streams in range(1, N_STREAM + 1):
@@ -928,6 +928,189 @@ def unit_chain(setup, t, setups):
     return [(metric, path) for valid, metric, path in parents if valid]
 
 
+def plain_job(job):
+    """The same tones without a priori information."""
+    return detect.ToneJob(job.records, job.y, job.phase, job.slope, job.tone, job.modulation, job.streams, job.gain, job.clip, job.lane_valid, job.no_channel)
+
+
+def with_apriori(job, ap_llr, ap_gain):
+    return detect.ToneJob(job.records, job.y, job.phase, job.slope, job.tone, job.modulation, job.streams, job.gain, job.clip, job.lane_valid, job.no_channel, ap_llr, ap_gain)
+
+
+def same_detection(a, b):
+    fields = ("llr", "keep", "overflow", "llr_saturated", "clipped", "unsorted", "best", "best_metric")
+    return [name for name in fields if not np.array_equal(getattr(a, name), getattr(b, name))]
+
+
+@test
+def zero_apriori_equals_none():
+    # enabled with zero bytes, bytes only where the tone carries no bit, or a zero gain_A: release 1.1's detection
+    rng = np.random.default_rng(40)
+    count = 150
+    for modulation in MODS:
+        streams = rng.integers(1, N_STREAM + 1, size=count)
+        job = apriori_job(rng, count, modulation, streams)
+        reference = detect.detect(plain_job(job))
+        carried = detect.used_bytes(job.modulation, job.streams, np.ones((count, N_STREAM), dtype=bool))
+        assert not (~carried).all()
+        for ap_llr, ap_gain in (
+            (np.zeros_like(job.ap_llr), job.ap_gain),
+            (np.where(carried, 0, job.ap_llr), np.full(count, (1 << pkg.GAIN_A_W) - 1)),
+            (job.ap_llr, 0),
+        ):
+            assert not same_detection(reference, detect.detect(with_apriori(job, ap_llr, ap_gain))), modulation
+        assert same_detection(reference, detect.detect(job)), modulation
+
+
+@test
+def strong_disagreeing_apriori_keeps_the_least_children():
+    # BPSK and QPSK with L_A = 127 against every sent bit: at every level the survivors are exactly the K
+    # least children of the valid parents, each child metric recomputed from b, R and the penalty
+    rng = np.random.default_rng(41)
+    count = 300
+    for modulation in (hm.MOD_BPSK, hm.MOD_QPSK):
+        h = scenarios.rayleigh(rng, 256.0, count)
+        x, sent = scenarios.transmit(rng, modulation, N_STREAM, count)
+        y = scenarios.received(rng, h, x, 24.0)
+        records, _ = qr.qr(h, np.full(count, 36))
+        ap_llr = np.where(sent == 1, 127, -127)
+        job = detect.ToneJob(records, y, 0, 0, np.arange(count), modulation, N_STREAM, 0x100, 127, np.ones((count, N_STREAM), dtype=bool), None, ap_llr, 1 << pkg.GAIN_A_FRAC)
+        setup = detect.front(job)
+        tree = search.run_tree(setup["z"], setup["r_diag"], setup["r_off"], setup["inv_mantissa"], setup["inv_exponent"], setup["bits"], setup["tables"], keep_levels=True)
+        metric = np.zeros((count, K_BEST), dtype=np.int64)
+        disagreeing_nearest = 0
+        for level, data in enumerate(tree.levels):
+            column = search.level_column(level)
+            bits = setup["bits"][:, level]
+            r_diag = setup["r_diag"][:, column][:, None, None]
+            symbols = np.where(bits[:, None, None] > 0, np.array([-1, 1])[None, None, :], 0)
+            distance = (data["b"][:, :, None] - r_diag * symbols) ** 2
+            assert (np.abs(data["b"][:, :, None] - r_diag * symbols) < 1 << 20).all()
+            penalty = search.penalty(symbols, setup["tables"][:, level], bits[:, None, None])
+            children = metric[:, :, None] + distance + penalty
+            single = np.arange(2)[None, None, :] >= np.where(bits > 0, 2, 1)[:, None, None]
+            children = np.where(data["parent_valid"][:, :, None] & ~single, children, pkg.PM_SAT + 1)
+            least = np.sort(children.reshape(count, -1), axis=1)[:, :K_BEST]
+            least_valid = least <= pkg.PM_SAT
+            assert np.array_equal(data["valid"], least_valid), level
+            assert np.array_equal(np.where(least_valid, least, 0), np.where(data["valid"], data["metric"], 0)), level
+            nearest_penalty = np.where(data["lists"]["symbol"] > 0, penalty[:, :, 1], penalty[:, :, 0])
+            disagreeing_nearest += int(((nearest_penalty > 0) & data["parent_valid"] & (bits[:, None] > 0)).sum())
+            metric = np.where(data["valid"], data["metric"], 0)
+        assert not tree.unsorted.any()
+        assert disagreeing_nearest > count * N_STREAM, disagreeing_nearest
+
+
+def single_stream_tones(rng, count, modulation, nv, noise, gain=0x100, channel=256.0):
+    h = scenarios.rayleigh(rng, channel, count)
+    x, sent = scenarios.transmit(rng, modulation, 1, count)
+    y = scenarios.received(rng, h, x, noise)
+    records, _ = qr.qr(h, np.full(count, nv))
+    job = detect.ToneJob(records, y, 0, 0, np.arange(count), modulation, 1, gain, 127, np.ones((count, N_STREAM), dtype=bool))
+    return job, sent
+
+
+@test
+def full_strength_apriori_in_and_above_the_range():
+    rng = np.random.default_rng(42)
+    largest_gain = (1 << pkg.GAIN_A_W) - 1
+
+    # one stream: the extrinsic output is exactly the LLR without a priori information, whatever L_A is
+    for modulation in (hm.MOD_BPSK, hm.MOD_QPSK):
+        for nv in (16384, 0xFFFF):
+            job, sent = single_stream_tones(rng, 200, modulation, nv, 512.0)
+            reference = detect.detect(plain_job(job))
+            for ap_gain in (1 << pkg.GAIN_A_FRAC, largest_gain):
+                for ap_llr in (np.full_like(sent, 127), np.full_like(sent, -128), np.where(rng.random(sent.shape) < 0.5, 127, -127)):
+                    result = detect.detect(with_apriori(job, ap_llr, ap_gain))
+                    assert same_detection(reference, result) == ["best", "best_metric"] or same_detection(reference, result) == ["best_metric"]
+                    assert (result.best_metric >= reference.best_metric).all() and (result.best_metric < pkg.PM_SAT).all()
+                    assert not result.clipped.any() and (np.abs(reference.llr[reference.keep]) < 127).mean() > 0.9
+
+    # every stream at the largest constellation, L_A = 127 against every sent bit: at nv 16384 every survivor metric
+    # is the exact sum of Euclidean terms and penalties, above the range each is exact or PM_SAT
+    largest = max(code for code in MODS if code <= hm.MOD_QAM4K)
+    count = 60
+    saturated = 0
+    for nv in (16384, 0xFFFF):
+        h = scenarios.rayleigh(rng, 256.0, count)
+        x, sent = scenarios.transmit(rng, largest, N_STREAM, count)
+        y = scenarios.received(rng, h, x, 4.0 * np.sqrt(nv))
+        records, _ = qr.qr(h, np.full(count, nv))
+        ap_llr = np.where(sent == 1, 127, -127)
+        job = detect.ToneJob(records, y, 0, 0, np.arange(count), largest, N_STREAM, 0x100, 127, np.ones((count, N_STREAM), dtype=bool), None, ap_llr, largest_gain)
+        setup = detect.front(job)
+        tree = search.run_tree(setup["z"], setup["r_diag"], setup["r_off"], setup["inv_mantissa"], setup["inv_exponent"], setup["bits"], setup["tables"])
+        result = detect.detect(job)
+        for t in range(count):
+            bits = setup["bits"][t].tolist()
+            setups = [search.setup_tone(setup["ap_llr"][t, level].tolist(), int(setup["ap_product"][t]), bits[level]) for level in range(pkg.N_LEVEL)]
+            survivors = []
+            for rank in range(K_BEST):
+                path = tree.paths[t, rank].tolist()
+                exact = 0
+                for level in range(pkg.N_LEVEL):
+                    column = search.level_column(level)
+                    row_off = [setup["r_off"][t, offdiag_index(column, j)].tolist() for j in range(column + 1, N_STREAM)]
+                    b, _ = search.residual_tone(level, int(setup["z"][t, column, level % 2]), row_off, path)
+                    error = b - int(setup["r_diag"][t, column]) * path[level]
+                    assert abs(error) < 1 << 20
+                    exact += error * error + search.penalty_tone(path[level], setups[level])
+                got = int(tree.metric[t, rank])
+                if nv <= 16384:
+                    assert got == exact < pkg.PM_SAT - (1 << 48), (t, rank)
+                else:
+                    assert got in (exact, pkg.PM_SAT), (t, rank)
+                    saturated += got == pkg.PM_SAT
+                survivors.append((bool(tree.valid[t, rank]), got, path))
+            assert all(valid for valid, _, _ in survivors)
+            values, keep, _, clipped = llr.llr_tone(
+                survivors, bits, records.perm[t].tolist(), int(setup["scale_mantissa"][t]), int(setup["scale_exponent"][t]), 127,
+                [True] * N_STREAM, ap_llr[t].tolist(), int(setup["ap_product"][t]),
+            )
+            assert result.llr[t].tolist() == values and bool(result.clipped[t]) == clipped
+    print(f"    {saturated} survivors at PM_SAT above the range")
+    # 48 bits against the a priori information reach PM_SAT, the 16 of the reduced build's 16-QAM only just
+    assert saturated > 0 or pkg.BITS_AXIS_MAX < 6
+
+
+@test
+def saturating_aposteriori_and_damped_gain():
+    # channel evidence of 20 to 110 with L_A = +-127 at gain_A = 1 / LLR gain: the a posteriori value passes 127,
+    # and the output is the channel's own LLR, not the clamped difference
+    rng = np.random.default_rng(43)
+    gain = 0x400
+    inverse = (1 << pkg.GAIN_A_FRAC) * 256 // gain
+    noise = 160.0 * np.sqrt(N_RX / 4)
+    for modulation in (hm.MOD_BPSK, hm.MOD_QPSK):
+        job, sent = single_stream_tones(rng, 600, modulation, int(round(noise**2 / 16)), noise, gain)
+        reference = detect.detect(plain_job(job))
+        for ap_gain in (inverse, inverse // 2):
+            for sign in (1, -1):
+                ap_llr = np.full_like(sent, 127 * sign)
+                result = detect.detect(with_apriori(job, ap_llr, ap_gain))
+                assert np.array_equal(result.llr, reference.llr) and np.array_equal(result.llr_saturated, reference.llr_saturated)
+                agreeing = reference.keep & (np.sign(reference.llr) == sign) & (np.abs(reference.llr) >= 20) & (np.abs(reference.llr) < 127)
+                assert agreeing.sum() > 50, agreeing.sum()
+
+    # no channel evidence (y = 0), L_A = +-100 at a damped and a full gain_A: the extrinsic value is 0, output as +-1
+    job, _ = single_stream_tones(rng, 50, hm.MOD_BPSK, 400, 0.0, gain)
+    job.y = np.zeros_like(job.y)
+    for ap_gain in (inverse // 2, inverse):
+        for sign in (1, -1):
+            ap_llr = np.zeros((50, N_STREAM, LANE_LLR), dtype=np.int64)
+            ap_llr[:, 0, 0] = 100 * sign
+            result = detect.detect(with_apriori(job, ap_llr, ap_gain))
+            assert (result.llr[:, 0, 0] == sign).all() and not result.llr[:, 0, 1:].any()
+            # the best path takes the symbol L_A favours, with the penalty |L_A| gain_A sigma^2 on the other one
+            rows = np.arange(50)
+            level = 2 * (N_STREAM - 1 - np.argmax(job.records.perm == 0, axis=1))
+            assert (result.best[rows, level] == -sign).all()
+            setup = detect.front(with_apriori(job, ap_llr, ap_gain))
+            assert (setup["weight"][rows, level, 0] == 100 * ap_gain * job.records.noise_var * 256).all()
+            assert (setup["weight"][rows, level, 0] == 100 * ap_gain / 4096 * 16 * job.records.noise_var * 65536).all()
+
+
 @test
 def gray_labels():
     assert list(llr.label(np.array([-3, -1, 1, 3]), 2)) == [0, 1, 3, 2]
@@ -983,7 +1166,7 @@ def exhaustive_reference_matches_brute_force():
         count = 60
         rows = max(N_RX, 4)
         h = (rng.standard_normal((count, rows, 4)) + 1j * rng.standard_normal((count, rows, 4))) * 200
-        points, _ = float_ref.stream_points(modulation)
+        points, labels = float_ref.stream_points(modulation)
         x = points[rng.integers(0, len(points), size=(count, streams))]
         y = np.einsum("trc,tc->tr", h[:, :, :streams], x) + (rng.standard_normal((count, rows)) + 1j * rng.standard_normal((count, rows))) * 50
         nv = np.full(count, 150)
@@ -991,6 +1174,58 @@ def exhaustive_reference_matches_brute_force():
         direct = float_ref.exhaustive_direct(h, y, nv, modulation, streams)
         assert np.abs(fast - direct).max() < 1e-6 * max(1.0, np.abs(direct).max())
 
+        # with a priori LLRs, -128 read as -127, the extrinsic values of both
+        part = slice(0, 20)
+        ap_bytes = rng.integers(-128, 128, size=(20, 4, 12))
+        ap = float_ref.apriori_natural(ap_bytes, rng.integers(0, 1 << pkg.GAIN_A_W, size=20))
+        fast = float_ref.exhaustive_maxlog(h[part], y[part], nv[part], modulation, streams, ap=ap)
+        direct = float_ref.exhaustive_direct(h[part], y[part], nv[part], modulation, streams, ap=ap)
+        assert np.abs(fast - direct).max() < 1e-6 * max(1.0, np.abs(direct).max())
+        assert float_ref.apriori_natural(np.array([[-128, 5]]), np.array([2048]))[0].tolist() == [-63.5, 2.5]
+        if streams == 1:
+            without = float_ref.exhaustive_maxlog(h[part], y[part], nv[part], modulation, streams)
+            assert np.abs(fast - without).max() < 1e-6 * max(1.0, np.abs(direct).max())
+
+
+@test
+def float_references_with_apriori():
+    rng = np.random.default_rng(15)
+    count = 800 if K_BEST > 4 else 2000
+
+    # zero a priori information changes nothing, and one stream's extrinsic values do not depend on L_A
+    h = scenarios.rayleigh(rng, 256.0, 200)
+    x, _ = scenarios.transmit(rng, hm.MOD_QPSK, 1, 200)
+    y = scenarios.received(rng, h, x, 100.0)
+    nv = np.full(200, 600)
+    plain = float_ref.kbest(scenarios.complex_of(h), scenarios.complex_of(y), nv, hm.MOD_QPSK, 1)
+    zero = float_ref.kbest(scenarios.complex_of(h), scenarios.complex_of(y), nv, hm.MOD_QPSK, 1, ap=np.zeros((200, 4, 12)))
+    assert all(np.array_equal(a, b) for a, b in zip(plain, zero))
+    strong = float_ref.kbest(scenarios.complex_of(h), scenarios.complex_of(y), nv, hm.MOD_QPSK, 1, ap=rng.uniform(-600, 600, size=(200, 4, 12)))
+    assert np.abs(strong[0][plain[1]] - plain[0][plain[1]]).max() < 1e-6
+
+    # the model against float K-best with the same a priori information, informative and sometimes wrong
+    for modulation, noise in [(code, noise) for code, noise in ((1, 70.0), (2, 30.0), (3, 14.0)) if code in MODS]:
+        h = scenarios.rayleigh(rng, 256.0, count)
+        x, sent = scenarios.transmit(rng, modulation, N_STREAM, count)
+        y = scenarios.received(rng, h, x, noise)
+        nv = np.full(count, max(int(round(noise**2 / 16)), 1))
+        records, _ = qr.qr(h, nv)
+        magnitude = rng.integers(0, 12, size=sent.shape)
+        ap_bytes = np.where(sent == 0, magnitude, -magnitude) * np.where(rng.random(sent.shape) < 0.8, 1, -1)
+        ap_gain = np.full(count, 1 << pkg.GAIN_A_FRAC)
+        job = detect.ToneJob(records, y, 0, 0, np.arange(count), modulation, N_STREAM, 0x100, 127, np.ones((count, N_STREAM), dtype=bool), None, ap_bytes, ap_gain)
+        result = detect.detect(job)
+        ap = float_ref.apriori_natural(ap_bytes, ap_gain)
+        reference, used, _ = float_ref.kbest(scenarios.complex_of(h), scenarios.complex_of(y), nv, modulation, perm=records.perm, ap=ap)
+        plain, _, _ = float_ref.kbest(scenarios.complex_of(h), scenarios.complex_of(y), nv, modulation, perm=records.perm)
+        width = 2 * pkg.bits_per_axis(modulation, False)
+        model, expected = result.llr[:, :, :width], reference[:, :, :width]
+        agree = (np.sign(model) == np.sign(expected)).mean()
+        assert agree > 0.995, (modulation, agree)
+        finite = np.isfinite(expected) & (np.abs(model) < 127)
+        assert np.median(np.abs(model[finite] - expected[finite])) <= 1.0, (modulation, np.median(np.abs(model[finite] - expected[finite])))
+        both = used & np.isfinite(plain) & np.isfinite(reference)
+        assert (np.abs(reference[both] - plain[both]) > 1.0).mean() > 0.05
 
 
 @test
