@@ -19,18 +19,24 @@ def label_bit(symbol, bits, k):
     return (label(symbol, bits) >> np.maximum(bits - 1 - k, 0)) & 1
 
 
-# |v| * m reaches 2^66, and every product of 2^62 or more is far past 127 at the largest shift of 55
-PRODUCT_LIMIT = float(1 << 62)
-
-
 def magnitude(value, scale_mantissa, scale_exponent):
     """min(max(rnd(|v| * m, e + 20), 1), 127) and whether the rounded value exceeded 127."""
     value = np.abs(np.asarray(value, dtype=np.int64))
-    scale_mantissa = np.asarray(scale_mantissa, dtype=np.int64)
-    huge = value.astype(np.float64) * scale_mantissa.astype(np.float64) >= PRODUCT_LIMIT
-    raw = vrnd(np.where(huge, 0, value) * scale_mantissa, scale_exponent + 20)
-    over = huge | (raw > LLR_MAX)
-    return np.where(over, LLR_MAX, np.maximum(raw, 1)), over
+    shape = np.broadcast(value, scale_mantissa, scale_exponent).shape
+    value = np.broadcast_to(value, shape)
+    mantissa = np.broadcast_to(np.asarray(scale_mantissa, dtype=np.int64), shape)
+    shift = np.broadcast_to(np.asarray(scale_exponent, dtype=np.int64) + 20, shape)
+
+    # |v| * m reaches 2^66 and the shift 83, so products from 2^62 and shifts past 62 are done on python ints
+    wide = (value.astype(np.float64) * mantissa >= float(1 << 62)) | (shift > 62)
+    raw = vrnd(np.where(wide, 0, value) * mantissa, np.where(wide, 0, shift))
+    if wide.any():
+        raw = raw.astype(object)
+        for index in zip(*np.nonzero(wide)):
+            product, bits = int(value[index]) * int(mantissa[index]), int(shift[index])
+            raw[index] = (product + (1 << (bits - 1))) >> bits
+    over = raw > LLR_MAX
+    return np.where(over, LLR_MAX, np.maximum(raw, 1)).astype(np.int64), np.asarray(over, dtype=bool)
 
 
 class LlrResult:

@@ -763,7 +763,7 @@ def random_trees(rng, tones, apriori=True):
         paths[:, :, level] = np.where(bits[:, level : level + 1] > 0, 2 * index - (pam[:, None] - 1), 0)
     tree = search.TreeResult(metric, valid, paths, np.zeros(tones, dtype=bool), np.zeros(tones, dtype=bool))
     mantissa = rng.integers(0, 1 << 16, size=tones)
-    exponent = rng.integers(0, 36, size=tones)
+    exponent = np.where(rng.random(tones) < 0.85, rng.integers(0, 36, size=tones), rng.integers(36, 1 << pkg.LLR_SCALE_EXP_W, size=tones))
     clip = rng.integers(0, 128, size=tones)
     lane_valid = rng.random((tones, N_STREAM)) < 0.9
     ap_llr = rng.integers(-128, 128, size=(tones, N_STREAM, LANE_LLR))
@@ -840,6 +840,10 @@ def llr_best_and_counter_with_unsorted_survivors():
     huge = llr.magnitude(np.array([(1 << 51) + 3, (1 << 46) + 1, -((1 << 46) + 1)]), np.array([65535]), np.array([35]))
     exact = [min(max(pkg.rnd(v * 65535, 55), 1), 127) for v in ((1 << 51) + 3, (1 << 46) + 1, (1 << 46) + 1)]
     assert huge[0].tolist() == exact and huge[1].tolist() == [pkg.rnd(v * 65535, 55) > 127 for v in ((1 << 51) + 3, (1 << 46) + 1, (1 << 46) + 1)]
+    values = [(1 << 51) + 3, 1 << 49, 5, 1 << 60]
+    wide = llr.magnitude(np.array(values), np.array([65535, 65535, 65535, 3]), np.array([63, 43, 43, 40]))
+    expected = [pkg.rnd(v * m, e + 20) for v, m, e in zip(values, (65535, 65535, 65535, 3), (63, 43, 43, 40))]
+    assert wide[0].tolist() == [min(max(v, 1), 127) for v in expected] and wide[1].tolist() == [v > 127 for v in expected]
 
 
 def apriori_job(rng, count, modulation, streams, strength=1.0):
