@@ -30,27 +30,41 @@ from dv.model.pkg import (
 )
 from dv.model.record import Records
 
+try:
+    from dv.model.pkg import AP_TKEEP_W, AU_START, GAIN_A_W
+except ImportError:
+    AP_TKEEP_W, AU_START, GAIN_A_W = N_STREAM * LANE_LLR, 0, 15
+
 BLOCK_ID = 0x48534401
+
+# whether detect.ToneJob takes the a priori bytes and gain of each tone
+APRIORI_CORE = "ap_llr" in detect_unit.ToneJob.__init__.__code__.co_varnames
 
 # bank states
 INVALID, WRITING, READY, ACTIVE, ACTIVE_WRITING = range(5)
 
 # irq bits
-IRQ_FRAMING, IRQ_MISSING, IRQ_DEADLINE, IRQ_TIMER, IRQ_SATURATION = range(5)
+IRQ_FRAMING, IRQ_MISSING, IRQ_DEADLINE, IRQ_TIMER, IRQ_SATURATION, IRQ_APRIORI = range(6)
+IRQ_BITS = 0x3F
 
 # counters
-C_SYMBOLS, C_TONES, C_SETS, C_SWAPS, C_FRAMING, C_MISSING, C_DEADLINE, C_SATURATIONS, C_CLIPS = range(9)
-INPUT_COUNTERS = (C_SYMBOLS, C_SETS, C_SWAPS, C_FRAMING, C_MISSING)
+C_SYMBOLS, C_TONES, C_SETS, C_SWAPS, C_FRAMING, C_MISSING, C_DEADLINE, C_SATURATIONS, C_CLIPS, C_APRIORI = range(10)
+INPUT_COUNTERS = (C_SYMBOLS, C_SETS, C_SWAPS, C_FRAMING, C_MISSING, C_APRIORI)
 OUTPUT_COUNTERS = (C_TONES, C_DEADLINE, C_SATURATIONS, C_CLIPS)
-N_COUNTERS = 9
+N_COUNTERS = 10
 
 # register map
 A_ID, A_CTRL, A_STATUS, A_IRQ_STATUS, A_IRQ_ENABLE, A_LATENCY = 0x000, 0x004, 0x008, 0x00C, 0x010, 0x014
-A_GAIN, A_CLIP, A_DEADLINE = 0x020, 0x024, 0x028
+A_GAIN, A_CLIP, A_DEADLINE, A_APRIORI = 0x020, 0x024, 0x028, 0x02C
 A_COUNT, A_LAST_COUNT, A_RU_WINDOW = 0x100, 0x140, 0x800
 
 RESET_GAIN = 0x0400
 RESET_CLIP = 0x7F
+
+# apriori register fields
+AP_ENABLE = 0x0000_0001
+AP_GAIN_SHIFT = 16
+APRIORI_BITS = AP_ENABLE | ((1 << GAIN_A_W) - 1) << AP_GAIN_SHIFT
 
 # a set of at most this many beats, given just before the data that use it, has no record written yet
 FRESH_LIMIT = qr_unit.SQR_DEPTH // 2
@@ -212,6 +226,155 @@ class DataBeats:
         )
 
 
+class AprioriBeats:
+    """A priori port beats: signed bytes in the LLR port's layout, TKEEP per byte, start bit and TLAST."""
+
+    def __init__(self, llr, keep, start, last):
+        self.llr = np.asarray(llr, dtype=np.int64).reshape(-1, N_STREAM, LANE_LLR)
+        count = self.llr.shape[0]
+        self.keep = np.broadcast_to(np.asarray(keep, dtype=bool), (count, N_STREAM, LANE_LLR)).copy()
+        self.start = np.broadcast_to(np.asarray(start, dtype=bool), (count,)).copy()
+        self.last = np.broadcast_to(np.asarray(last, dtype=bool), (count,)).copy()
+        if (self.llr < -128).any() or (self.llr > 127).any():
+            raise ValueError("a priori bytes are signed 8-bit values")
+
+    def __len__(self):
+        return self.llr.shape[0]
+
+    @staticmethod
+    def symbol(llr, keep=True, start=True, last=True):
+        """One a priori symbol with the start bit on its first beat and TLAST on its last, unless asked not to."""
+        llr = np.asarray(llr, dtype=np.int64).reshape(-1, N_STREAM, LANE_LLR)
+        count = llr.shape[0]
+        first = np.zeros(count, dtype=bool)
+        final = np.zeros(count, dtype=bool)
+        first[0] = start
+        final[-1] = last
+        return AprioriBeats(llr, keep, first, final)
+
+    @staticmethod
+    def zeros(count=N_TONE):
+        return AprioriBeats.symbol(np.zeros((count, N_STREAM, LANE_LLR), dtype=np.int64))
+
+    @staticmethod
+    def select(beats, rows):
+        return AprioriBeats(*(getattr(beats, name)[rows] for name in ("llr", "keep", "start", "last")))
+
+    @staticmethod
+    def concat(parts):
+        return AprioriBeats(*(np.concatenate([getattr(p, name) for p in parts]) for name in ("llr", "keep", "start", "last")))
+
+    def values(self, index):
+        """The bytes as the port reads them, a byte without its TKEEP bit as 0."""
+        return np.where(self.keep[index], self.llr[index], 0)
+
+    def tdata(self, index):
+        value = 0
+        for t in range(N_STREAM):
+            for j in range(LANE_LLR):
+                value |= (int(self.llr[index, t, j]) & 0xFF) << (8 * (LANE_LLR * t + j))
+        return value
+
+    def tkeep(self, index):
+        value = 0
+        for t in range(N_STREAM):
+            for j in range(LANE_LLR):
+                value |= int(self.keep[index, t, j]) << (LANE_LLR * t + j)
+        return value
+
+    def tuser(self, index):
+        return int(self.start[index]) << AU_START
+
+
+class AprioriFraming:
+    """Position, hunt and zero_rest of the a priori side. The beats of the port are queued in order, and each
+    data beat whose enable is set takes what the framing rules give it. Beats that the hunt drops are taken
+    at the latest when the next data beat looks at the head, which gives the same order as dropping them at
+    once."""
+
+    def __init__(self):
+        self.queue = []
+        self.head = 0
+        self.reset()
+
+    def reset(self):
+        self.position = 0
+        self.hunt = True
+        self.zero_rest = False
+        self.dropped = 0
+        self.discarded = 0
+        self.joined = 0
+
+    def give(self, beats):
+        for index in range(len(beats)):
+            self.queue.append((beats.values(index), bool(beats.start[index]), bool(beats.last[index])))
+
+    @property
+    def waiting(self):
+        return len(self.queue) - self.head
+
+    def _pop(self):
+        self.head += 1
+
+    def _peek(self, tone):
+        while self.hunt and self.head < len(self.queue) and not self.queue[self.head][1]:
+            self._pop()
+            self.dropped += 1
+        if self.head >= len(self.queue):
+            raise ModelError(f"data tone {tone} waits for an a priori beat that was never given")
+        if self.hunt:
+            self.hunt = False
+            self.position = 0
+        return self.queue[self.head]
+
+    def take(self, tone):
+        """A data beat at tone of its symbol with its enable set. Returns (bytes or None, framing error)."""
+        if tone == 0:
+            self.zero_rest = False
+        if self.zero_rest:
+            return None, False
+        error = False
+        if tone == 0:
+            if not self.hunt and self.position != 0:
+                error = True
+                self.hunt = True
+            values, start, last = self._peek(tone)
+            if start and not last:
+                self._pop()
+                self.joined += 1
+                self.position = 1
+                return values, error
+            # early tlast on a one-beat symbol, or a missing start bit
+            self._pop()
+            if start:
+                self.discarded += 1
+            else:
+                self.dropped += 1
+            self.hunt = True
+            self.zero_rest = True
+            return None, True
+        values, start, last = self._peek(tone)
+        if start:
+            self.position = 0
+            self.zero_rest = True
+            return None, True
+        if last and tone != N_TONE - 1:
+            self._pop()
+            self.discarded += 1
+            self.hunt = True
+            self.zero_rest = True
+            return None, True
+        if tone == N_TONE - 1 and not last:
+            self._pop()
+            self.discarded += 1
+            self.hunt = True
+            return None, True
+        self._pop()
+        self.joined += 1
+        self.position = (tone + 1) % N_TONE
+        return values, False
+
+
 TUSER_ALL = (1 << LLR_TUSER_W) - 1
 
 
@@ -233,8 +396,10 @@ class LlrBeats:
         self.saturated = np.zeros(count, dtype=bool)
         self.clipped = np.zeros(count, dtype=bool)
         self.unsorted = np.zeros(count, dtype=bool)
+        self.ap_llr = np.zeros((count, N_STREAM, LANE_LLR), dtype=np.int64)
+        self.ap_gain = np.zeros(count, dtype=np.int64)
 
-    FIELDS = ("llr", "keep", "tone", "symbol", "users", "lane_valid", "ru_index", "ppdu", "no_channel", "last", "tuser_mask", "saturated", "clipped", "unsorted")
+    FIELDS = ("llr", "keep", "tone", "symbol", "users", "lane_valid", "ru_index", "ppdu", "no_channel", "last", "tuser_mask", "saturated", "clipped", "unsorted", "ap_llr", "ap_gain")
 
     def __len__(self):
         return self.tone.shape[0]
@@ -320,7 +485,7 @@ class Block:
         self.target_bank = None
         self.ru_valid = [False, False]
         self.active_ru = 0
-        self.shadow = {"gain": RESET_GAIN, "clip": RESET_CLIP, "deadline": 0}
+        self.shadow = {"gain": RESET_GAIN, "clip": RESET_CLIP, "deadline": 0, "apriori": 0}
         self.active = dict(self.shadow)
         self.commit_pending = False
         self.irq_status = 0
@@ -343,6 +508,7 @@ class Block:
         self.beat_needs = []
         self.dropping = False
         self.events = []
+        self.apriori_framing = AprioriFraming()
 
     # events
     def _count(self, counter, flag=None, events=1):
@@ -389,15 +555,16 @@ class Block:
                 self.commit_pending = True
             return False
         if address == A_IRQ_STATUS:
-            self.irq_status &= ~(data & mask & 0x1F)
+            self.irq_status &= ~(data & mask & IRQ_BITS)
             return False
         if address == A_IRQ_ENABLE:
-            self.irq_enable = (self.irq_enable & ~mask | data & mask) & 0x1F
+            self.irq_enable = (self.irq_enable & ~mask | data & mask) & IRQ_BITS
             return False
-        if address in (A_GAIN, A_CLIP, A_DEADLINE):
+        if address in (A_GAIN, A_CLIP, A_DEADLINE, A_APRIORI):
             if self.commit_pending:
                 return True
-            name, width = {A_GAIN: ("gain", 0xFFFF), A_CLIP: ("clip", 0x7F), A_DEADLINE: ("deadline", 0xFFFF)}[address]
+            name, width = {A_GAIN: ("gain", 0xFFFF), A_CLIP: ("clip", 0x7F), A_DEADLINE: ("deadline", 0xFFFF),
+                           A_APRIORI: ("apriori", APRIORI_BITS)}[address]
             self.shadow[name] = (self.shadow[name] & ~mask | data & mask) & width
             return False
         if self._read_only(address):
@@ -426,6 +593,7 @@ class Block:
             A_GAIN: self.shadow["gain"],
             A_CLIP: self.shadow["clip"],
             A_DEADLINE: self.shadow["deadline"],
+            A_APRIORI: self.shadow["apriori"],
         }.get(address)
         if value is None:
             return 0, True
@@ -434,6 +602,18 @@ class Block:
     def read_mask(self, address):
         """Bits of a read that the model predicts."""
         return 0xFFFFFFFF & ~timing_bits(address)
+
+    # a priori port, beats in the order the port takes them
+    def apriori(self, beats):
+        self.apriori_framing.give(beats)
+
+    @property
+    def apriori_enable(self):
+        return bool(self.active["apriori"] & AP_ENABLE)
+
+    @property
+    def apriori_gain(self):
+        return self.active["apriori"] >> AP_GAIN_SHIFT
 
     # channel port; a set may arrive over several calls
     def channel(self, beats):
@@ -593,6 +773,14 @@ class Block:
                 self.in_symbol = False
             tag = self._tag(beats, index, tone, start, out_last)
             tags.append(tag)
+
+            # the enable of a ppdu-start beat is the one its commit has just made active
+            apriori_error = False
+            if self.apriori_enable:
+                values, apriori_error = self.apriori_framing.take(tone)
+                if values is not None:
+                    tag["ap_llr"] = values
+            tag["ap_gain"] = self.apriori_gain
             if self.release_beat is not None:
                 tag["needs"] = max(tag["needs"], self.release_beat)
                 self.release_beat = None
@@ -603,6 +791,9 @@ class Block:
                 self._count(C_FRAMING, IRQ_FRAMING)
             if missing or tag["bank"] is None:
                 self._count(C_MISSING, IRQ_MISSING)
+            if apriori_error:
+                self._count(C_APRIORI, IRQ_APRIORI)
+                self.events.append(("apriori_framing", tone))
         return self._detect(beats, tags)
 
     def _tag(self, beats, index, tone, start, out_last):
@@ -694,7 +885,14 @@ class Block:
                 getattr(records, name)[rows] = getattr(part, name)
 
         beat_index = np.array([tag["beat"] for tag in tags])
-        job = detect_unit.ToneJob(
+        ap_llr = np.zeros((count, N_STREAM, LANE_LLR), dtype=np.int64)
+        for n, tag in enumerate(tags):
+            if "ap_llr" in tag:
+                ap_llr[n] = tag["ap_llr"]
+        ap_gain = np.array([tag["ap_gain"] for tag in tags], dtype=np.int64)
+        out.ap_llr = ap_llr
+        out.ap_gain = ap_gain
+        arguments = (
             records,
             beats.y[beat_index],
             [tag["phase"] for tag in tags],
@@ -707,6 +905,12 @@ class Block:
             lane_valid,
             out.no_channel,
         )
+        if APRIORI_CORE:
+            job = detect_unit.ToneJob(*arguments, ap_llr=ap_llr, ap_gain=ap_gain)
+        elif ap_llr.any():
+            raise ModelError("the detection core takes no a priori bytes yet")
+        else:
+            job = detect_unit.ToneJob(*arguments)
         result = detect_unit.detect(job, self.k_best)
         out.llr = result.llr
         out.keep = result.keep

@@ -5,7 +5,7 @@ from dv.model import qr as qr_unit
 from dv.model import hsd_model as hm
 from dv.model.pkg import LANE_LLR, LATENCY, N_RX, N_STREAM, N_TONE, REDUCED_BUILD, ROT_COS, ROT_SIN
 from dv.model.rotate import rotation_index
-from dv.model.vectors import Scenario
+from dv.model.vectors import SETTLE_CYCLES, Scenario
 
 # tone positions of the shipped scenarios, scaled to the build's symbol
 def tones_of(shipped):
@@ -119,11 +119,14 @@ def unitary_channel(rng, low, high, tones=N_TONE):
     return to_ints(q * rng.uniform(low, high, size=(tones, 1, 1)))
 
 
-def new_scenario(name, entries, gain=None):
+def new_scenario(name, entries, gain=None, apriori=None):
+    """apriori: the gain_A code with which the commit sets AP_ENABLE."""
     scenario = Scenario(name)
-    scenario.write(hm.A_IRQ_ENABLE, 0x1F)
+    scenario.write(hm.A_IRQ_ENABLE, 0x1F if apriori is None else 0x3F)
     if gain is not None:
         scenario.write(hm.A_GAIN, gain)
+    if apriori is not None:
+        set_apriori(scenario, True, apriori)
     scenario.write_ru(entries)
     scenario.commit()
     return scenario
@@ -429,9 +432,10 @@ def commit_midamble(seed):
 
 def registers(seed):
     scenario = Scenario("registers")
-    for address in (hm.A_ID, hm.A_CTRL, hm.A_STATUS, hm.A_IRQ_STATUS, hm.A_IRQ_ENABLE, hm.A_LATENCY, hm.A_GAIN, hm.A_CLIP, hm.A_DEADLINE):
+    for address in (hm.A_ID, hm.A_CTRL, hm.A_STATUS, hm.A_IRQ_STATUS, hm.A_IRQ_ENABLE, hm.A_LATENCY, hm.A_GAIN, hm.A_CLIP, hm.A_DEADLINE,
+                    hm.A_APRIORI):
         scenario.read(address)
-    for address in (0x018, 0x01C, 0x02C, 0x030, 0x0FC, 0x124, 0x13C, 0x164, 0x7FC):
+    for address in (0x018, 0x01C, 0x030, 0x034, 0x0FC, 0x128, 0x13C, 0x168, 0x7FC):
         scenario.read(address)
         scenario.write(address, 0xFFFFFFFF)
     scenario.write(hm.A_GAIN, 0x12345678, 0x1)
@@ -443,6 +447,11 @@ def registers(seed):
     scenario.write(hm.A_DEADLINE, 0x0001FFFF)
     scenario.read(hm.A_DEADLINE)
     scenario.write(hm.A_DEADLINE, 0)
+    scenario.write(hm.A_APRIORI, 0xFFFFFFFF)
+    scenario.read(hm.A_APRIORI)
+    scenario.write(hm.A_APRIORI, 0x12345678, 0x4)
+    scenario.read(hm.A_APRIORI)
+    scenario.write(hm.A_APRIORI, 0)
     scenario.write(hm.A_IRQ_ENABLE, 0xFFFFFFFF)
     scenario.read(hm.A_IRQ_ENABLE)
     scenario.write(hm.A_IRQ_ENABLE, 0x00000100, 0x2)
@@ -468,6 +477,8 @@ def registers(seed):
     scenario.write(hm.A_RU_WINDOW, 0x1)
     scenario.write(hm.A_CLIP, 0x3)
     scenario.read(hm.A_CLIP)
+    scenario.write(hm.A_APRIORI, 0x1)
+    scenario.read(hm.A_APRIORI)
     scenario.read(hm.A_RU_WINDOW + 8 * 5)
     scenario.check_irq()
     return scenario
@@ -1355,6 +1366,333 @@ def y_stray(rng, count):
     return rng.integers(-400, 400, size=(count, N_RX, 2))
 
 
+# a priori scenarios
+def set_apriori(scenario, enable, gain_code, refused=False):
+    if scenario.write(hm.A_APRIORI, int(enable) | (gain_code & 0x7FFF) << hm.AP_GAIN_SHIFT) != refused:
+        raise hm.ModelError(f"{scenario.name}: APRIORI write {'taken' if refused else 'refused'} unexpectedly")
+
+
+def apriori_random(rng, count=N_TONE, keep=0.9):
+    """Random a priori bytes, a third of them small, the rest anywhere from -128 to 127, with a share of
+    bytes whose TKEEP bit is low."""
+    shape = (count, N_STREAM, LANE_LLR)
+    small = rng.integers(-8, 9, size=shape)
+    wide = rng.integers(-128, 128, size=shape)
+    llr = np.where(rng.random(shape) < 0.33, small, wide)
+    return llr, rng.random(shape) < keep
+
+
+def disagreeing(bits, magnitude=127):
+    """A priori bytes of the given magnitude against the sent label bits (positive favours 0)."""
+    return np.where(bits != 0, magnitude, -magnitude)
+
+
+def apriori_symbol(llr, keep=True, start=True, last=True):
+    return hm.AprioriBeats.symbol(llr, keep, start, last)
+
+
+def every_constellation_table(streams_cycle=True):
+    """Entries of 256 tones over every constellation code, stream counts 1 to N_STREAM in turn and mixed
+    constellations across the streams of some entries."""
+    codes = hm.build_modulations()
+    count = 16
+    step = N_TONE // count
+    entries = []
+    for n in range(count):
+        code = codes[n % len(codes)]
+        streams = 1 + n % N_STREAM if streams_cycle else N_STREAM
+        if n % 3 == 2:
+            modulation = tuple(codes[(n + t) % len(codes)] for t in range(4))
+        else:
+            modulation = (code,) * 4
+        entries.append(hm.ru_entry(n * step, True, n == count - 1, streams, tuple(range(n * 4 + 1, n * 4 + 5)), modulation))
+    return entries
+
+
+def ap_symbol(scenario, rng, h, apriori=None, noise=16.0, gap=0, wait=False, meet=False, skip=SKIPPED, **flags):
+    """A data symbol over h and, when apriori is given as (llr, keep) or beats, its a priori stream. Returns
+    the LLR beats and the sent bits."""
+    modulation, streams = tone_config(scenario, flags.get("mark", False) and flags.get("ppdu", False))
+    x, bits = transmit(rng, modulation, streams)
+    y = received(rng, h, x, noise)
+    if apriori is not None:
+        if callable(apriori):
+            apriori = apriori(bits)
+        beats = apriori if isinstance(apriori, hm.AprioriBeats) else apriori_symbol(*apriori)
+        if meet:
+            scenario.meet(2)
+        scenario.apriori(beats, gap, wait)
+    out = scenario.data(hm.DataBeats.symbol(y, skip, **flags))
+    return out, bits, y
+
+
+def ap_zero(seed):
+    """The same symbols detected without a priori information and with every kept byte 0 (the bytes whose
+    TKEEP bit is low hold random values), which must give equal LLR beats."""
+    rng = np.random.default_rng(seed)
+    table = every_constellation_table()
+    scenario = new_scenario("ap_zero", table, 0x0040)
+    h = rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(h, 12))
+    modulation, streams = tone_config(scenario, True)
+    x, _ = transmit(rng, modulation, streams)
+    y = received(rng, h, x, 4.0 * np.sqrt(12))
+    phase = (0x3000, -11)
+    off = scenario.data(hm.DataBeats.symbol(y, SKIPPED, mark=True, ppdu=True, phase=phase[0], slope=phase[1]))
+
+    set_apriori(scenario, True, 0x7FFF)
+    scenario.read(hm.A_APRIORI)
+    scenario.write_ru(table)
+    scenario.commit()
+    _, keep = apriori_random(rng)
+    junk = rng.integers(-128, 128, size=keep.shape)
+    scenario.apriori(apriori_symbol(np.where(keep, 0, junk), keep))
+    on = scenario.data(hm.DataBeats.symbol(y, SKIPPED, mark=True, ppdu=True, phase=phase[0], slope=phase[1]))
+    scenario.drain()
+    register_checks(scenario)
+    scenario.read(hm.A_APRIORI)
+    scenario.equal_outputs = [(off, on)]
+    return scenario
+
+
+def ap_random(seed):
+    rng = np.random.default_rng(seed)
+    table = every_constellation_table()
+    scenario = new_scenario("ap_random", table, 0x0020, apriori=0x2000)
+    h = rayleigh(rng, 320.0)
+    scenario.channel(hm.ChannelBeats.channel_set(h, 20))
+
+    # a gain_A of 2 with the stream ahead of the data, then 0.3 with a priori beats met by their data beats
+    ap_symbol(scenario, rng, h, apriori_random(rng), 4.0 * np.sqrt(20), mark=True, ppdu=True)
+    set_apriori(scenario, True, 0x04CD)
+    scenario.write_ru(table)
+    scenario.commit()
+    ap_symbol(scenario, rng, h, apriori_random(rng, keep=0.97), 4.0 * np.sqrt(20), meet=True, mark=True, ppdu=True,
+              phase=0x7000, slope=17)
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def ap_strong(seed):
+    """BPSK and QPSK with every a priori byte at 127 against the sent bit, first at a gain_A of 1 and then at
+    the largest gain_A, where the a priori information outweighs the received point."""
+    rng = np.random.default_rng(seed)
+    half = N_TONE // 2
+    table = [
+        hm.ru_entry(0, True, False, N_STREAM, (1, 2, 3, 4), (hm.MOD_BPSK,) * 4),
+        hm.ru_entry(half, True, True, N_STREAM, (5, 6, 7, 8), (hm.MOD_QPSK,) * 4),
+    ]
+    scenario = new_scenario("ap_strong", table, 0x0100, apriori=0x1000)
+    h = rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(h, 16))
+    ap_symbol(scenario, rng, h, lambda bits: (disagreeing(bits), True), 16.0, mark=True, ppdu=True)
+    set_apriori(scenario, True, 0x7FFF)
+    scenario.write_ru(table)
+    scenario.commit()
+    ap_symbol(scenario, rng, h, lambda bits: (disagreeing(bits), True), 16.0, mark=True, ppdu=True)
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+def ap_saturation(seed):
+    """|L_A| = 127 on every bit. The first half of the tones alternates the noise codes 16,384 (the largest of
+    the unsaturated range) and 65,535, the second half has a small noise code and a strong channel, so the
+    a posteriori values saturate. The first symbol runs at the largest gain_A, the second at a damped one."""
+    rng = np.random.default_rng(seed)
+    table = [
+        hm.ru_entry(0, True, False, N_STREAM, (1, 2, 3, 4), (hm.MOD_QAM64,) * 4),
+        hm.ru_entry(tones_of(1024), True, False, N_STREAM, (1, 2, 3, 4), (hm.MOD_QPSK,) * 4),
+        hm.ru_entry(tones_of(2048), True, False, N_STREAM, (1, 2, 3, 4), (hm.MOD_QAM16,) * 4),
+        hm.ru_entry(tones_of(3072), True, True, N_STREAM, (1, 2, 3, 4), (hm.MOD_BPSK,) * 4),
+    ]
+    scenario = new_scenario("ap_saturation", table, 0x0400, apriori=0x7FFF)
+    half = N_TONE // 2
+    h = rayleigh(rng, 300.0)
+    h[half:] = rayleigh(rng, 500.0, N_TONE - half)
+    nv = np.where(np.arange(N_TONE) % 2 == 0, 16384, 0xFFFF)
+    nv[half:] = 2
+    scenario.channel(hm.ChannelBeats.channel_set(h, nv))
+    noise = (4.0 * np.sqrt(nv))[:, None]
+    for number, gain_code in enumerate((0x7FFF, 0x0200)):
+        if number:
+            set_apriori(scenario, True, gain_code)
+            scenario.write_ru(table)
+            scenario.commit()
+        modulation, streams = tone_config(scenario, True)
+        x, bits = transmit(rng, modulation, streams)
+        y = np.einsum("trc,tc->tr", complex_of(h), x)
+        y = y + (rng.standard_normal(y.shape) + 1j * rng.standard_normal(y.shape)) * noise / np.sqrt(2)
+        signs = rng.random(bits.shape) < 0.5
+        # random signs on the noisy half, agreeing with the sent bits on the clean half so the sum saturates
+        agree = -disagreeing(bits)
+        llr = np.where(signs, 127, -127)
+        llr[half:] = agree[half:]
+        scenario.apriori(apriori_symbol(llr))
+        scenario.data(hm.DataBeats.symbol(to_ints(y), SKIPPED, mark=True, ppdu=True))
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+SWITCH_SHORT = tones_of(64)
+
+
+def ap_enable_switch(seed):
+    """The enable switched at PPDU starts: on with its a priori stream presented early (before the commit
+    even), then a symbol whose a priori stream comes after its data beats, off for a short PPDU, and on
+    again with the a priori beat met by its PPDU-start data beat."""
+    rng = np.random.default_rng(seed)
+    table = [
+        hm.ru_entry(0, True, False, N_STREAM, (1, 2, 3, 4), (hm.MOD_QPSK,) * 4),
+        hm.ru_entry(tones_of(2000), True, True, N_STREAM, (5, 6, 7, 8), (hm.MOD_QAM16,) * 4),
+    ]
+    scenario = new_scenario("ap_enable_switch", table, 0x0040)
+    h = rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(h, 16))
+
+    # off: a short PPDU, cut by its early TLAST
+    y = received(rng, h, random_symbols(rng, hm.MOD_QPSK, N_STREAM), 16.0)
+    scenario.data(hm.DataBeats.symbol(y[:SWITCH_SHORT], False, mark=True, ppdu=True))
+
+    # on, refused while the commit is pending, read back as the shadow value
+    set_apriori(scenario, True, 0x1000)
+    scenario.write_ru(table)
+    scenario.commit()
+    set_apriori(scenario, False, 0x0001, refused=True)
+    scenario.read(hm.A_APRIORI)
+    scenario.read(hm.A_CTRL)
+    ap_symbol(scenario, rng, h, apriori_random(rng), 16.0, mark=True, ppdu=True)
+    ap_symbol(scenario, rng, h, apriori_random(rng), 16.0, gap=3, wait=True)
+
+    # off again for a short PPDU
+    set_apriori(scenario, False, 0x1000)
+    scenario.write_ru(table)
+    scenario.commit()
+    scenario.data(hm.DataBeats.symbol(y[:SWITCH_SHORT], False, mark=True, ppdu=True))
+    scenario.drain()
+    counter_reads(scenario)
+
+    set_apriori(scenario, True, 0x0800)
+    scenario.write_ru(table)
+    scenario.commit()
+    ap_symbol(scenario, rng, h, apriori_random(rng), 16.0, meet=True, mark=True, ppdu=True)
+    scenario.drain()
+    register_checks(scenario)
+    scenario.read(hm.A_APRIORI)
+    return scenario
+
+
+FRAMING_SHORT = tones_of(1000)
+FRAMING_LONG_EXTRA = 5
+
+
+def ap_framing(seed):
+    """One PPDU with the enable on: a good a priori symbol, then a missing start bit, a short symbol (TLAST
+    at tone FRAMING_SHORT), a long one (FRAMING_LONG_EXTRA beats too many), a missing TLAST and a good one.
+    Each symbol after an error must detect with its own a priori values."""
+    rng = np.random.default_rng(seed)
+    table = all_streams(hm.MOD_QAM16)
+    scenario = new_scenario("ap_framing", table, 0x0040, apriori=0x1000)
+    h = rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(h, 16))
+    kinds = ("good", "no_start", "short", "long", "no_last", "good")
+    scenario.apriori_kinds = kinds
+    for number, kind in enumerate(kinds):
+        llr, keep = apriori_random(rng)
+        if kind == "no_start":
+            beats = apriori_symbol(llr, keep, start=False)
+        elif kind == "short":
+            beats = apriori_symbol(llr[: FRAMING_SHORT + 1], keep[: FRAMING_SHORT + 1])
+        elif kind == "long":
+            extra, extra_keep = apriori_random(rng, FRAMING_LONG_EXTRA)
+            beats = apriori_symbol(np.concatenate([llr, extra]), np.concatenate([keep, extra_keep]))
+        elif kind == "no_last":
+            beats = apriori_symbol(llr, keep, last=False)
+        else:
+            beats = apriori_symbol(llr, keep)
+        ap_symbol(scenario, rng, h, beats, 16.0, mark=number == 0, ppdu=number == 0)
+        if number == 2:
+            counter_reads(scenario)
+    scenario.drain()
+    register_checks(scenario)
+    scenario.read(hm.A_IRQ_STATUS)
+    scenario.write(hm.A_IRQ_STATUS, 1 << hm.IRQ_APRIORI)
+    scenario.read(hm.A_IRQ_STATUS)
+    scenario.check_irq()
+    return scenario
+
+
+LATE_SPLIT = tones_of(2000)
+LATE_GAP = 300
+
+
+def ap_late(seed):
+    """An a priori stream that comes late at tone 0 and again at tone LATE_SPLIT, an RU switch from four
+    streams to one, a midamble swap while the output is frozen, and a midamble without a new set (missing
+    channel), all with the enable on."""
+    rng = np.random.default_rng(seed)
+    table = [
+        hm.ru_entry(0, True, False, N_STREAM, (1, 2, 3, 4), (hm.MOD_QAM16,) * 4),
+        hm.ru_entry(tones_of(2048), True, False, 1, (9, 0, 0, 0), (hm.MOD_QAM64, 0, 0, 0)),
+        hm.ru_entry(tones_of(3000), True, True, N_STREAM, (5, 6, 7, 8), (hm.MOD_QPSK,) * 4),
+    ]
+    scenario = new_scenario("ap_late", table, 0x0020, apriori=0x1800)
+    first, second = rayleigh(rng, 300.0), rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(first, 16))
+
+    # the data port waits at tone 0 and at tone LATE_SPLIT
+    modulation, streams = tone_config(scenario, True)
+    x, _ = transmit(rng, modulation, streams)
+    symbol = hm.DataBeats.symbol(received(rng, first, x, 16.0), SKIPPED, mark=True, ppdu=True)
+    beats = apriori_symbol(*apriori_random(rng))
+    for part in (slice(0, LATE_SPLIT), slice(LATE_SPLIT, None)):
+        scenario.apriori(hm.AprioriBeats.select(beats, part), LATE_GAP, True)
+        scenario.data(hm.DataBeats.select(symbol, part))
+
+    scenario.channel(hm.ChannelBeats.channel_set(second, 16))
+    scenario.idle(SETTLE_CYCLES)
+    ap_symbol(scenario, rng, second, apriori_random(rng), 16.0, mark=True)
+    ap_symbol(scenario, rng, second, apriori_random(rng), 16.0, mark=True)
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+RESET_SHORT = tones_of(16)
+
+
+def ap_reset(seed):
+    """Right after a reset: an a priori beat (refused, the enable is clear), a short data symbol, the first
+    channel beat and an APB read in the first cycle. The a priori stream is taken once the enable is
+    committed and joins the next PPDU start."""
+    rng = np.random.default_rng(seed)
+    scenario = Scenario("ap_reset")
+    h = rayleigh(rng, 300.0)
+    llr, keep = apriori_random(rng)
+    scenario.apriori(apriori_symbol(llr, keep))
+    scenario.sync(2)
+    scenario.data(hm.DataBeats.symbol(received(rng, h, random_symbols(rng, hm.MOD_QPSK, N_STREAM), 16.0)[:RESET_SHORT],
+                                      False, mark=True, ppdu=True))
+    scenario.channel(hm.ChannelBeats.channel_set(h, 16))
+    scenario.drain()
+    register_checks(scenario)
+    scenario.read(hm.A_APRIORI)
+
+    scenario.write(hm.A_IRQ_ENABLE, 0x3F)
+    scenario.write(hm.A_GAIN, 0x0020)
+    set_apriori(scenario, True, 0x1000)
+    scenario.write_ru(all_streams(hm.MOD_QAM16))
+    scenario.commit()
+    modulation, streams = tone_config(scenario, True)
+    x, _ = transmit(rng, modulation, streams)
+    scenario.data(hm.DataBeats.symbol(received(rng, h, x, 16.0), SKIPPED, mark=True, ppdu=True))
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
 SCENARIOS = {
     "qpsk_ppdu": qpsk_ppdu,
     "gain_change": gain_change,
@@ -1385,4 +1723,12 @@ SCENARIOS = {
     "next_set_held": next_set_held,
     "reduced_ppdu": reduced_ppdu,
     "random_mix": random_mix,
+    "ap_zero": ap_zero,
+    "ap_random": ap_random,
+    "ap_strong": ap_strong,
+    "ap_saturation": ap_saturation,
+    "ap_enable_switch": ap_enable_switch,
+    "ap_framing": ap_framing,
+    "ap_late": ap_late,
+    "ap_reset": ap_reset,
 }

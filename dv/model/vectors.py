@@ -9,9 +9,10 @@ import numpy as np
 
 from dv.model import hsd_model as hm
 from dv.model import qr as qr_unit
-from dv.model.pkg import CH_TDATA_W, DATA_TDATA_W, DATA_TUSER_W, LANE_LLR, LLR_TUSER_W, N_STREAM, TONE_W
+from dv.model.pkg import CH_TDATA_W, DATA_TDATA_W, DATA_TUSER_W, LANE_LLR, LLR_TDATA_W, LLR_TUSER_W, N_STREAM, TONE_W
 
 LLR_BYTES = N_STREAM * LANE_LLR
+AP_TDATA_W = LLR_TDATA_W
 
 
 # idle cycles after which every record of the channel beats before them is written
@@ -31,6 +32,7 @@ class Scenario:
         self.commands = []
         self.channel_beats = []
         self.data_beats = []
+        self.apriori_beats = []
         self.llr_beats = []
         self.sent_bits = []
         self.pending_channel = None
@@ -67,6 +69,14 @@ class Scenario:
             self.model.channel(beats)
         self.channel_beats.append(beats)
         self.commands.append(f"channel {len(beats)}")
+
+    def apriori(self, beats, gap=0, wait=False):
+        """A priori beats, given to the model ahead of the data that take them. The testbench presents them as
+        soon as the a priori stream allows, or with wait only once every beat of the commands before is
+        accepted, and then after gap idle cycles, so that a late stream holds the data port."""
+        self.model.apriori(beats)
+        self.apriori_beats.append(beats)
+        self.commands.append(f"apriori {len(beats)} {gap} {int(wait)}")
 
     def data(self, beats, sent=None):
         """sent: transmitted label bits (beats, N_STREAM, LANE_LLR) of a symbol whose beats all leave as LLR beats."""
@@ -112,23 +122,31 @@ class Scenario:
 
     # files
     def beat_lines(self):
-        """Lines of ch_beats.hex and data_beats.hex: TUSER, TLAST and TDATA in hex."""
+        """Lines of ch_beats.hex, data_beats.hex (TUSER, TLAST and TDATA in hex) and ap_beats.hex (TUSER,
+        TLAST, TKEEP and TDATA in hex)."""
         ch_width, data_width, data_tuser_width = hex_width(CH_TDATA_W), hex_width(DATA_TDATA_W), hex_width(DATA_TUSER_W)
+        ap_width, keep_width = hex_width(AP_TDATA_W), hex_width(LLR_BYTES)
         ch_lines = [f"{beats.tuser(n):x} {int(beats.last[n]):x} {beats.tdata(n):0{ch_width}x}"
                     for beats in self.channel_beats for n in range(len(beats))]
         data_lines = [f"{beats.tuser(n):0{data_tuser_width}x} {int(beats.last[n]):x} {beats.tdata(n):0{data_width}x}"
                       for beats in self.data_beats for n in range(len(beats))]
-        return ch_lines, data_lines
+        ap_lines = [f"{beats.tuser(n):x} {int(beats.last[n]):x} {beats.tkeep(n):0{keep_width}x} {beats.tdata(n):0{ap_width}x}"
+                    for beats in self.apriori_beats for n in range(len(beats))]
+        return ch_lines, data_lines, ap_lines
 
     def write_files(self, folder, beats=True, signs=True):
         """beats and signs: write the beat files and sent_bits.hex, which a caller that takes the beats from
         beat_lines() or checks no signs leaves out."""
+        left = self.model.apriori_framing.waiting
+        if left:
+            raise hm.ModelError(f"{self.name}: {left} a priori beats are never taken, so the a priori source would wait forever")
         folder = Path(folder) / self.name
         folder.mkdir(parents=True, exist_ok=True)
         if beats:
-            ch_lines, data_lines = self.beat_lines()
+            ch_lines, data_lines, ap_lines = self.beat_lines()
             (folder / "ch_beats.hex").write_text("".join(f"{line}\n" for line in ch_lines))
             (folder / "data_beats.hex").write_text("".join(f"{line}\n" for line in data_lines))
+            (folder / "ap_beats.hex").write_text("".join(f"{line}\n" for line in ap_lines))
         with open(folder / "llr_expected.hex", "w") as stream:
             for beats in self.llr_beats:
                 # byte LANE_LLR * t + j of tdata is llr[t, j], so the hex text is the byte row reversed

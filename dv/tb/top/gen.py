@@ -6,6 +6,8 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
+import numpy as np  # noqa: E402
+
 from dv.model.pkg import DU_START, N_TONE, REDUCED_BUILD, RX8_BUILD  # noqa: E402
 
 # cycles between a stream command and the next register access, so that the access sees the stream's
@@ -83,7 +85,21 @@ SCENARIOS = {
     ],
     "midamble_swap_frozen_rx8": [Phase("midamble_swap_frozen", ready="boundary")],
     "random_mix_rx8": [Phase("random_mix", ready="single", data_gap=2, ch_gap=1, seed=15)],
+    "ap_zero": [Phase("ap_zero")],
+    "ap_random": [Phase("ap_random", ready="random", data_gap=1, needs="apriori_joined")],
+    "ap_strong": [Phase("ap_strong", needs="apriori_joined")],
+    "ap_saturation": [Phase("ap_saturation", ready="single", needs="apriori_joined")],
+    "ap_enable_switch": [Phase("ap_enable_switch", ready="boundary", needs="apriori_early,apriori_met,held_by_apriori")],
+    "ap_framing": [Phase("ap_framing", ready="single", data_gap=1)],
+    "ap_late": [Phase("ap_late", ready="boundary", needs="held_by_apriori")],
+    "ap_late_reset": [
+        Phase("ap_random", ready="random", cut=2500),
+        Phase("ap_reset", overlap=True, needs="apriori_refused_after_reset"),
+    ],
 }
+
+APRIORI_SCENARIOS = ["ap_zero", "ap_random", "ap_strong", "ap_saturation", "ap_enable_switch", "ap_framing", "ap_late",
+                     "ap_late_reset"]
 
 # scenarios run by each test folder that shares this testbench
 GROUPS = {
@@ -98,11 +114,12 @@ REDUCED_GROUPS = {"top_reduced"}
 RX8_GROUPS = {"top_rx8"}
 RX8_ONLY = ["backpressure_rx8", "midamble_swap_frozen_rx8", "random_mix_rx8"]
 GROUPS["top"] = [name for name in SCENARIOS if name not in RX8_ONLY and not any(name in names for names in GROUPS.values())]
+assert all(name in GROUPS["top"] for name in APRIORI_SCENARIOS)
 
 # the corner cases and the acceptance runs again at eight chains, kept short enough for CI
 GROUPS["top_rx8"] = [
     "qpsk_ppdu", "qam4096", "far_point", "ru_switch", "full_scale_columns", "min_noise", "reset", "registers",
-] + RX8_ONLY
+] + RX8_ONLY + APRIORI_SCENARIOS
 
 # groups checked under registered port readiness, whose TREADYs depend on no input of the same cycle
 REGISTERED_GROUPS = {"top", "top_walk", "top_ingress", "top_reduced", "top_rx8"}
@@ -111,13 +128,15 @@ REGISTERED_GROUPS = {"top", "top_walk", "top_ingress", "top_reduced", "top_rx8"}
 class Translation:
     """Turns the model's command list and beats into the testbench's stimulus files."""
 
-    def __init__(self, folder, ch_lines, data_lines, llr_count):
+    def __init__(self, folder, ch_lines, data_lines, ap_lines, llr_count):
         self.folder = folder
         self.ch_lines = [line.split() for line in ch_lines]
         self.data_lines = [line.split() for line in data_lines]
+        self.ap_lines = [line.split() for line in ap_lines]
         self.llr_count = llr_count
         self.ch_items = []
         self.data_items = []
+        self.ap_items = []
         self.apb_items = []
         self.emitted = 0
         self.in_symbol = False
@@ -138,15 +157,15 @@ class Translation:
             raise FileNotFoundError(f"{path} is missing")
         return [line.split() for line in path.read_text().splitlines() if line.strip()]
 
-    def _timing(self, port):
-        timing = {"gap": self.idle, "ch": 0, "data": 0, "apb": 0, "llr": self.drained, "sync": 0}
+    def _timing(self, port, waits=True):
+        timing = {"gap": self.idle, "ch": 0, "data": 0, "apb": 0, "llr": self.drained if waits else 0, "sync": 0}
         counts = {"ch": len(self.ch_items), "data": len(self.data_items), "apb": len(self.apb_items)}
         if self.meeting:
             timing["sync"] = self.meeting_sign * self.meeting_id
             counts = self.meeting_counts
             self.meeting -= 1
         for other in ("ch", "data", "apb"):
-            if other != port:
+            if other != port and waits:
                 timing[other] = counts[other]
         if port == "apb":
             timing["gap"] += self.settle if self.settle_next is None else self.settle_next
@@ -188,6 +207,19 @@ class Translation:
             self.data_items.append((timing, f"{tuser} {int(last, 16)} {tdata}"))
         self.settle = max(self.settle, SETTLE_AFTER_DATA)
 
+    # a priori items follow each other only, unless they wait for the commands before them
+    def apriori(self, count, gap, waits):
+        start = len(self.ap_items)
+        if start + count > len(self.ap_lines):
+            raise ValueError("the command list names more a priori beats than ap_beats.hex holds")
+        for n in range(count):
+            timing = None
+            if n == 0:
+                timing = self._timing("ap", waits)
+                timing["gap"] += gap
+            tuser, last, keep, tdata = self.ap_lines[start + n]
+            self.ap_items.append((timing, f"{int(tuser, 16)} {int(last, 16)} {keep} {tdata}"))
+
     def apb(self, op, address, wdata, strobe, rdata, mask, error, timing="0"):
         self.apb_items.append((self._timing("apb"), f"{op} {address} {wdata} {strobe} {rdata} {mask} {error} {timing}"))
 
@@ -201,6 +233,8 @@ class Translation:
                 self.channel(int(words[1]))
             elif command == "data":
                 self.data(int(words[1]))
+            elif command == "apriori":
+                self.apriori(int(words[1]), int(words[2]), bool(int(words[3])))
             elif command == "write":
                 address, data, strobe, error = words[1:5]
                 self.apb("W", address, data, strobe, "0", "0", error)
@@ -226,7 +260,8 @@ class Translation:
                 break
             else:
                 raise ValueError(f"apb.txt:{number + 1}: unknown command {command}")
-        if len(self.ch_items) != len(self.ch_lines) or len(self.data_items) != len(self.data_lines):
+        if len(self.ch_items) != len(self.ch_lines) or len(self.data_items) != len(self.data_lines) or \
+                len(self.ap_items) != len(self.ap_lines):
             raise ValueError("the command list does not use every beat of the beat files")
         if self.emitted != self.llr_count:
             raise ValueError(f"{self.emitted} data beats emit, llr_expected.hex holds {self.llr_count} beats")
@@ -248,6 +283,138 @@ class Translation:
         self._write(self.folder / "ch_stim.txt", self.ch_items)
         self._write(self.folder / "data_stim.txt", self.data_items)
         self._write(self.folder / "apb_stim.txt", self.apb_items)
+        self._write(self.folder / "ap_stim.txt", self.ap_items)
+
+
+def check_equal_outputs(name, scenario):
+    """Pairs of LLR beat runs that the scenario requires to be equal, such as the same symbol without a priori
+    information and with every a priori byte 0."""
+    for first, second in getattr(scenario, "equal_outputs", []):
+        if len(first) != len(second):
+            raise AssertionError(f"{name}: {len(first)} and {len(second)} llr beats where equal runs are required")
+        for field in ("llr", "keep", "lane_valid", "no_channel", "tone"):
+            differ = np.flatnonzero((getattr(first, field) != getattr(second, field)).reshape(len(first), -1).any(axis=1))
+            if len(differ):
+                tone = int(first.tone[differ[0]])
+                raise AssertionError(f"{name}: {field} differs on {len(differ)} beats, first at tone {tone}, "
+                                     f"although the a priori bytes are all 0")
+        if not second.keep.any():
+            raise AssertionError(f"{name}: the runs compared carry no llr at all")
+
+
+def apriori_run(symbols):
+    """A priori beats of the listed symbols: (count, start, last), byte 0 of lane 0 the beat index modulo 100,
+    byte 1 the symbol number."""
+    from dv.model import hsd_model as hm
+    from dv.model.pkg import LANE_LLR, N_STREAM
+    parts = []
+    for number, (count, start, last) in enumerate(symbols):
+        llr = np.zeros((count, N_STREAM, LANE_LLR), dtype=np.int64)
+        llr[:, 0, 0] = np.arange(count) % 100
+        llr[:, 0, 1] = number + 1
+        parts.append(hm.AprioriBeats.symbol(llr, True, start, last))
+    return hm.AprioriBeats.concat(parts)
+
+
+def framing_trace(symbols, data_tones):
+    """Runs the a priori framing for data symbols of the given tone counts. Returns, per data symbol, the list
+    of (symbol number, beat index) or None per tone, and the tones with an error event."""
+    from dv.model import hsd_model as hm
+    framing = hm.AprioriFraming()
+    framing.give(apriori_run(symbols))
+    joins, errors = [], []
+    for number, tones in enumerate(data_tones):
+        joined = []
+        for tone in range(tones):
+            values, error = framing.take(tone)
+            joined.append(None if values is None else (int(values[0, 1]) - 1, int(values[0, 0])))
+            if error:
+                errors.append((number, tone))
+        joins.append(joined)
+    return joins, errors, framing
+
+
+def own(symbol, tones, stop=None):
+    from dv.model.pkg import N_TONE
+    stop = N_TONE if stop is None else stop
+    return [(symbol, tone % 100) if tone < stop else None for tone in range(tones)]
+
+
+def check_apriori_model():
+    """The a priori framing and enable rules of the model on short hand-made cases."""
+    from dv.model import hsd_model as hm
+    from dv.model.pkg import LANE_LLR, N_RX, N_STREAM, N_TONE
+
+    last = N_TONE - 1
+    short = N_TONE // 4
+    cases = {
+        "good": ([(N_TONE, True, True)] * 2, [N_TONE] * 2, [own(0, N_TONE), own(1, N_TONE)], []),
+        "missing tlast": ([(N_TONE, True, False), (N_TONE, True, True)], [N_TONE] * 2,
+                          [own(0, N_TONE, last), own(1, N_TONE)], [(0, last)]),
+        "missing start": ([(N_TONE, True, True), (N_TONE, False, True), (N_TONE, True, True)], [N_TONE] * 3,
+                          [own(0, N_TONE), own(1, N_TONE, 0), own(2, N_TONE)], [(1, 0)]),
+        "short": ([(short + 1, True, True), (N_TONE, True, True)], [N_TONE] * 2,
+                  [own(0, N_TONE, short), own(1, N_TONE)], [(0, short)]),
+        "long": ([(N_TONE + 3, True, True), (N_TONE, True, True)], [N_TONE] * 2,
+                 [own(0, N_TONE, last), own(1, N_TONE)], [(0, last)]),
+        "too short without tlast": ([(short, True, False), (N_TONE, True, True)], [N_TONE] * 2,
+                                    [own(0, N_TONE, short), own(1, N_TONE)], [(0, short)]),
+        "one-beat symbol": ([(1, True, True), (N_TONE, True, True)], [N_TONE] * 2,
+                            [own(0, N_TONE, 0), own(1, N_TONE)], [(0, 0)]),
+        "data symbol cut short": ([(N_TONE, True, True)] * 2, [short, N_TONE],
+                                  [own(0, short), own(1, N_TONE)], [(1, 0)]),
+        "hunt after reset": ([(5, False, False), (N_TONE, True, True)], [N_TONE], [own(1, N_TONE)], []),
+    }
+    for name, (symbols, data_tones, want, want_errors) in cases.items():
+        joins, errors, framing = framing_trace(symbols, data_tones)
+        if joins != want or errors != want_errors:
+            wrong = [(n, t) for n in range(len(want)) for t in range(len(want[n])) if joins[n][t] != want[n][t]]
+            raise AssertionError(f"a priori framing, {name}: errors {errors} want {want_errors}, "
+                                 f"{len(wrong)} tones joined wrongly, first {wrong[:1]}")
+        if framing.waiting:
+            raise AssertionError(f"a priori framing, {name}: {framing.waiting} beats left over")
+
+    # enable rules at the block: a ppdu-start beat takes the enable its commit applies
+    block = hm.Block()
+    entry = hm.ru_entry(0, True, True, N_STREAM, (1,) * N_STREAM, (1,) * N_STREAM)
+
+    def commit():
+        block.write(hm.A_RU_WINDOW, entry & 0xFFFFFFFF)
+        block.write(hm.A_RU_WINDOW + 4, entry >> 32)
+        block.write(hm.A_CTRL, 1)
+
+    block.write(hm.A_IRQ_ENABLE, 0xFF)
+    commit()
+    if not block.write(hm.A_APRIORI, 1) or block.read(hm.A_APRIORI) != (0, False):
+        raise AssertionError("APRIORI written while a commit is pending")
+    y = np.zeros((4, N_RX, 2), dtype=np.int64)
+    block.data(hm.DataBeats.symbol(y, mark=True, ppdu=True))
+    if block.apriori_framing.joined or block.write(hm.A_APRIORI, 0x7FFF0001) or block.read(hm.A_APRIORI) != (0x7FFF0001, False):
+        raise AssertionError("APRIORI shadow write or read back")
+    commit()
+    block.apriori(apriori_run([(N_TONE, True, True)]))
+    out = block.data(hm.DataBeats.symbol(y, mark=True, ppdu=True))
+    if block.apriori_framing.joined != 4 or out.ap_gain.tolist() != [0x7FFF] * 4 or out.ap_llr[:, 0, 1].tolist() != [1] * 4:
+        raise AssertionError("the ppdu-start beat of a commit that sets AP_ENABLE does not join its a priori beat")
+
+    # the data symbol of 4 tones leaves its a priori symbol unfinished, so the next start counts one event
+    block.apriori(apriori_run([(N_TONE, True, True)]))
+    block.data(hm.DataBeats.symbol(y))
+    if block.counters[hm.C_APRIORI] != 1 or not block.irq_status >> hm.IRQ_APRIORI & 1 or not block.irq:
+        raise AssertionError("a priori framing event not counted or flagged")
+    block.write(hm.A_IRQ_STATUS, 1 << hm.IRQ_APRIORI)
+    block.write(hm.A_APRIORI, 0x00010000)
+    commit()
+    block.data(hm.DataBeats.symbol(y, mark=True, ppdu=True))
+    if block.irq_status >> hm.IRQ_APRIORI & 1 or block.last_counters[hm.C_APRIORI] != 1 or block.counters[hm.C_APRIORI] != 0:
+        raise AssertionError("counter 9 does not restart at the ppdu start, or IRQ_STATUS bit 5 does not clear")
+    if block.apriori_framing.joined != 8 or block.read(hm.A_COUNT + 4 * hm.C_APRIORI) != (0, False) or \
+            block.read(hm.A_LAST_COUNT + 4 * hm.C_APRIORI) != (1, False):
+        raise AssertionError("a disabled ppdu start took a priori beats, or counter 9 reads wrong")
+    left = block.apriori_framing.waiting
+    if left != N_TONE - 4:
+        raise AssertionError(f"{left} a priori beats wait, want {N_TONE - 4}")
+    print(f"a priori model self-check: {len(cases)} framing cases and the enable rules pass")
 
 
 def model_scenarios():
@@ -283,6 +450,8 @@ def main(argv=None):
     out = Path(args.out)
     (out / "model").mkdir(parents=True, exist_ok=True)
     available = model_scenarios()
+    if any(phase.source.startswith("ap_") for name in names for phase in SCENARIOS[name]):
+        check_apriori_model()
     signed = {phase.source for name in names for phase in SCENARIOS[name] if phase.hard}
     written = {}
     lines = ["# scenario directory ready data_gap ch_gap cut overlap regcheck hard throughput needs"]
@@ -295,6 +464,7 @@ def main(argv=None):
                 else:
                     # the beats go to the stimulus files only, and the sent bits where a phase checks signs
                     scenario = available[phase.source](phase.seed or args.seed)
+                    check_equal_outputs(phase.source, scenario)
                     folder = scenario.write_files(out / "model", beats=False, signs=phase.source in signed)
                     llr_count = sum(len(beats) for beats in scenario.llr_beats)
                     translation = Translation(folder, *scenario.beat_lines(), llr_count)
