@@ -304,6 +304,7 @@ class AprioriFraming:
         self.dropped = 0
         self.discarded = 0
         self.joined = 0
+        self.inspected = -1
 
     def give(self, beats):
         for index in range(len(beats)):
@@ -322,6 +323,7 @@ class AprioriFraming:
             self.dropped += 1
         if self.head >= len(self.queue):
             raise ModelError(f"data tone {tone} waits for an a priori beat that was never given")
+        self.inspected = self.head
         if self.hunt:
             self.hunt = False
             self.position = 0
@@ -329,6 +331,7 @@ class AprioriFraming:
 
     def take(self, tone):
         """A data beat at tone of its symbol with its enable set. Returns (bytes or None, framing error)."""
+        self.inspected = -1
         if tone == 0:
             self.zero_rest = False
         if self.zero_rest:
@@ -509,6 +512,7 @@ class Block:
         self.dropping = False
         self.events = []
         self.apriori_framing = AprioriFraming()
+        self.apriori_needs = []
 
     # events
     def _count(self, counter, flag=None, events=1):
@@ -757,6 +761,7 @@ class Block:
                 self.symbol_ppdu = ppdu_start
             elif not self.in_symbol:
                 self.beat_needs.append(-1)
+                self.apriori_needs.append(-1)
                 continue
             else:
                 self.tone_index += 1
@@ -776,10 +781,13 @@ class Block:
 
             # the enable of a ppdu-start beat is the one its commit has just made active
             apriori_error = False
+            needed = -1
             if self.apriori_enable:
                 values, apriori_error = self.apriori_framing.take(tone)
+                needed = self.apriori_framing.inspected
                 if values is not None:
                     tag["ap_llr"] = values
+            self.apriori_needs.append(needed)
             tag["ap_gain"] = self.apriori_gain
             if self.release_beat is not None:
                 tag["needs"] = max(tag["needs"], self.release_beat)

@@ -1564,7 +1564,7 @@ def ap_enable_switch(seed):
     scenario.read(hm.A_APRIORI)
     scenario.read(hm.A_CTRL)
     ap_symbol(scenario, rng, h, apriori_random(rng), 16.0, mark=True, ppdu=True)
-    ap_symbol(scenario, rng, h, apriori_random(rng), 16.0, gap=3, wait=True)
+    ap_symbol(scenario, rng, h, apriori_random(rng), 16.0, gap=20, wait=True)
 
     # off again for a short PPDU
     set_apriori(scenario, False, 0x1000)

@@ -266,8 +266,9 @@ class Translation:
         if self.emitted != self.llr_count:
             raise ValueError(f"{self.emitted} data beats emit, llr_expected.hex holds {self.llr_count} beats")
         starts = sum(1 for tuser, _, _ in self.data_lines if (int(tuser, 16) >> DU_START) & 1)
-        if len(self._lines("waits.txt")) != len(self.data_lines):
-            raise ValueError("waits.txt does not hold one line for each data beat")
+        for name in ("waits.txt", "ap_waits.txt"):
+            if len(self._lines(name)) != len(self.data_lines):
+                raise ValueError(f"{name} does not hold one line for each data beat")
         if len(self._lines("deadlines.txt")) != starts:
             raise ValueError(f"deadlines.txt does not hold one line for each of the {starts} symbol starts")
 

@@ -1,3 +1,4 @@
++incdir+dv/tb/top
 +incdir+dv/tb/common
 -f rtl/hsd.f
 -f dv/models.f

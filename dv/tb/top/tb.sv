@@ -25,7 +25,7 @@ module tb;
   // readiness rules of the phase
   bit registered;
 
-  `include "tb_top_dut.svh"
+  `include "tb_dut.svh"
 
   // bus master and checkers
   tb_apb_master apb (
@@ -68,6 +68,12 @@ module tb;
       .data_tvalid(data_tvalid),
       .data_tready(data_tready),
       .data_tuser(data_tuser),
+      .ap_tvalid(ap_tvalid),
+      .ap_tready(ap_tready),
+      .ap_tdata(ap_tdata),
+      .ap_tkeep(ap_tkeep),
+      .ap_tuser(ap_tuser),
+      .ap_tlast(ap_tlast),
       .llr_tvalid(llr_tvalid),
       .llr_tready(llr_tready),
       .llr_tdata(llr_tdata),
@@ -78,6 +84,8 @@ module tb;
       .penable(penable),
       .pwrite(pwrite),
       .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
@@ -113,6 +121,8 @@ module tb;
       .ch_tready(ch_tready),
       .data_tvalid(data_tvalid),
       .data_tready(data_tready),
+      .ap_tvalid(ap_tvalid),
+      .ap_tready(ap_tready),
       .llr_tvalid(llr_tvalid),
       .llr_tready(llr_tready)
   );
@@ -127,6 +137,10 @@ module tb;
       .data_tready(data_tready),
       .data_tuser(data_tuser),
       .data_tlast(data_tlast),
+      .ap_tvalid(ap_tvalid),
+      .ap_tready(ap_tready),
+      .ap_tuser(ap_tuser),
+      .ap_tlast(ap_tlast),
       .llr_tvalid(llr_tvalid),
       .llr_tready(llr_tready),
       .llr_tdata(llr_tdata),
@@ -146,6 +160,7 @@ module tb;
   int ch_count;
   int ch_settled;
   int data_count;
+  int ap_count;
   int apb_count;
   int llr_count;
   longint unsigned last_progress;
@@ -154,9 +169,10 @@ module tb;
     if (rst_n && ch_tvalid && ch_tready) ch_count <= ch_count + 1;
     ch_settled <= ch_count;
     if (rst_n && data_tvalid && data_tready) data_count <= data_count + 1;
+    if (rst_n && ap_tvalid && ap_tready) ap_count <= ap_count + 1;
     if (rst_n && llr_tvalid && llr_tready) llr_count <= llr_count + 1;
-    if (rst_n && ((ch_tvalid && ch_tready) || (data_tvalid && data_tready) || (llr_tvalid && llr_tready) ||
-                  (psel && penable && pready)))
+    if (rst_n && ((ch_tvalid && ch_tready) || (data_tvalid && data_tready) || (ap_tvalid && ap_tready) ||
+                  (llr_tvalid && llr_tready) || (psel && penable && pready)))
       last_progress <= cycle;
   end
 
@@ -166,16 +182,19 @@ module tb;
   int seed;
   ch_item_t ch_items[$];
   data_item_t data_items[$];
+  ap_item_t ap_items[$];
   apb_item_t apb_items[$];
   bit abort;
   bit ch_done;
   bit data_done;
+  bit ap_done;
   bit apb_done;
   bit phase_over;
   bit cut_done;
   longint unsigned release_cycle;
   longint unsigned first_ch_accept;
   longint unsigned first_data_accept;
+  longint unsigned first_ap_presented;
   int sync_parties[int];
   int sync_arrived[int];
   longint unsigned sync_cycles[int][$];
@@ -203,10 +222,16 @@ module tb;
     data_tdata = '0;
     data_tuser = '0;
     data_tlast = 0;
+    ap_tvalid = 0;
+    ap_tdata = '0;
+    ap_tkeep = '0;
+    ap_tuser = '0;
+    ap_tlast = 0;
     llr_tready = 0;
     ch_count = 0;
     ch_settled = 0;
     data_count = 0;
+    ap_count = 0;
     apb_count = 0;
     llr_count = 0;
     last_progress = 0;
@@ -365,14 +390,26 @@ module tb;
 
   // from the edge that presents a stream item to the edge that accepts it; an early first item counts as
   // presented in the first cycle after reset
-  task automatic await_accept(input bit data_port, input bit early_first, output longint unsigned presented);
+  localparam int PORT_CH = 0;
+  localparam int PORT_DATA = 1;
+  localparam int PORT_AP = 2;
+
+  function automatic bit port_ready(input int port);
+    case (port)
+      PORT_CH: return ch_tready;
+      PORT_DATA: return data_tready;
+      default: return ap_tready;
+    endcase
+  endfunction
+
+  task automatic await_accept(input int port, input bit early_first, output longint unsigned presented);
     @(posedge clk);
     presented = cycle;
     if (early_first) begin
       while (!rst_n && !abort) @(posedge clk);
       presented = cycle;
     end
-    while (!(rst_n && (data_port ? data_tready : ch_tready)) && !abort) @(posedge clk);
+    while (!(rst_n && port_ready(port)) && !abort) @(posedge clk);
   endtask
 
   function automatic void count_sync(input timing_t timing);
@@ -403,7 +440,7 @@ module tb;
       ch_tdata  <= item.tdata;
       ch_tuser  <= item.tuser;
       ch_tlast  <= item.tlast;
-      await_accept(0, early && i == 0, presented);
+      await_accept(PORT_CH, early && i == 0, presented);
       if (abort) break;
       if (i == 0) first_ch_accept = cycle;
       if (item.timing.sync != 0) begin
@@ -466,7 +503,7 @@ module tb;
       data_tdata  <= item.tdata;
       data_tuser  <= item.tuser;
       data_tlast  <= item.tlast;
-      await_accept(1, early && i == 0, presented);
+      await_accept(PORT_DATA, early && i == 0, presented);
       if (abort) break;
       if (i == 0) first_data_accept = cycle;
       if (item.timing.sync != 0) sync_cycles[item.timing.sync].push_back(presented);
@@ -482,6 +519,36 @@ module tb;
     end
     data_tvalid <= 0;
     data_done = 1;
+  endtask
+
+  // a priori beats in order, each held unchanged until it is taken
+  task automatic drive_ap();
+    bit early;
+    early = phase.overlap && ap_items.size() > 0 && first_cycle_item(ap_items[0].timing);
+    process::self().srandom(seed + 4);
+    for (int i = 0; i < ap_items.size() && !abort; i++) begin
+      ap_item_t item;
+      int extra;
+      longint unsigned presented;
+      item  = ap_items[i];
+      extra = random_gap(phase.data_gap);
+      if (!(early && i == 0) && must_wait(item.timing, extra, 0)) begin
+        ap_tvalid <= 0;
+        await_stream_turn(item.timing, extra, 0);
+      end
+      if (abort) break;
+      ap_tvalid <= 1;
+      ap_tdata  <= item.tdata;
+      ap_tkeep  <= item.tkeep;
+      ap_tuser  <= item.tuser;
+      ap_tlast  <= item.tlast;
+      await_accept(PORT_AP, early && i == 0, presented);
+      if (i == 0) first_ap_presented = presented;
+      if (abort) break;
+      if (item.timing.sync != 0) sync_cycles[item.timing.sync].push_back(presented);
+    end
+    ap_tvalid <= 0;
+    ap_done = 1;
   endtask
 
   // one checked apb transfer; returns the read data
@@ -541,7 +608,7 @@ module tb;
   task automatic check_registers();
     logic [APB_DATA_W-1:0] value;
     bit completed;
-    logic [APB_ADDR_W-1:0] unmapped[8] = '{12'h018, 12'h01C, 12'h02C, 12'h0FC, 12'h124, 12'h13C, 12'h164, 12'h7FC};
+    logic [APB_ADDR_W-1:0] unmapped[8] = '{12'h018, 12'h01C, 12'h030, 12'h0FC, 12'h128, 12'h13C, 12'h168, 12'h7FC};
     apb_access(0, REG_ID, '0, '0, 0, ID_VALUE, '1, "ID", value, completed);
     apb_access(0, REG_CTRL, '0, '0, 0, '0, '1, "CTRL", value, completed);
     apb_access(0, REG_STATUS, '0, '0, 0, '0, '1, "STATUS", value, completed);
@@ -550,6 +617,7 @@ module tb;
     apb_access(0, REG_GAIN, '0, '0, 0, GAIN_RESET, '1, "GAIN", value, completed);
     apb_access(0, REG_CLIP, '0, '0, 0, CLIP_RESET, '1, "CLIP", value, completed);
     apb_access(0, REG_DEADLINE, '0, '0, 0, '0, '1, "DEADLINE", value, completed);
+    apb_access(0, REG_APRIORI, '0, '0, 0, '0, '1, "APRIORI", value, completed);
     for (int k = 0; k < N_COUNTERS; k++) begin
       apb_access(0, REG_COUNT + 12'(4 * k), '0, '0, 0, '0, '1, $sformatf("COUNT %0d", k), value, completed);
       apb_access(0, REG_LAST_COUNT + 12'(4 * k), '0, '0, 0, '0, '1, $sformatf("LAST_COUNT %0d", k), value, completed);
@@ -572,8 +640,13 @@ module tb;
     apb_access(1, REG_DEADLINE, '1, 4'hF, 0, '0, '0, "DEADLINE", value, completed);
     apb_access(0, REG_DEADLINE, '0, '0, 0, 32'h0000_FFFF, '1, "DEADLINE width", value, completed);
     apb_access(1, REG_DEADLINE, '0, 4'hF, 0, '0, '0, "DEADLINE", value, completed);
+    apb_access(1, REG_APRIORI, '1, 4'hF, 0, '0, '0, "APRIORI", value, completed);
+    apb_access(0, REG_APRIORI, '0, '0, 0, APRIORI_BITS, '1, "APRIORI width", value, completed);
+    apb_access(1, REG_APRIORI, '0, 4'b0100, 0, '0, '0, "APRIORI byte 2", value, completed);
+    apb_access(0, REG_APRIORI, '0, '0, 0, APRIORI_BITS & 32'hFF00_FFFF, '1, "APRIORI byte 2", value, completed);
+    apb_access(1, REG_APRIORI, '0, 4'hF, 0, '0, '0, "APRIORI", value, completed);
     apb_access(1, REG_IRQ_ENABLE, '1, 4'hF, 0, '0, '0, "IRQ_ENABLE", value, completed);
-    apb_access(0, REG_IRQ_ENABLE, '0, '0, 0, 32'h0000_001F, '1, "IRQ_ENABLE width", value, completed);
+    apb_access(0, REG_IRQ_ENABLE, '0, '0, 0, IRQ_BITS, '1, "IRQ_ENABLE width", value, completed);
     check(irq === 1'b0, $sformatf("%s: irq raised with IRQ_STATUS clear", phase.scenario));
     apb_access(1, REG_IRQ_ENABLE, '0, 4'hF, 0, '0, '0, "IRQ_ENABLE", value, completed);
     apb_access(0, RU_WINDOW, '0, '0, 0, '0, '0, "RU entry 0", value, completed);
@@ -648,13 +721,15 @@ module tb;
       @(posedge clk);
       if (cycle - started > budget || cycle - last_progress > longint'(PROGRESS_LIMIT)) begin
         fail($sformatf(
-             "%s: watchdog after %0d cycles: channel %0d of %0d, data %0d of %0d, apb %0d of %0d, llr %0d of %0d",
+             "%s: watchdog after %0d cycles: channel %0d of %0d, data %0d of %0d, a priori %0d of %0d, apb %0d of %0d, llr %0d of %0d",
              phase.scenario,
              cycle - started,
              ch_count,
              ch_items.size(),
              data_count,
              data_items.size(),
+             ap_count,
+             ap_items.size(),
              apb_count,
              apb_items.size(),
              scoreboard.received,
@@ -691,23 +766,27 @@ module tb;
     loaded = read_ch({directory, "/ch_stim.txt"}, ch_items);
     loaded &= read_data({directory, "/data_stim.txt"}, data_items);
     loaded &= read_apb({directory, "/apb_stim.txt"}, apb_items);
+    loaded &= read_ap({directory, "/ap_stim.txt"}, ap_items);
     if (!loaded) return;
     sync_parties.delete();
     sync_arrived.delete();
     sync_cycles.delete();
     foreach (ch_items[i]) count_sync(ch_items[i].timing);
     foreach (data_items[i]) count_sync(data_items[i].timing);
+    foreach (ap_items[i]) count_sync(ap_items[i].timing);
     foreach (apb_items[i]) count_sync(apb_items[i].timing);
     scoreboard.begin_phase(phase.scenario, directory, phase.hard);
     deadline_check.begin_phase(phase.scenario, directory);
     cover_points.clear_hits();
     wait_check.begin_phase(phase.scenario, directory);
-    $display("[%0t] phase %0d: %s from %s, %0d channel, %0d data, %0d apb items, %0d llr beats expected", $time,
-             phase_index, phase.scenario, directory, ch_items.size(), data_items.size(), apb_items.size(),
-             scoreboard.expected.size());
+    $display("[%0t] phase %0d: %s from %s, %0d channel, %0d data, %0d a priori, %0d apb items, %0d llr beats expected",
+             $time, phase_index, phase.scenario, directory, ch_items.size(), data_items.size(), ap_items.size(),
+             apb_items.size(), scoreboard.expected.size());
 
-    budget = 200000 + 16 * (longint'(ch_items.size()) + longint'(data_items.size()) + 8 * longint'(apb_items.size()));
+    budget = 200000 + 16 * (longint'(ch_items.size()) + longint'(data_items.size()) + longint'(ap_items.size()) +
+                            8 * longint'(apb_items.size()));
     foreach (data_items[i]) budget += longint'(data_items[i].timing.gap);
+    foreach (ap_items[i]) budget += longint'(ap_items[i].timing.gap);
     foreach (ch_items[i]) budget += longint'(ch_items[i].timing.gap);
     foreach (apb_items[i]) budget += longint'(apb_items[i].timing.gap);
     if (phase.ready == READY_LONG || phase.ready == READY_RANDOM) budget *= 3;
@@ -719,6 +798,7 @@ module tb;
     apb.abort = 0;
     ch_done = 0;
     data_done = 0;
+    ap_done = 0;
     apb_done = 0;
     cut_done = 0;
     phase_over = 0;
@@ -726,10 +806,12 @@ module tb;
     ch_count = 0;
     ch_settled = 0;
     data_count = 0;
+    ap_count = 0;
     apb_count = 0;
     llr_count = 0;
     first_ch_accept = 0;
     first_data_accept = 0;
+    first_ap_presented = 0;
     ready_mode = phase.ready;
     registered = has_word(phase.needs, "registered");
     perturbed = 0;
@@ -744,6 +826,7 @@ module tb;
     fork
       drive_ch();
       drive_data();
+      drive_ap();
     join_none
     if (phase.overlap) @(posedge clk);
     rst_n <= 1;
@@ -754,13 +837,13 @@ module tb;
       watchdog(budget);
     join_none
 
-    while (!(ch_done && data_done && apb_done && scoreboard.all_received()) && !abort) @(posedge clk);
+    while (!(ch_done && data_done && ap_done && apb_done && scoreboard.all_received()) && !abort) @(posedge clk);
     if (!abort) begin
       drain = 1;
       repeat (2 * LATENCY_MAX + 64) @(posedge clk);
     end
     phase_over = 1;
-    while (!(ch_done && data_done && apb_done)) @(posedge clk);
+    while (!(ch_done && data_done && ap_done && apb_done)) @(posedge clk);
 
     if (phase.overlap && !cut_done && ch_items.size() > 0) begin
       check(first_cycle_item(ch_items[0].timing), $sformatf(
@@ -784,6 +867,17 @@ module tb;
             first_data_accept - release_cycle
             ));
     end
+    if (phase.overlap && !cut_done && ap_items.size() > 0) begin
+      check(first_cycle_item(ap_items[0].timing), $sformatf(
+            "%s: the first a priori beat waits for earlier commands, so it cannot meet the first cycle after reset",
+            phase.scenario
+            ));
+      check(first_ap_presented == release_cycle + 1, $sformatf(
+            "%s: first a priori beat presented %0d cycles after reset release, want 1",
+            phase.scenario,
+            first_ap_presented - release_cycle
+            ));
+    end
     if (!cut_done) check_syncs();
     $display("%s: cover %s", phase.scenario, cover_points.hits());
     if (!cut_done) begin
@@ -797,12 +891,27 @@ module tb;
       if (has_word(phase.needs, "released_by_cut"))
         check(cover_points.wait_released_by_cut > 0, $sformatf(
               "%s: no waiting data beat was released by a set cut short", phase.scenario));
+      if (has_word(phase.needs, "apriori_joined"))
+        check(ap_count == ap_items.size() && ap_count > 0, $sformatf(
+              "%s: %0d of %0d a priori beats taken", phase.scenario, ap_count, ap_items.size()));
+      if (has_word(phase.needs, "apriori_early"))
+        check(cover_points.apriori_early > 0, $sformatf(
+              "%s: no a priori beat was taken ahead of its data beat", phase.scenario));
+      if (has_word(phase.needs, "apriori_met"))
+        check(cover_points.apriori_met > 0, $sformatf(
+              "%s: no a priori start beat met its data start beat", phase.scenario));
+      if (has_word(phase.needs, "held_by_apriori"))
+        check(cover_points.data_held_by_apriori > 0, $sformatf(
+              "%s: no data beat waited for a late a priori beat", phase.scenario));
+      if (has_word(phase.needs, "apriori_refused_after_reset"))
+        check(cover_points.apriori_refused_after_reset > 0, $sformatf(
+              "%s: no a priori beat was presented and refused in the first cycle after reset", phase.scenario));
     end
     if (registered) begin
       check(perturbed > 0, $sformatf(
             "%s: the stream outputs were never tested against this cycle's inputs", phase.scenario));
       check(moved_cycles == 0, $sformatf(
-            "%s: in %0d of %0d cycles ch_tready, data_tready, llr_tvalid moved with that cycle's inputs, first %s %0d cycles into the phase",
+            "%s: in %0d of %0d cycles ch_tready, data_tready, ap_tready, llr_tvalid moved with that cycle's inputs, first %s %0d cycles into the phase",
             phase.scenario,
             moved_cycles,
             perturbed,

@@ -11,6 +11,10 @@ module tb_cover
     input logic                    data_tready,
     input logic [DATA_TUSER_W-1:0] data_tuser,
     input logic                    data_tlast,
+    input logic                    ap_tvalid,
+    input logic                    ap_tready,
+    input logic [  AP_TUSER_W-1:0] ap_tuser,
+    input logic                    ap_tlast,
     input logic                    llr_tvalid,
     input logic                    llr_tready,
     input logic [ LLR_TDATA_W-1:0] llr_tdata,
@@ -32,6 +36,8 @@ module tb_cover
   wire out_stall = rst_n && llr_tvalid && !llr_tready;
   wire apb_done = rst_n && psel && penable && pready;
   wire marked_start = data_beat && data_tuser[DU_START] && data_tuser[DU_MARK];
+  wire ap_beat = rst_n && ap_tvalid && ap_tready;
+  wire ppdu_start = marked_start && data_tuser[DU_PPDU];
 
   localparam int APB_REGISTER_READ = 0;
   localparam int APB_REGISTER_WRITE = 1;
@@ -154,6 +160,14 @@ module tb_cover
   int unsigned channel_slice_full;
   int unsigned data_held_by_channel;
   int unsigned wait_released_by_cut;
+  int unsigned apriori_early;
+  int unsigned apriori_met;
+  int unsigned data_held_by_apriori;
+  int unsigned apriori_refused_after_reset;
+  int apriori_absent_run;
+  bit ap_valid_before;
+  bit data_valid_before;
+  bit reset_before;
   bit first_beat_before;
   bit refused_before;
   bit stall_before;
@@ -164,6 +178,10 @@ module tb_cover
     channel_slice_full = 0;
     data_held_by_channel = 0;
     wait_released_by_cut = 0;
+    apriori_early = 0;
+    apriori_met = 0;
+    data_held_by_apriori = 0;
+    apriori_refused_after_reset = 0;
   endfunction
 
   initial begin
@@ -172,6 +190,33 @@ module tb_cover
     refused_before = 0;
     stall_before = 0;
     released_window = 0;
+    apriori_absent_run = 0;
+    ap_valid_before = 0;
+    data_valid_before = 0;
+    reset_before = 1;
+  end
+
+  // a priori hits: a start beat taken with no data beat presented, a start beat met by a data start beat, a data
+  // beat refused for eight cycles while no a priori beat is presented and the output runs, a beat refused in
+  // the first cycle after reset
+  always @(posedge clk) begin
+    reset_before <= !rst_n;
+    if (!rst_n) begin
+      apriori_absent_run <= 0;
+      ap_valid_before <= 0;
+      data_valid_before <= 0;
+    end else begin
+      if (ap_beat && ap_tuser[AU_START] && !data_tvalid) apriori_early++;
+      if (ap_tvalid && ap_tuser[AU_START] && data_tvalid && data_tuser[DU_START] && !ap_valid_before && !data_valid_before)
+        apriori_met++;
+      if (data_tvalid && !data_tready && !ap_tvalid && !stall_before) begin
+        if (apriori_absent_run == 7) data_held_by_apriori++;
+        apriori_absent_run <= apriori_absent_run + 1;
+      end else apriori_absent_run <= 0;
+      if (reset_before && ap_tvalid && !ap_tready) apriori_refused_after_reset++;
+      ap_valid_before <= ap_tvalid;
+      data_valid_before <= data_tvalid;
+    end
   end
 
   always @(posedge clk) begin
@@ -195,11 +240,15 @@ module tb_cover
 
   function automatic string hits();
     return $sformatf(
-        "claim behind swap %0d, channel slice full %0d, data held by channel %0d, wait released by cut %0d",
+        "claim behind swap %0d, channel slice full %0d, data held by channel %0d, wait released by cut %0d, a priori early %0d, a priori met %0d, data held by a priori %0d, a priori refused after reset %0d",
         claim_behind_swap,
         channel_slice_full,
         data_held_by_channel,
-        wait_released_by_cut
+        wait_released_by_cut,
+        apriori_early,
+        apriori_met,
+        data_held_by_apriori,
+        apriori_refused_after_reset
     );
   endfunction
 
@@ -251,6 +300,28 @@ module tb_cover
   cover property (@(posedge clk) rst_n && psel && penable && !pready);
   c_irq_rise :
   cover property (@(posedge clk) rst_n && $rose(irq));
+
+  // a priori port
+  c_ap_taken_while_frozen :
+  cover property (@(posedge clk) ap_beat && out_stall);
+  c_ap_with_ppdu_start :
+  cover property (@(posedge clk) ap_beat && ppdu_start);
+  c_ap_before_ppdu_start :
+  cover property (@(posedge clk) ap_beat && ap_tuser[AU_START] && !data_tvalid ##1 ppdu_start);
+  c_ap_ready_rise :
+  cover property (@(posedge clk) rst_n && $rose(ap_tready));
+  c_ap_ready_fall_after_ppdu :
+  cover property (@(posedge clk) ppdu_start ##[1:3] rst_n && $fell(ap_tready));
+  c_ap_waits :
+  cover property (@(posedge clk) rst_n && ap_tvalid && !ap_tready ##1 ap_beat);
+  c_ap_last_beat :
+  cover property (@(posedge clk) ap_beat && ap_tlast);
+  c_data_held_by_apriori :
+  cover property (@(posedge clk) rst_n && apriori_absent_run == 8);
+  c_ap_reset_refuses :
+  cover property (@(posedge clk) !rst_n && ap_tvalid);
+  c_ap_first_cycle_refused :
+  cover property (@(posedge clk) !rst_n ##1 rst_n && ap_tvalid && !ap_tready);
 
   // resets
   c_reset_in_traffic :

@@ -11,13 +11,16 @@ package tb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_GAIN = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_CLIP = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_DEADLINE = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_APRIORI = 12'h02C;
   localparam logic [APB_ADDR_W-1:0] REG_COUNT = 12'h100;
   localparam logic [APB_ADDR_W-1:0] REG_LAST_COUNT = 12'h140;
   localparam logic [APB_ADDR_W-1:0] RU_WINDOW = 12'h800;
-  localparam int N_COUNTERS = 9;
+  localparam int N_COUNTERS = 10;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4853_4401;
   localparam logic [APB_DATA_W-1:0] GAIN_RESET = 32'h0000_0400;
   localparam logic [APB_DATA_W-1:0] CLIP_RESET = 32'h0000_007F;
+  localparam logic [APB_DATA_W-1:0] APRIORI_BITS = 32'h7FFF_0001;
+  localparam logic [APB_DATA_W-1:0] IRQ_BITS = 32'h0000_003F;
 
   typedef enum int {
     REGION_REGISTER,
@@ -33,7 +36,8 @@ package tb_pkg;
     if (word >= REG_COUNT && word <= REG_COUNT + APB_ADDR_W'(4 * (N_COUNTERS - 1))) return REGION_COUNTER;
     if (word >= REG_LAST_COUNT && word <= REG_LAST_COUNT + APB_ADDR_W'(4 * (N_COUNTERS - 1))) return REGION_COUNTER;
     case (word)
-      REG_ID, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_LATENCY, REG_GAIN, REG_CLIP, REG_DEADLINE:
+      REG_ID, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_LATENCY, REG_GAIN, REG_CLIP, REG_DEADLINE,
+          REG_APRIORI:
       return REGION_REGISTER;
       default: return REGION_UNMAPPED;
     endcase
@@ -86,6 +90,14 @@ package tb_pkg;
     logic [DATA_TUSER_W-1:0] tuser;
     logic tlast;
   } data_item_t;
+
+  typedef struct {
+    timing_t timing;
+    logic [AP_TDATA_W-1:0] tdata;
+    logic [AP_TKEEP_W-1:0] tkeep;
+    logic [AP_TUSER_W-1:0] tuser;
+    logic tlast;
+  } ap_item_t;
 
   typedef enum byte {
     APB_WRITE = "W",
@@ -254,6 +266,29 @@ package tb_pkg;
       if (fields != 9) return unparsed(path, numbers[index]);
       item.tuser = tuser;
       item.tlast = tlast[0];
+      item.tdata = tdata;
+      items.push_back(item);
+    end
+    return 1;
+  endfunction
+
+  function automatic bit read_ap(input string path, ref ap_item_t items[$]);
+    string lines[$];
+    int numbers[$];
+    int fields;
+    ap_item_t item;
+    logic [AP_TDATA_W-1:0] tdata;
+    logic [AP_TKEEP_W-1:0] tkeep;
+    int tuser, tlast;
+    items.delete();
+    if (!read_lines(path, lines, numbers)) return 0;
+    foreach (lines[index]) begin
+      fields = timing_fields(lines[index], item.timing);
+      fields += $sscanf(skip_words(lines[index], 6), "%d %d %h %h", tuser, tlast, tkeep, tdata);
+      if (fields != 10) return unparsed(path, numbers[index]);
+      item.tuser = tuser[AP_TUSER_W-1:0];
+      item.tlast = tlast[0];
+      item.tkeep = tkeep;
       item.tdata = tdata;
       items.push_back(item);
     end

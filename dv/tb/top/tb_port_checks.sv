@@ -10,6 +10,12 @@ module tb_port_checks
     input logic                    data_tvalid,
     input logic                    data_tready,
     input logic [DATA_TUSER_W-1:0] data_tuser,
+    input logic                    ap_tvalid,
+    input logic                    ap_tready,
+    input logic [  AP_TDATA_W-1:0] ap_tdata,
+    input logic [  AP_TKEEP_W-1:0] ap_tkeep,
+    input logic [  AP_TUSER_W-1:0] ap_tuser,
+    input logic                    ap_tlast,
     input logic                    llr_tvalid,
     input logic                    llr_tready,
     input logic [ LLR_TDATA_W-1:0] llr_tdata,
@@ -20,6 +26,8 @@ module tb_port_checks
     input logic                    penable,
     input logic                    pwrite,
     input logic [  APB_ADDR_W-1:0] paddr,
+    input logic [  APB_DATA_W-1:0] pwdata,
+    input logic [APB_DATA_W/8-1:0] pstrb,
     input logic [  APB_DATA_W-1:0] prdata,
     input logic                    pready,
     input logic                    pslverr,
@@ -64,16 +72,18 @@ module tb_port_checks
 
   // reset
   a_quiet_in_reset :
-  assert property (@(posedge clk) reset_seen && !rst_n |-> !ch_tready && !data_tready && !llr_tvalid && !pready && !irq)
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !ch_tready && !data_tready && !ap_tready && !llr_tvalid &&
+      !pready && !irq)
   else fail("a port is active while reset is asserted");
 
   a_known_controls :
-  assert property (@(posedge clk) reset_seen |-> !$isunknown({ch_tready, data_tready, llr_tvalid, pready, irq}))
+  assert property (@(posedge clk) reset_seen |-> !$isunknown({ch_tready, data_tready, ap_tready, llr_tvalid, pready, irq}))
   else
     fail($sformatf(
-         "unknown control output: ch_tready %b data_tready %b llr_tvalid %b pready %b irq %b",
+         "unknown control output: ch_tready %b data_tready %b ap_tready %b llr_tvalid %b pready %b irq %b",
          ch_tready,
          data_tready,
+         ap_tready,
          llr_tvalid,
          pready,
          irq
@@ -149,6 +159,60 @@ module tb_port_checks
   a_ready_after_reset :
   assert property (@(posedge clk) registered && $rose(rst_n) |-> ch_tready && data_tready)
   else fail("a tready low in the first cycle after reset");
+
+  // a priori port: taken only while an enable is set, the active one or the shadow one of a pending commit,
+  // followed here from the apb writes and the ppdu-start beats; ready may lag the enable by a cycle or two
+  bit shadow_enable;
+  bit active_enable;
+  bit commit_pending;
+  initial begin
+    shadow_enable  = 0;
+    active_enable  = 0;
+    commit_pending = 0;
+  end
+
+  wire [APB_ADDR_W-1:0] apb_word = {paddr[APB_ADDR_W-1:2], 2'b00};
+  wire apb_write_done = psel && penable && pready && pwrite && !pslverr;
+  wire ppdu_accept = data_tvalid && data_tready && data_tuser[DU_START] && data_tuser[DU_MARK] && data_tuser[DU_PPDU];
+  wire enable_any = active_enable || (commit_pending && shadow_enable);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_enable  <= 0;
+      active_enable  <= 0;
+      commit_pending <= 0;
+    end else begin
+      if (apb_write_done && apb_word == REG_APRIORI && pstrb[0]) shadow_enable <= pwdata[0];
+      if (apb_write_done && apb_word == REG_CTRL && pstrb[0] && pwdata[0]) commit_pending <= 1;
+      if (ppdu_accept && commit_pending) begin
+        active_enable  <= shadow_enable;
+        commit_pending <= 0;
+      end
+    end
+  end
+
+  a_ap_ready_enabled :
+  assert property (@(posedge clk) rst_n && $past(rst_n) && ap_tready |-> enable_any || $past(enable_any) || $past(
+      enable_any, 2
+  ))
+  else fail("a priori tready high with AP_ENABLE clear in the active and the pending configuration");
+
+  a_ap_ready_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> !ap_tready)
+  else fail("a priori tready high in the first cycle after reset, before any enable can be set");
+
+  // the testbench's own source never changes or withdraws a beat that waits
+  a_ap_source_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ap_tvalid && !ap_tready |=> ap_tvalid && $stable(
+      ap_tdata
+  ) && $stable(
+      ap_tkeep
+  ) && $stable(
+      ap_tuser
+  ) && $stable(
+      ap_tlast
+  ))
+  else fail("the a priori source changed a beat that was waiting");
 
   // apb, where the ru window may read unwritten macro words
   a_apb_known :

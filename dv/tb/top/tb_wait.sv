@@ -10,6 +10,8 @@ module tb_wait
     input logic            ch_tready,
     input logic            data_tvalid,
     input logic            data_tready,
+    input logic            ap_tvalid,
+    input logic            ap_tready,
     input logic            llr_tvalid,
     input logic            llr_tready
 );
@@ -23,7 +25,9 @@ module tb_wait
   string phase_name;
   bit active;
   int needs[$];
+  int apriori_needs[$];
   longint unsigned channel_accepted[$];
+  longint unsigned apriori_accepted[$];
   int unsigned beat;
   bit presented;
   int waited;
@@ -43,7 +47,11 @@ module tb_wait
   task automatic begin_phase(input string name, input string directory);
     phase_name = name;
     needs = read_values({directory, "/waits.txt"});
+    apriori_needs = read_values({directory, "/ap_waits.txt"});
+    if (apriori_needs.size() != needs.size())
+      fail($sformatf("%s: ap_waits.txt lists %0d data beats, waits.txt %0d", name, apriori_needs.size(), needs.size()));
     channel_accepted.delete();
+    apriori_accepted.delete();
     beat = 0;
     presented = 0;
     waited = 0;
@@ -59,11 +67,15 @@ module tb_wait
   endtask
 
   // a refused cycle counts once the channel beat that completes the needed pair, or ends its set short, has
-  // been accepted, unless the cycle before was an output stall
+  // been accepted and the a priori beat that the data beat looks at has entered the a priori slice, unless
+  // the cycle before was an output stall
   function automatic bit counts(input int index);
     int needed;
     if (stall_before) return 0;
     if (index >= needs.size()) return 1;
+    if (index < apriori_needs.size() && apriori_needs[index] >= 0)
+      if (apriori_needs[index] >= apriori_accepted.size() || cycle <= apriori_accepted[apriori_needs[index]])
+        return 0;
     needed = needs[index];
     if (needed < 0) return 1;
     return needed < channel_accepted.size() && cycle >= channel_accepted[needed];
@@ -76,6 +88,7 @@ module tb_wait
       stall_before = 0;
     end else if (active) begin
       if (ch_tvalid && ch_tready) channel_accepted.push_back(cycle);
+      if (ap_tvalid && ap_tready) apriori_accepted.push_back(cycle);
       if (data_tvalid && !data_tready) begin
         if (counts(int'(beat))) waited++;
         presented = 1;
