@@ -370,8 +370,9 @@ endef
 # A group whose Verilator run is split runs its parts side by side on the same build, so that on many cores its
 # longest run does not set the wall time. Each part but the last names its scenarios, and the last takes the rest.
 VERILATOR_PARTS_top := backpressure,midamble_swap_frozen,commit_midamble,idle_tables,qam64,framing \
-  deadline,ppdu_boundary,random_mix,full_scale_columns
-VERILATOR_PARTS_top_rx8 := backpressure_rx8,midamble_swap_frozen_rx8,full_scale_columns random_mix_rx8,reset
+  deadline,ppdu_boundary,random_mix,full_scale_columns ap_framing,ap_late_reset ap_late,ap_enable_switch,ap_zero
+VERILATOR_PARTS_top_rx8 := backpressure_rx8,midamble_swap_frozen_rx8,full_scale_columns random_mix_rx8,reset \
+  ap_framing,ap_late_reset ap_late,ap_enable_switch,ap_zero
 
 $(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.status $(BUILD)/test/$$(call build_of,$$*)/build.status
 	rm -rf $@ $(@D)/coverage.dat $(@D)/part*
@@ -416,8 +417,8 @@ $(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.s
 # from unknown state, reset in traffic, read tables and banks before anything is written, and drive the
 # numeric corners where a table or array read out of range gives an unknown that Verilator would not show.
 FOURSTATE_SCENARIOS_top := qpsk_ppdu commit_in_apply reset registers framing idle_tables far_point identical_columns \
-  min_noise
-FOURSTATE_SCENARIOS_top_rx8 := qpsk_ppdu far_point full_scale_columns min_noise reset registers
+  min_noise ap_late_reset
+FOURSTATE_SCENARIOS_top_rx8 := qpsk_ppdu far_point full_scale_columns min_noise reset registers ap_late_reset
 
 $(FOURSTATE_STATUS): $(BUILD)/test/%/fourstate.status: $(BUILD)/test/%/vectors.status
 	rm -f $@
