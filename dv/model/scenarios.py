@@ -287,7 +287,10 @@ def full_scale_columns(seed):
     # gain 0 leaves LLR magnitudes of 1 and the clip value, because any other gain saturates the LLRs of
     # a full-scale channel at the smallest noise code
     scenario = new_scenario("full_scale_columns", entries, 0x0000)
-    for nv, gain in ((0, 0x0000), (0xFFFF, 0x0400)):
+
+    # at the largest noise code a gain of 1 now saturates LLRs, since the 50-bit metric no longer clamps the
+    # distances that release 1.1 saturated, so the second pass runs at 1/4
+    for nv, gain in ((0, 0x0000), (0xFFFF, 0x0100)):
         if gain:
             scenario.write(hm.A_GAIN, gain)
             scenario.write_ru(entries)
@@ -1455,42 +1458,52 @@ def ap_zero(seed):
     return scenario
 
 
+RANDOM_NV = 20
+RANDOM_GAIN = 0x0020
+
+
 def ap_random(seed):
     rng = np.random.default_rng(seed)
     table = every_constellation_table()
-    scenario = new_scenario("ap_random", table, 0x0020, apriori=0x2000)
+    scenario = new_scenario("ap_random", table, RANDOM_GAIN, apriori=0x2000)
     h = rayleigh(rng, 320.0)
-    scenario.channel(hm.ChannelBeats.channel_set(h, 20))
+    scenario.channel(hm.ChannelBeats.channel_set(h, RANDOM_NV))
 
     # a gain_A of 2 with the stream ahead of the data, then 0.3 with a priori beats met by their data beats
-    ap_symbol(scenario, rng, h, apriori_random(rng), 4.0 * np.sqrt(20), mark=True, ppdu=True)
+    ap_symbol(scenario, rng, h, apriori_random(rng), 4.0 * np.sqrt(RANDOM_NV), mark=True, ppdu=True)
     set_apriori(scenario, True, 0x04CD)
     scenario.write_ru(table)
     scenario.commit()
-    ap_symbol(scenario, rng, h, apriori_random(rng, keep=0.97), 4.0 * np.sqrt(20), meet=True, mark=True, ppdu=True,
+    ap_symbol(scenario, rng, h, apriori_random(rng, keep=0.97), 4.0 * np.sqrt(RANDOM_NV), meet=True, mark=True, ppdu=True,
               phase=0x7000, slope=17)
     scenario.drain()
     register_checks(scenario)
     return scenario
 
 
+STRONG_NV = 400
+STRONG_GAIN = 0x0040
+
+
 def ap_strong(seed):
-    """BPSK and QPSK with every a priori byte at 127 against the sent bit, first at a gain_A of 1 and then at
-    the largest gain_A, where the a priori information outweighs the received point."""
+    """BPSK and QPSK with every a priori byte at 127 against the sent bit, first at the gain_A that matches the
+    LLR gain (4 against 1/4) and then at the largest, where the a priori information outweighs the received
+    point more often."""
     rng = np.random.default_rng(seed)
     half = N_TONE // 2
     table = [
         hm.ru_entry(0, True, False, N_STREAM, (1, 2, 3, 4), (hm.MOD_BPSK,) * 4),
         hm.ru_entry(half, True, True, N_STREAM, (5, 6, 7, 8), (hm.MOD_QPSK,) * 4),
     ]
-    scenario = new_scenario("ap_strong", table, 0x0100, apriori=0x1000)
+    scenario = new_scenario("ap_strong", table, STRONG_GAIN, apriori=0x4000)
     h = rayleigh(rng, 300.0)
-    scenario.channel(hm.ChannelBeats.channel_set(h, 16))
-    ap_symbol(scenario, rng, h, lambda bits: (disagreeing(bits), True), 16.0, mark=True, ppdu=True)
+    scenario.channel(hm.ChannelBeats.channel_set(h, STRONG_NV))
+    noise = 4.0 * np.sqrt(STRONG_NV)
+    ap_symbol(scenario, rng, h, lambda bits: (disagreeing(bits), True), noise, mark=True, ppdu=True)
     set_apriori(scenario, True, 0x7FFF)
     scenario.write_ru(table)
     scenario.commit()
-    ap_symbol(scenario, rng, h, lambda bits: (disagreeing(bits), True), 16.0, mark=True, ppdu=True)
+    ap_symbol(scenario, rng, h, lambda bits: (disagreeing(bits), True), noise, mark=True, ppdu=True)
     scenario.drain()
     register_checks(scenario)
     return scenario
@@ -1536,6 +1549,12 @@ def ap_saturation(seed):
     return scenario
 
 
+# noise code and LLR gain of most a priori scenarios, which keep most LLRs inside the 8-bit range
+AP_NV = 400
+AP_NOISE = 4.0 * np.sqrt(AP_NV)
+AP_GAIN = 0x0040
+
+
 SWITCH_SHORT = tones_of(64)
 
 
@@ -1548,12 +1567,12 @@ def ap_enable_switch(seed):
         hm.ru_entry(0, True, False, N_STREAM, (1, 2, 3, 4), (hm.MOD_QPSK,) * 4),
         hm.ru_entry(tones_of(2000), True, True, N_STREAM, (5, 6, 7, 8), (hm.MOD_QAM16,) * 4),
     ]
-    scenario = new_scenario("ap_enable_switch", table, 0x0040)
+    scenario = new_scenario("ap_enable_switch", table, AP_GAIN)
     h = rayleigh(rng, 300.0)
-    scenario.channel(hm.ChannelBeats.channel_set(h, 16))
+    scenario.channel(hm.ChannelBeats.channel_set(h, AP_NV))
 
     # off: a short PPDU, cut by its early TLAST
-    y = received(rng, h, random_symbols(rng, hm.MOD_QPSK, N_STREAM), 16.0)
+    y = received(rng, h, random_symbols(rng, hm.MOD_QPSK, N_STREAM), AP_NOISE)
     scenario.data(hm.DataBeats.symbol(y[:SWITCH_SHORT], False, mark=True, ppdu=True))
 
     # on, refused while the commit is pending, read back as the shadow value
@@ -1563,8 +1582,8 @@ def ap_enable_switch(seed):
     set_apriori(scenario, False, 0x0001, refused=True)
     scenario.read(hm.A_APRIORI)
     scenario.read(hm.A_CTRL)
-    ap_symbol(scenario, rng, h, apriori_random(rng), 16.0, mark=True, ppdu=True)
-    ap_symbol(scenario, rng, h, apriori_random(rng), 16.0, gap=20, wait=True)
+    ap_symbol(scenario, rng, h, apriori_random(rng), AP_NOISE, mark=True, ppdu=True)
+    ap_symbol(scenario, rng, h, apriori_random(rng), AP_NOISE, gap=20, wait=True)
 
     # off again for a short PPDU
     set_apriori(scenario, False, 0x1000)
@@ -1577,7 +1596,7 @@ def ap_enable_switch(seed):
     set_apriori(scenario, True, 0x0800)
     scenario.write_ru(table)
     scenario.commit()
-    ap_symbol(scenario, rng, h, apriori_random(rng), 16.0, meet=True, mark=True, ppdu=True)
+    ap_symbol(scenario, rng, h, apriori_random(rng), AP_NOISE, meet=True, mark=True, ppdu=True)
     scenario.drain()
     register_checks(scenario)
     scenario.read(hm.A_APRIORI)
@@ -1594,9 +1613,9 @@ def ap_framing(seed):
     Each symbol after an error must detect with its own a priori values."""
     rng = np.random.default_rng(seed)
     table = all_streams(hm.MOD_QAM16)
-    scenario = new_scenario("ap_framing", table, 0x0040, apriori=0x1000)
+    scenario = new_scenario("ap_framing", table, AP_GAIN, apriori=0x4000)
     h = rayleigh(rng, 300.0)
-    scenario.channel(hm.ChannelBeats.channel_set(h, 16))
+    scenario.channel(hm.ChannelBeats.channel_set(h, AP_NV))
     kinds = ("good", "no_start", "short", "long", "no_last", "good")
     scenario.apriori_kinds = kinds
     for number, kind in enumerate(kinds):
@@ -1612,7 +1631,7 @@ def ap_framing(seed):
             beats = apriori_symbol(llr, keep, last=False)
         else:
             beats = apriori_symbol(llr, keep)
-        ap_symbol(scenario, rng, h, beats, 16.0, mark=number == 0, ppdu=number == 0)
+        ap_symbol(scenario, rng, h, beats, AP_NOISE, mark=number == 0, ppdu=number == 0)
         if number == 2:
             counter_reads(scenario)
     scenario.drain()
@@ -1638,23 +1657,23 @@ def ap_late(seed):
         hm.ru_entry(tones_of(2048), True, False, 1, (9, 0, 0, 0), (hm.MOD_QAM64, 0, 0, 0)),
         hm.ru_entry(tones_of(3000), True, True, N_STREAM, (5, 6, 7, 8), (hm.MOD_QPSK,) * 4),
     ]
-    scenario = new_scenario("ap_late", table, 0x0020, apriori=0x1800)
+    scenario = new_scenario("ap_late", table, AP_GAIN, apriori=0x3000)
     first, second = rayleigh(rng, 300.0), rayleigh(rng, 300.0)
-    scenario.channel(hm.ChannelBeats.channel_set(first, 16))
+    scenario.channel(hm.ChannelBeats.channel_set(first, AP_NV))
 
     # the data port waits at tone 0 and at tone LATE_SPLIT
     modulation, streams = tone_config(scenario, True)
     x, _ = transmit(rng, modulation, streams)
-    symbol = hm.DataBeats.symbol(received(rng, first, x, 16.0), SKIPPED, mark=True, ppdu=True)
+    symbol = hm.DataBeats.symbol(received(rng, first, x, AP_NOISE), SKIPPED, mark=True, ppdu=True)
     beats = apriori_symbol(*apriori_random(rng))
     for part in (slice(0, LATE_SPLIT), slice(LATE_SPLIT, None)):
         scenario.apriori(hm.AprioriBeats.select(beats, part), LATE_GAP, True)
         scenario.data(hm.DataBeats.select(symbol, part))
 
-    scenario.channel(hm.ChannelBeats.channel_set(second, 16))
+    scenario.channel(hm.ChannelBeats.channel_set(second, AP_NV))
     scenario.idle(SETTLE_CYCLES)
-    ap_symbol(scenario, rng, second, apriori_random(rng), 16.0, mark=True)
-    ap_symbol(scenario, rng, second, apriori_random(rng), 16.0, mark=True)
+    ap_symbol(scenario, rng, second, apriori_random(rng), AP_NOISE, mark=True)
+    ap_symbol(scenario, rng, second, apriori_random(rng), AP_NOISE, mark=True)
     scenario.drain()
     register_checks(scenario)
     return scenario
