@@ -289,8 +289,8 @@ def full_scale_columns(seed):
     scenario = new_scenario("full_scale_columns", entries, 0x0000)
 
     # at the largest noise code a gain of 1 now saturates LLRs, since the 50-bit metric no longer clamps the
-    # distances that release 1.1 saturated, so the second pass runs at 1/4
-    for nv, gain in ((0, 0x0000), (0xFFFF, 0x0100)):
+    # distances that release 1.1 saturated, so the second pass runs at 1/8 (1/4 still saturates at 8 chains)
+    for nv, gain in ((0, 0x0000), (0xFFFF, 0x0020)):
         if gain:
             scenario.write(hm.A_GAIN, gain)
             scenario.write_ru(entries)
