@@ -443,3 +443,70 @@ RX8-3. RX8-4 was found while the change was built.
      - The record rounding saturates each field at its own width (R_W for
        R, 16 bits for Q^H) at both ends.
      - sqr_rx8 testbench (every record bit against the model), top_rx8
+
+A priori LLR input
+------------------
+
+The plan's section on the a priori input was reviewed in the same way before
+its RTL, with the requirements, the whole plan and the specification of
+release 1.1, by a reviewer who had no part in it. The reviewer recomputed
+the latency (about 345 cycles), the record (one more macro a bank for a
+noise-variance field) and the path metric (about 50 bits), and found the
+five faults AP-1 to AP-5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - AP-1
+     - Noise code 16,384, LLR gain 1, gain_A 1 and L_A = +127 on a bit with
+       channel evidence +3: the penalty alone is about 2^41, above the
+       40-bit metric, so every counter-hypothesis saturates and the output
+       is 60 - 127 = -67 where +3 is right.
+     - high
+     - The path metric is 50 bits wide, and every penalty sum fits
+       unsaturated up to the noise code 16,384 at any gain_A code (Q3.12,
+       below 8). A counter-hypothesis at the saturated metric counts as
+       absent.
+     - not yet covered
+   * - AP-2
+     - Channel evidence +40 with L_A = +127 gives 127 - 127 = 0 when the
+       a priori value is subtracted after saturation, and a gain_A at half
+       the inverse LLR gain with L_A = +100 and no channel evidence gives
+       -50 where 0 is right.
+     - high
+     - The extrinsic value is formed in metric units before scaling and
+       saturation, as the distance difference minus s times the penalty
+       that the tree applied.
+     - not yet covered
+   * - AP-3
+     - The host sets the enable and commits, then presents the replay's
+       PPDU-start beat and a priori beat 0. The a priori TREADY follows the
+       active enable, which is still clear, so the join waits forever.
+     - high
+     - Each data beat joins an a priori beat when the enable that applies
+       to it is set, including the one its own PPDU start applies, and the
+       a priori TREADY also follows the shadow enable while a commit is
+       pending.
+     - not yet covered
+   * - AP-4
+     - Symbol n's a priori stream has 4,096 beats and no TLAST. Realigning
+       on the next TLAST drops all of symbol n+1's a priori beats and
+       shifts every later symbol by one.
+     - medium
+     - The a priori port carries a start bit, and a framing error realigns
+       on the next start bit, so one error costs one symbol.
+     - not yet covered
+   * - AP-5
+     - 4x4 QPSK with 16 parents whose nearest symbol disagrees with
+       L_A = +127: each list is a heavy nearest child and a light sibling,
+       so the merge keeps eight heavy children and drops light ones.
+     - medium
+     - The nearest symbol is a one-element ray, and each list emits the
+       least of the nearest symbol and the two ray fronts.
+     - not yet covered
