@@ -510,3 +510,93 @@ five faults AP-1 to AP-5.
      - The nearest symbol is a one-element ray, and each list emits the
        least of the nearest symbol and the two ray fronts.
      - not yet covered
+
+The team's specification of the a priori input (the interface chapter and
+the formats of the numerics and tree chapters) was then given, with the
+requirements and the plan, to a second reviewer who had no part in it,
+before the units were joined at the top. Its findings are AP-6 to AP-14.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - AP-6
+     - A data start beat is accepted before its a priori beat (its beat is
+       owed). When a priori beat 0 arrives, the owed settlement and tone 1
+       both take the head in one cycle, so the symbol is shifted by one
+       tone or zeroed.
+     - high
+     - While a beat is owed, a data tone above 0 takes no head, and its
+       readiness stays low until the cycle after the owed beat has left.
+     - not yet covered
+   * - AP-7
+     - A data symbol without its start bit, or a stray data start inside a
+       symbol, leaves every later data symbol paired with the next a priori
+       symbol, with no further event.
+     - high
+     - None in this release. The data framing error is flagged, and the
+       interface chapter and the known issues state the limit.
+     - not covered (known issue)
+   * - AP-8
+     - A received point far outside the constellation saturates every
+       survivor's metric, so every counter-hypothesis is at the saturated
+       value and every bit gets the clip value, where release 1.1 gives
+       magnitude 1.
+     - high
+     - When the best metric is saturated, every bit gets magnitude 1 with
+       the best candidate's sign, no clip and no subtraction.
+     - not yet covered
+   * - AP-9
+     - A one-cycle output stall freezes hsd_llr while a buffer read is in
+       flight. The next address belongs to the following tone, so the held
+       tone takes its neighbour's a priori bytes.
+     - high
+     - The read address follows the freeze: while hsd_llr is frozen it is
+       the slot of the tone held in the consuming stage.
+     - not yet covered
+   * - AP-10
+     - After a data framing error the hunt waits for a start beat, but a
+       full a priori slice stops the drops, so the data port waits forever.
+     - medium
+     - The hunt drops head beats whenever the enable term holds, whatever
+       the slice's fill.
+     - not yet covered
+   * - AP-11
+     - The PPDU-start beat already waits at the data port when the COMMIT
+       write that enables a priori completes. Its readiness was computed
+       with the old enable, so it is accepted without its a priori beat and
+       raises a framing error on a legal host sequence.
+     - low
+     - The register block gives the commit pending flag and both enables as
+       they stand after the current cycle, and the ingress computes both
+       registered TREADYs from them.
+     - regs testbench (next-cycle outputs against the model every cycle)
+   * - AP-12
+     - The data wait bound of the flow-control chapter has no term for a
+       late a priori beat, so a correct design fails the wait check with a
+       slow a priori source.
+     - low
+     - The bound also allows the wait for the a priori beat that the data
+       beat needs.
+     - not yet covered
+   * - AP-13
+     - Whether a saturated path metric raises the overflow event is not
+       said, and the general rule of the numerics chapter would make it
+       one.
+     - low
+     - Path-metric saturation is not an overflow event, like distance
+       saturation in release 1.1.
+     - not yet covered
+   * - AP-14
+     - With a priori information a correct LLR can disagree in sign with the
+       best candidate, a ray's path metric can fall, and a list need not be
+       non-decreasing, so three invariants of release 1.1 fail by design.
+     - low
+     - The sign invariant is restated on the a posteriori value, and the ray
+       and list order checks on the Euclidean part or for zero weights.
+     - not yet covered
