@@ -3,9 +3,9 @@ Interface
 
 Hoyos-SD has one clock ``i_clk`` and one synchronous active-low reset
 ``i_rst_n``. Every port below is sampled on the rising edge of ``i_clk``.
-Channel estimates and data samples arrive on two AXI4-Stream slave ports,
-LLRs leave on one AXI4-Stream master port, and the host reaches the
-registers and RU tables through an APB4 slave.
+Channel estimates, data samples and a priori LLRs arrive on three
+AXI4-Stream slave ports, LLRs leave on one AXI4-Stream master port, and the
+host reaches the registers and RU tables through an APB4 slave.
 
 Two builds ship from the same RTL. The 4-chain build has four receive
 chains and the 8-chain build eight, selected at build time with the define
@@ -64,6 +64,26 @@ Ports
      - 1
      - in
      - tone 4,095 of a symbol
+   * - ``i_ap_tvalid``, ``o_ap_tready``
+     - 1
+     - in, out
+     - a priori handshake
+   * - ``i_ap_tdata``
+     - 384
+     - in
+     - four lanes of 12 a priori LLRs
+   * - ``i_ap_tkeep``
+     - 48
+     - in
+     - one bit per a priori byte
+   * - ``i_ap_tuser``
+     - 1
+     - in
+     - first beat of an a priori symbol
+   * - ``i_ap_tlast``
+     - 1
+     - in
+     - beat 4,095 of an a priori symbol
    * - ``o_llr_tvalid``, ``i_llr_tready``
      - 1
      - out, in
@@ -217,6 +237,36 @@ short by TLAST before tone 4,095. A symbol cut short by a new start beat has
 no TLAST beat, and for the deadline check it ends when the next symbol's
 first LLR beat is accepted.
 
+With a priori information in use, the LLR port carries extrinsic LLRs, the
+a posteriori LLR minus the a priori one, formed in metric units before the
+scaling and saturation (see the *Numerics* chapter, section *LLRs*). The
+host obtains the a posteriori value by adding the a priori LLR to the
+output. Without a priori information in use (AP_ENABLE clear, or every
+byte of the joined a priori beats 0), every LLR equals that of release 1.1,
+except where release 1.1 saturated a path distance at 2^40 - 1. The path
+metric is now 50 bits wide, so such a tone gives the unsaturated value.
+
+A priori port
+^^^^^^^^^^^^^
+
+The a priori port has the layout of the LLR port. Byte ``12t + j`` of
+``i_ap_tdata`` is the a priori LLR of bit ``j`` of original stream ``t``,
+signed, with the sign convention and scale of the LLR port (a positive
+value favours 0). A byte whose ``i_ap_tkeep`` bit is low is read as 0, and
+the value -128 is read as -127, so the magnitudes used are at most 127.
+Bytes of bits that the tone does not carry are ignored.
+
+An a priori symbol is 4,096 beats, one for every data beat of the data
+symbol it belongs to, skipped tones included. Bit 0 of ``i_ap_tuser`` (start)
+is set on its first beat and ``i_ap_tlast`` on its 4,096th. Beat ``t`` of
+an a priori symbol is joined with tone ``t`` of its data symbol, as given in
+*A priori framing*.
+
+The port takes beats only while a priori information can be used, that is
+while AP_ENABLE is set in the active configuration, or a commit is pending
+with AP_ENABLE set in the shadow register. With neither, ``o_ap_tready``
+stays low and every tone is detected as in release 1.1.
+
 Timing at the ports
 -------------------
 
@@ -227,10 +277,10 @@ a cycle in which ``o_llr_tvalid`` is high and ``i_llr_tready`` is low. The
 spacing of accepted data beats is preserved at the output. A receiver that
 holds ``i_llr_tready`` low while ``o_llr_tvalid`` is low causes no stall.
 
-``o_ch_tready``, ``o_data_tready`` and ``o_llr_tvalid`` are registers ANDed
-with ``i_rst_n``. Their value in cycle ``c + 1`` is decided in cycle ``c``, so
-no input port other than ``i_rst_n`` reaches an AXI4-Stream output in the
-same cycle. The gate with ``i_rst_n`` keeps both slave ports from accepting
+``o_ch_tready``, ``o_data_tready``, ``o_ap_tready`` and ``o_llr_tvalid`` are
+registers ANDed with ``i_rst_n``. Their value in cycle ``c + 1`` is decided
+in cycle ``c``, so no input port other than ``i_rst_n`` reaches an
+AXI4-Stream output in the same cycle. The gate with ``i_rst_n`` keeps the slave ports from accepting
 a transfer, and the LLR port from presenting one, while the logic behind
 them is in reset. It is the only combinational path from an input port to
 an AXI4-Stream output, and the timing constraints give ``i_rst_n`` the same
@@ -298,7 +348,8 @@ in ``c + 1`` and all of these hold in cycle ``c``:
 * fewer than two completed record pairs wait to be written into the channel
   store at the end of ``c`` (possible only after data framing errors, which
   can make reads of one bank more frequent than every other cycle),
-* the data readiness is true.
+* the data readiness is true,
+* the a priori readiness is true (see *A priori port* below).
 
 The data readiness is decided from the state after the events of cycle
 ``c``: the active bank, the bank states, the written pairs, and the symbol
@@ -377,6 +428,50 @@ testbench measured at most ``D + 4`` at QR depths of 41 and 301 cycles. A channe
 pauses inside a set delays only the data beats that need records of that
 set, which is an upstream stall and not a fault.
 
+A priori port
+^^^^^^^^^^^^^
+
+Accepted a priori beats enter a register slice of two entries, and the beat
+in the first entry is the head.
+
+* A beat accepted in cycle ``a`` is the head from cycle ``a + 1`` if the slice
+  was empty, or from the cycle after the beat before it leaves.
+* The head leaves in a cycle in which a data beat is accepted that takes it
+  (joined or discarded, see *A priori framing*), or in which the hunt drops
+  it.
+* ``o_ap_tready`` is high in cycle ``c + 1`` exactly when ``i_rst_n`` is high
+  in ``c + 1``, fewer than two beats are in the slice at the end of cycle
+  ``c``, and the a priori enable term holds in cycle ``c``.
+
+The a priori enable term holds in a cycle when AP_ENABLE is set in the active
+configuration or a commit is pending with AP_ENABLE set in the shadow
+register, both as they are in that cycle, before its writes and its commit
+take effect. While hunt is set, a head without the start bit is dropped in
+every cycle in which the enable term holds, whether or not a data beat is
+presented. Beats in the slice while the enable term does not hold stay
+there.
+
+A data beat needs an a priori beat when it belongs to a symbol, the enable
+that applies to it is set (see *Joining the two streams*), and the rest of
+its symbol is not zeroed. It can take any head beat, with one exception: a
+start beat that finds hunt set or the a priori position ``p`` other than 0
+can take only a head with the start bit. The a priori readiness of cycle
+``c`` is true when the beat considered needs no a priori beat, or when the
+slice holds at the end of ``c`` a head that it can take. The beat considered
+is
+
+* the refused beat, when a data beat is presented and refused in ``c``,
+* otherwise, while a symbol is open, the next tone of that symbol,
+* otherwise a start beat, for which the enable set in either place (active,
+  or shadow while a commit is pending) counts as the enable that applies.
+
+As with the data readiness, the decision is exact for a beat from its second
+cycle of waiting. A data beat that waits only for its a priori beat is
+accepted in the cycle after the one in which a head that it can take is in
+the slice at the end of the cycle. A start beat inside an open symbol can be
+accepted in its first cycle without such a head, and *A priori framing*
+gives the outcome.
+
 Symbol framing
 --------------
 
@@ -404,6 +499,130 @@ invalid and the framing-error flag is set. When the new first beat claims the
 same bank in the cycle it cuts the set short, the new set takes the bank
 instead and the bank stays writing. Beats after a discarded set are dropped
 until the next first beat.
+
+Joining the two streams
+-----------------------
+
+The enable that applies to a data beat is AP_ENABLE of the active
+configuration in the cycle the beat is accepted. A PPDU-start beat that
+applies a pending commit is the exception: the AP_ENABLE of the shadow
+register applies to it, which is the value that becomes active with that
+beat. Each tone captures the active AP_GAIN at acceptance, and a PPDU-start
+beat that applies a commit captures the new value.
+
+A data beat that belongs to a symbol is joined with an a priori beat exactly
+when the enable that applies to it is set. It is accepted only in a cycle in
+which its a priori beat is at the head of the a priori slice, and that beat
+leaves the slice in the same cycle, so a late a priori stream holds the
+data port as a slow data source would. A data beat whose enable is clear
+takes no a priori beat and carries zero a priori information. Beats dropped
+by the data framing (outside any symbol) take no a priori beat.
+
+A joined beat's bytes are used as they are, with TKEEP applied. The data
+beats of the error cases in *A priori framing* use zero bytes.
+
+A priori framing
+----------------
+
+The a priori side keeps the position ``p`` of its next beat within an a
+priori symbol (0 to 4,095) and a hunt flag. Reset sets ``p`` to 0 and hunt.
+Each data symbol has a zeroed-rest flag, cleared at its start beat, and a
+tone of a symbol with the flag set is accepted with zero a priori bytes and
+takes no a priori beat.
+
+In normal operation hunt is clear and ``p`` is 0 at every data start beat.
+Tone 0 takes the head, which carries the start bit, and tone ``t`` takes the
+head as beat ``t`` of that a priori symbol, so ``p`` becomes ``t + 1`` (0
+after tone 4,095, whose a priori beat carries TLAST). The cases below apply
+to every data beat that needs an a priori beat. A case with an error raises
+one a priori framing error event in the cycle in which the data beat is
+accepted, which sets IRQ_STATUS bit 5 and increments counter 9. A data beat
+raises at most one such event.
+
+While hunt is set, a head without the start bit is dropped (see *Timing at
+the ports*, *A priori port*), with no error event. A head with the start bit
+ends the hunt and stays at the head, which sets ``p`` to 0 and clears hunt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - data beat
+     - head of the a priori slice
+     - outcome
+     - error
+   * - start, hunt set
+     - start bit
+     - joined, TLAST of the head is not checked, ``p`` becomes 1
+     - no
+   * - start, hunt clear, ``p`` other than 0
+     - any
+     - hunt is set and the beat waits for a start head, then joined as in
+       the row above
+     - yes
+   * - start, hunt clear, ``p`` 0
+     - start bit, TLAST low
+     - joined, ``p`` becomes 1
+     - no
+   * - start, hunt clear, ``p`` 0
+     - start bit and TLAST
+     - head taken and discarded, hunt set, rest zeroed, zero bytes
+     - yes
+   * - start, hunt clear, ``p`` 0
+     - no start bit
+     - head taken and discarded, hunt set, rest zeroed, zero bytes
+     - yes
+   * - tone ``t`` above 0
+     - start bit
+     - head not taken (it stays as the next symbol's first beat), ``p`` set
+       to 0, rest zeroed, zero bytes
+     - yes
+   * - tone ``t`` from 1 to 4,094
+     - TLAST, no start bit
+     - head taken and discarded, hunt set, rest zeroed, zero bytes
+     - yes
+   * - tone 4,095
+     - neither start bit nor TLAST
+     - head taken and discarded, hunt set, zero bytes
+     - yes
+   * - tone ``t`` above 0, otherwise
+     - no start bit
+     - joined, ``p`` becomes ``t + 1`` (0 after 4,095)
+     - no
+
+A start beat inside an open data symbol can be accepted in its first cycle
+while the head is not one that it can take (see *Timing at the ports*, *A
+priori port*). When the head carries the start bit the beat is joined as in
+the second row. Otherwise, or when the slice is empty, the beat cannot wait,
+and it is accepted with zero bytes and one error event. Hunt is set and the
+rest of its symbol is zeroed, without a head being taken.
+
+After an error the next correctly framed a priori symbol pairs with the next
+data symbol, so one error costs one symbol and never shifts later symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - a priori symbol ``n``
+     - effect
+   * - no TLAST on its beat 4,095
+     - tone 4,095 of data symbol ``n`` uses zero bytes, and the next start
+       beat joins tone 0 of symbol ``n + 1``
+   * - no start bit on its first beat
+     - every tone of data symbol ``n`` uses zero bytes, the hunt drops the
+       rest of a priori symbol ``n``, and tone 0 of symbol ``n + 1`` waits
+       for the next start beat
+   * - TLAST early, on beat ``k``
+     - tones ``k`` to 4,095 of data symbol ``n`` use zero bytes
+   * - more than 4,096 beats
+     - tone 4,095 of data symbol ``n`` uses zero bytes (no TLAST there), and
+       the hunt drops the extra beats before symbol ``n + 1`` starts
+   * - start bit on beat ``k`` inside the symbol
+     - tones ``k`` to 4,095 of data symbol ``n`` use zero bytes, and the
+       beat with the start bit joins tone 0 of symbol ``n + 1``
+
+A data symbol cut short by the data framing leaves ``p`` other than 0, so
+the next data start beat raises an error and waits for the next a priori
+start beat, and the hunt drops the rest of the unfinished a priori symbol.
 
 Channel banks
 -------------
@@ -577,7 +796,7 @@ gives PSLVERR and has no effect, and its read data is 0.
      - W1C
      - 0
      - 0 framing error, 1 missing channel, 2 deadline miss, 3 timer
-       overflow, 4 saturation
+       overflow, 4 saturation, 5 a priori framing error
    * - 0x010
      - IRQ_ENABLE
      - RW
@@ -604,12 +823,17 @@ gives PSLVERR and has no effect, and its read data is 0.
      - 0
      - 15:0 cycles from a symbol's first accepted beat to its last LLR
        beat, 0 disables the check
-   * - 0x100 to 0x120
+   * - 0x02C
+     - APRIORI
+     - RW, shadowed
+     - 0
+     - 0 AP_ENABLE, 30:16 AP_GAIN, a priori gain, unsigned Q3.12
+   * - 0x100 to 0x124
      - COUNT
      - RO
      - 0
      - counters of the current PPDU
-   * - 0x140 to 0x160
+   * - 0x140 to 0x164
      - LAST_COUNT
      - RO
      - 0
@@ -624,7 +848,8 @@ gives PSLVERR and has no effect, and its read data is 0.
 ``o_irq`` is high while any bit of IRQ_STATUS is set together with its
 enable bit.
 
-The latency ``L`` is 322 cycles on both the 4-chain and the 8-chain build.
+The latency ``L`` is 360 cycles on both the 4-chain and the 8-chain build,
+with a priori information in use or not.
 CHAINS encodes the build as below. Release 1.0 parts read 0 in bits 31:16 of
 LATENCY, so a driver that finds code 0 can take any part as a 4-chain build.
 
@@ -686,8 +911,11 @@ The counters are 32 bits wide and saturate. Counter ``k`` is at
    * - 8
      - clips
      - an LLR beat accepted of a tone with at least one clipped LLR
+   * - 9
+     - a priori framing errors
+     - an a priori framing error event (see *A priori framing*)
 
-Input-side counters (0, 2, 3, 4 and 5) restart when the PPDU-start beat is
+Input-side counters (0, 2, 3, 4, 5 and 9) restart when the PPDU-start beat is
 accepted. Output-side counters (1, 6, 7 and 8) restart when the PPDU-start
 tone's LLR beat is accepted. At a restart the counter is copied to its
 last-PPDU register, and an event in the same cycle counts toward the new
@@ -696,7 +924,7 @@ PPDU, so the counter loads 1.
 Shadowed registers and commits
 ------------------------------
 
-GAIN, CLIP and DEADLINE are written into shadow copies. Writing 1 to COMMIT
+GAIN, CLIP, DEADLINE and APRIORI are written into shadow copies. Writing 1 to COMMIT
 sets commit pending. At the next PPDU-start beat accepted in a later cycle
 than the one that completed the COMMIT write, the shadow values become
 active and the RU copies exchange roles, and commit pending clears in the
@@ -704,8 +932,8 @@ same cycle. The copy that becomes the shadow holds the previous table, so
 the host writes every entry it needs before each commit. A PPDU-start beat in the same cycle as the COMMIT write does not
 apply it. Midamble marks never apply a commit.
 
-While a commit is pending, writes to the RU window, GAIN, CLIP and DEADLINE
-are refused with PSLVERR and have no effect, and so is a write of 1 to
+While a commit is pending, writes to the RU window, GAIN, CLIP, DEADLINE and
+APRIORI are refused with PSLVERR and have no effect, and so is a write of 1 to
 COMMIT. A second commit can therefore only be requested once CTRL reads 0.
 Reads return the shadow values. Commit pending is still set in the cycle
 that applies a commit, so a COMMIT write completing in that cycle is refused
@@ -713,8 +941,12 @@ and the next PPDU start keeps the table just applied. CTRL holds no other
 field, so a CTRL write that does not set COMMIT (bit 0 or PSTRB bit 0 low)
 has no effect and completes without PSLVERR at any time.
 
-Each tone captures the active gain and clip value when it is accepted, and
-each symbol captures the active deadline at its first beat.
+Each tone captures the active gain, clip value and AP_GAIN when it is
+accepted, and each symbol captures the active deadline at its first beat. The
+AP_ENABLE that applies to a beat is given in *Joining the two streams*.
+
+AP_GAIN (``gain_A``, largest value 8 - 2^-12) multiplies the a priori
+penalty, as given in the *Numerics* chapter.
 
 APB timing
 ^^^^^^^^^^
@@ -729,7 +961,7 @@ Reset
 -----
 
 While ``i_rst_n`` is low, ``o_ch_tready``, ``o_data_tready``,
-``o_llr_tvalid``, ``o_pready`` and ``o_irq`` are low, every register takes its
+``o_ap_tready``, ``o_llr_tvalid``, ``o_pready`` and ``o_irq`` are low, every register takes its
 reset value, both banks and both RU copies become invalid, and every tone in
 flight is discarded. The channel slice empties and no claim is held. Both
 TREADY registers reset to 1, so a transfer on either port is accepted in the
@@ -737,7 +969,16 @@ first cycle after ``i_rst_n`` rises, and a data beat that waited before the
 reset is then taken without channel. RAM contents are not reset. Both RU copies are invalid
 after reset, and a copy becomes valid when a commit makes it active. While
 the active copy is invalid, every tone is inactive and carries no LLRs, and
-its RU index and user fields are 0.
+its RU index and user fields are 0. The RU walk then stays at entry 0 and
+reads no entry, so no content of a copy that was never written reaches a
+tone.
+
+Reset empties the a priori slice, sets hunt and ``p`` to 0, and clears
+APRIORI in both its shadow and its active copy. ``o_ap_tready`` is low in the
+first cycle after reset, because the enable term holds only once AP_ENABLE
+is set in the shadow register and committed. It rises no earlier than the
+second cycle after the COMMIT write completes. A data beat that waited before the reset is taken without
+a priori information.
 
 Requests that meet
 ------------------
@@ -767,6 +1008,33 @@ Requests that meet
        possible
    * - a COMMIT write and a PPDU-start beat
      - the commit waits for the next PPDU start
+   * - a PPDU-start beat that applies a pending commit which switches
+       AP_ENABLE
+     - the new AP_ENABLE applies to that beat already, so a beat switched
+       on is joined with an a priori beat and one switched off takes none,
+       and the tone captures the new AP_GAIN
+   * - a COMMIT write and a PPDU-start beat, with the COMMIT switching
+       AP_ENABLE
+     - the old AP_ENABLE applies to the beat and the new one from the next
+       PPDU start
+   * - an a priori start beat at the head and a data beat above tone 0
+     - error, the start beat stays at the head for the next data symbol,
+       the rest of the data symbol uses zero bytes
+   * - an early data TLAST while an a priori symbol is open
+     - the next data start beat raises one a priori framing error, the hunt
+       drops the rest of the unfinished a priori symbol, and the start beat
+       joins the next a priori start beat
+   * - a data start beat inside a data symbol while an a priori symbol is
+       open
+     - one a priori framing error and the hunt drops the rest of the
+       unfinished a priori symbol. The beat joins the head if it carries the
+       start bit. Otherwise a beat accepted in its first cycle and its whole
+       symbol use zero bytes, and a refused beat waits for the next a priori
+       start beat.
+   * - a data framing error and an a priori framing error of one beat
+     - each is counted in its own counter (4 and 9) and sets its own flag
+   * - an a priori framing error and a PPDU-start beat accepted
+     - the error counts toward the new PPDU, counter 9 loads 1
    * - an RU window or shadowed register write while commit is pending
      - PSLVERR, no effect
    * - a write of 1 to COMMIT and the PPDU-start beat that applies the
