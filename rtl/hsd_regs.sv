@@ -30,6 +30,12 @@ module hsd_regs
     output logic [    GAIN_W-1:0] o_gain,
     output logic [    CLIP_W-1:0] o_clip,
     output logic [DEADLINE_W-1:0] o_deadline,
+    output logic [  GAIN_A_W-1:0] o_ap_gain,
+    output logic                  o_ap_enable,
+
+    // a ppdu start accepted while this is set applies the shadow values, the a priori enable included
+    output logic o_commit_pending,
+    output logic o_ap_enable_shadow,
 
     // ru walk, active copy
     input  logic                     i_ru_read_enable,
@@ -50,6 +56,7 @@ module hsd_regs
     input logic i_framing_error_data,
     input logic i_framing_error_channel,
     input logic i_missing_channel,
+    input logic i_ap_framing_error,
 
     // output-side events
     input logic i_ppdu_tone_out,
@@ -70,6 +77,7 @@ module hsd_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_GAIN = 12'h020;
   localparam logic [APB_ADDR_W-1:0] ADDR_CLIP = 12'h024;
   localparam logic [APB_ADDR_W-1:0] ADDR_DEADLINE = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_APRIORI = 12'h02C;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNT = 12'h100;
   localparam logic [APB_ADDR_W-1:0] ADDR_LAST_COUNT = 12'h140;
   localparam int WORD_LSB = 2;
@@ -93,6 +101,8 @@ module hsd_regs
   localparam int STATUS_PENDING = 10;
   localparam int LATENCY_VALUE_W = 16;
   localparam int LATENCY_CHAINS = 16;
+  localparam int APRIORI_ENABLE = 0;
+  localparam int APRIORI_GAIN = 16;
 
   // interrupt flags
   localparam int IRQ_FRAMING = 0;
@@ -100,7 +110,8 @@ module hsd_regs
   localparam int IRQ_DEADLINE = 2;
   localparam int IRQ_OVERFLOW = 3;
   localparam int IRQ_SATURATION = 4;
-  localparam int IRQ_W = 5;
+  localparam int IRQ_APRIORI = 5;
+  localparam int IRQ_W = 6;
 
   // counters
   localparam int COUNT_SYMBOLS = 0;
@@ -112,7 +123,8 @@ module hsd_regs
   localparam int COUNT_DEADLINE = 6;
   localparam int COUNT_SATURATION = 7;
   localparam int COUNT_CLIPS = 8;
-  localparam int COUNTERS = 9;
+  localparam int COUNT_APRIORI = 9;
+  localparam int COUNTERS = 10;
   localparam int STEP_MAX = 2;
   localparam int STEP_W = $clog2(STEP_MAX + 1);
   localparam logic [COUNTERS-1:0] OUTPUT_SIDE =
@@ -138,6 +150,7 @@ module hsd_regs
   logic                                  sel_gain;
   logic                                  sel_clip;
   logic                                  sel_deadline;
+  logic                                  sel_apriori;
   logic                                  sel_count;
   logic                                  sel_last_count;
   logic                                  sel_ru;
@@ -177,6 +190,16 @@ module hsd_regs
   logic [       CLIP_W-1:0]              clip_r;
   logic [   DEADLINE_W-1:0]              deadline_nxt;
   logic [   DEADLINE_W-1:0]              deadline_r;
+  logic                                  shadow_ap_enable_nxt;
+  logic                                  shadow_ap_enable_r;
+  logic [     GAIN_A_W-1:0]              shadow_ap_gain_nxt;
+  logic [     GAIN_A_W-1:0]              shadow_ap_gain_r;
+  logic                                  ap_enable_nxt;
+  logic                                  ap_enable_r;
+  logic [     GAIN_A_W-1:0]              ap_gain_nxt;
+  logic [     GAIN_A_W-1:0]              ap_gain_r;
+  logic [   APB_DATA_W-1:0]              apriori_word;
+  logic [   APB_DATA_W-1:0]              apriori_merged;
   logic [        IRQ_W-1:0]              irq_event;
   logic [        IRQ_W-1:0]              irq_clear;
   logic [        IRQ_W-1:0]              irq_status_nxt;
@@ -201,6 +224,7 @@ module hsd_regs
   assign sel_gain = i_paddr[APB_ADDR_W-1:WORD_LSB] == ADDR_GAIN[APB_ADDR_W-1:WORD_LSB];
   assign sel_clip = i_paddr[APB_ADDR_W-1:WORD_LSB] == ADDR_CLIP[APB_ADDR_W-1:WORD_LSB];
   assign sel_deadline = i_paddr[APB_ADDR_W-1:WORD_LSB] == ADDR_DEADLINE[APB_ADDR_W-1:WORD_LSB];
+  assign sel_apriori = i_paddr[APB_ADDR_W-1:WORD_LSB] == ADDR_APRIORI[APB_ADDR_W-1:WORD_LSB];
   assign count_index = i_paddr[WORD_LSB+:COUNT_INDEX_W];
   assign sel_count = (i_paddr[APB_ADDR_W-1:COUNT_BLOCK_LSB] == ADDR_COUNT[APB_ADDR_W-1:COUNT_BLOCK_LSB]) &&
       (count_index < COUNT_INDEX_W'(COUNTERS));
@@ -210,7 +234,7 @@ module hsd_regs
   assign sel_ru = i_paddr[RU_WINDOW_BIT];
 
   assign mapped = sel_id || sel_ctrl || sel_status || sel_irq_status || sel_irq_enable || sel_latency ||
-      sel_gain || sel_clip || sel_deadline || sel_count || sel_last_count || sel_ru;
+      sel_gain || sel_clip || sel_deadline || sel_apriori || sel_count || sel_last_count || sel_ru;
 
   // ru window reads wait one cycle for the macro
   assign ru_read = sel_ru && !i_pwrite;
@@ -222,7 +246,8 @@ module hsd_regs
   // shadowed writes and a new commit are refused while a commit is pending
   assign transfer_done = apb_access && o_pready;
   assign refused = !mapped ||
-      (i_pwrite && pending_r && (sel_ru || sel_gain || sel_clip || sel_deadline || (sel_ctrl && merged[CTRL_COMMIT]))) ||
+      (i_pwrite && pending_r &&
+       (sel_ru || sel_gain || sel_clip || sel_deadline || sel_apriori || (sel_ctrl && merged[CTRL_COMMIT]))) ||
       (i_pwrite && sel_ru && (i_pstrb != '1));
   assign o_pslverr = transfer_done && refused;
   assign write_done = transfer_done && i_pwrite && !refused;
@@ -248,6 +273,7 @@ module hsd_regs
     if (sel_gain) read_data[GAIN_W-1:0] = shadow_gain_r;
     if (sel_clip) read_data[CLIP_W-1:0] = shadow_clip_r;
     if (sel_deadline) read_data[DEADLINE_W-1:0] = shadow_deadline_r;
+    if (sel_apriori) read_data = apriori_word;
     for (int counter = 0; counter < COUNTERS; counter++) begin
       if (count_index == COUNT_INDEX_W'(counter)) begin
         if (sel_count) read_data[COUNT_W-1:0] = count[counter];
@@ -275,6 +301,15 @@ module hsd_regs
   assign commit_request = write_done && sel_ctrl && merged[CTRL_COMMIT];
   assign commit_apply = pending_r && i_ppdu_start_accept;
 
+  // apriori as a bus word, for reads and for merging strobed writes
+  always_comb begin
+    apriori_word = '0;
+    apriori_word[APRIORI_ENABLE] = shadow_ap_enable_r;
+    apriori_word[APRIORI_GAIN+:GAIN_A_W] = shadow_ap_gain_r;
+  end
+
+  assign apriori_merged = byte_merge(apriori_word, i_pwdata, i_pstrb);
+
   always_comb begin
     shadow_gain_nxt = shadow_gain_r;
     shadow_clip_nxt = shadow_clip_r;
@@ -289,6 +324,15 @@ module hsd_regs
     if (write_done && sel_irq_status) irq_clear = merged[IRQ_W-1:0];
   end
 
+  always_comb begin
+    shadow_ap_enable_nxt = shadow_ap_enable_r;
+    shadow_ap_gain_nxt   = shadow_ap_gain_r;
+    if (write_done && sel_apriori) begin
+      shadow_ap_enable_nxt = apriori_merged[APRIORI_ENABLE];
+      shadow_ap_gain_nxt   = apriori_merged[APRIORI_GAIN+:GAIN_A_W];
+    end
+  end
+
   // commit, a request in the applying cycle is refused
   assign pending_nxt = commit_request || (pending_r && !commit_apply);
   assign active_copy_nxt = commit_apply ? !active_copy_r : active_copy_r;
@@ -296,6 +340,8 @@ module hsd_regs
   assign gain_nxt = commit_apply ? shadow_gain_r : gain_r;
   assign clip_nxt = commit_apply ? shadow_clip_r : clip_r;
   assign deadline_nxt = commit_apply ? shadow_deadline_r : deadline_r;
+  assign ap_enable_nxt = commit_apply ? shadow_ap_enable_r : ap_enable_r;
+  assign ap_gain_nxt = commit_apply ? shadow_ap_gain_r : ap_gain_r;
 
   // sticky flags, a new event wins over a clear
   always_comb begin
@@ -305,43 +351,56 @@ module hsd_regs
     irq_event[IRQ_DEADLINE] = i_deadline_miss;
     irq_event[IRQ_OVERFLOW] = i_timer_overflow;
     irq_event[IRQ_SATURATION] = i_saturation;
+    irq_event[IRQ_APRIORI] = i_ap_framing_error;
   end
 
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ru_wait_r         <= 1'b0;
-      pending_r         <= 1'b0;
-      active_copy_r     <= 1'b0;
-      copy_valid_r      <= 1'b0;
-      shadow_gain_r     <= GAIN_RESET;
-      shadow_clip_r     <= CLIP_RESET;
-      shadow_deadline_r <= DEADLINE_RESET;
-      gain_r            <= GAIN_RESET;
-      clip_r            <= CLIP_RESET;
-      deadline_r        <= DEADLINE_RESET;
-      irq_status_r      <= '0;
-      irq_enable_r      <= '0;
+      ru_wait_r          <= 1'b0;
+      pending_r          <= 1'b0;
+      active_copy_r      <= 1'b0;
+      copy_valid_r       <= 1'b0;
+      shadow_gain_r      <= GAIN_RESET;
+      shadow_clip_r      <= CLIP_RESET;
+      shadow_deadline_r  <= DEADLINE_RESET;
+      gain_r             <= GAIN_RESET;
+      clip_r             <= CLIP_RESET;
+      deadline_r         <= DEADLINE_RESET;
+      shadow_ap_enable_r <= 1'b0;
+      shadow_ap_gain_r   <= '0;
+      ap_enable_r        <= 1'b0;
+      ap_gain_r          <= '0;
+      irq_status_r       <= '0;
+      irq_enable_r       <= '0;
     end else begin
-      ru_wait_r         <= ru_wait_nxt;
-      pending_r         <= pending_nxt;
-      active_copy_r     <= active_copy_nxt;
-      copy_valid_r      <= copy_valid_nxt;
-      shadow_gain_r     <= shadow_gain_nxt;
-      shadow_clip_r     <= shadow_clip_nxt;
-      shadow_deadline_r <= shadow_deadline_nxt;
-      gain_r            <= gain_nxt;
-      clip_r            <= clip_nxt;
-      deadline_r        <= deadline_nxt;
-      irq_status_r      <= irq_status_nxt;
-      irq_enable_r      <= irq_enable_nxt;
+      ru_wait_r          <= ru_wait_nxt;
+      pending_r          <= pending_nxt;
+      active_copy_r      <= active_copy_nxt;
+      copy_valid_r       <= copy_valid_nxt;
+      shadow_gain_r      <= shadow_gain_nxt;
+      shadow_clip_r      <= shadow_clip_nxt;
+      shadow_deadline_r  <= shadow_deadline_nxt;
+      gain_r             <= gain_nxt;
+      clip_r             <= clip_nxt;
+      deadline_r         <= deadline_nxt;
+      shadow_ap_enable_r <= shadow_ap_enable_nxt;
+      shadow_ap_gain_r   <= shadow_ap_gain_nxt;
+      ap_enable_r        <= ap_enable_nxt;
+      ap_gain_r          <= ap_gain_nxt;
+      irq_status_r       <= irq_status_nxt;
+      irq_enable_r       <= irq_enable_nxt;
     end
   end
 
   assign o_gain = gain_r;
   assign o_clip = clip_r;
   assign o_deadline = deadline_r;
+  assign o_ap_enable = ap_enable_r;
+  assign o_ap_gain = ap_gain_r;
+  assign o_ap_enable_shadow = shadow_ap_enable_r;
+  assign o_commit_pending = pending_r;
   assign o_ru_copy_valid = copy_valid_r;
   assign o_irq = i_rst_n && |(irq_status_r & irq_enable_r);
 
@@ -357,6 +416,7 @@ module hsd_regs
     counter_step[COUNT_DEADLINE] = STEP_W'(i_deadline_miss);
     counter_step[COUNT_SATURATION] = STEP_W'(i_saturation);
     counter_step[COUNT_CLIPS] = STEP_W'(i_clip);
+    counter_step[COUNT_APRIORI] = STEP_W'(i_ap_framing_error);
     for (int counter = 0; counter < COUNTERS; counter++) begin
       counter_restart[counter] = OUTPUT_SIDE[counter] ? i_ppdu_tone_out : i_ppdu_start_accept;
     end
@@ -402,6 +462,10 @@ module hsd_regs
     else $fatal(1, "ru window does not fit the address map");
     assert (LATENCY < 2 ** LATENCY_VALUE_W && LATENCY_CHAINS >= LATENCY_VALUE_W)
     else $fatal(1, "latency does not fit its field");
+    assert (APRIORI_GAIN + GAIN_A_W < APB_DATA_W)
+    else $fatal(1, "a priori gain does not fit its register");
+    assert (COUNTERS <= 2 ** COUNT_INDEX_W)
+    else $fatal(1, "counters do not fit their address block");
   end
 
   property p_ready_low_in_reset;
@@ -424,7 +488,7 @@ module hsd_regs
 
   property p_locked_while_pending;
     @(posedge i_clk) disable iff (!i_rst_n)
-        pending_r |-> !(write_done && (sel_ru || sel_gain || sel_clip || sel_deadline));
+        pending_r |-> !(write_done && (sel_ru || sel_gain || sel_clip || sel_deadline || sel_apriori));
   endproperty
   a_locked_while_pending :
   assert property (p_locked_while_pending);
@@ -438,11 +502,30 @@ module hsd_regs
 
   property p_shadow_stable_while_pending;
     @(posedge i_clk) disable iff (!i_rst_n) pending_r |=> $stable(
-        {shadow_gain_r, shadow_clip_r, shadow_deadline_r}
+        {shadow_gain_r, shadow_clip_r, shadow_deadline_r, shadow_ap_enable_r, shadow_ap_gain_r}
     );
   endproperty
   a_shadow_stable_while_pending :
   assert property (p_shadow_stable_while_pending);
+
+  // the a priori enable and gain move only with a commit, and take the shadow values
+  property p_apriori_only_at_commit;
+    @(posedge i_clk) disable iff (!i_rst_n) !commit_apply |=> $stable(
+        {ap_enable_r, ap_gain_r}
+    );
+  endproperty
+  a_apriori_only_at_commit :
+  assert property (p_apriori_only_at_commit);
+
+  property p_apriori_applied;
+    @(posedge i_clk) disable iff (!i_rst_n) commit_apply |=> ap_enable_r == $past(
+        shadow_ap_enable_r
+    ) && ap_gain_r == $past(
+        shadow_ap_gain_r
+    );
+  endproperty
+  a_apriori_applied :
+  assert property (p_apriori_applied);
 
   property p_apply_clears_pending;
     @(posedge i_clk) disable iff (!i_rst_n) commit_apply |=> !pending_r;
@@ -471,7 +554,7 @@ module hsd_regs
 
   property p_apb_known;
     @(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-        {o_pready, o_pslverr, o_irq}
+        {o_pready, o_pslverr, o_irq, o_commit_pending, o_ap_enable, o_ap_enable_shadow}
     );
   endproperty
   a_apb_known :

@@ -5,7 +5,9 @@ module tb;
   localparam int SEED = 32'h0a9b_4e11;
   localparam int VARIANTS = 2;
   localparam int NARROW_W = 5;
-  localparam int COUNTERS = 9;
+  localparam int COUNTERS = 10;
+  localparam int IRQ_FLAGS = 6;
+  localparam int COUNT_APRIORI = 9;
   localparam int ENTRIES = 256;
 
   // register map from the interface chapter
@@ -18,6 +20,7 @@ module tb;
   localparam logic [11:0] A_GAIN = 12'h020;
   localparam logic [11:0] A_CLIP = 12'h024;
   localparam logic [11:0] A_DEADLINE = 12'h028;
+  localparam logic [11:0] A_APRIORI = 12'h02C;
   localparam logic [11:0] A_COUNT = 12'h100;
   localparam logic [11:0] A_LAST_COUNT = 12'h140;
   localparam logic [11:0] A_RU = 12'h800;
@@ -26,18 +29,19 @@ module tb;
   localparam logic [1:0] CHAINS = N_RX == 8 ? 2'd1 : N_RX == 2 ? 2'd2 : 2'd0;
   localparam logic [31:0] LATENCY_WORD = {14'b0, CHAINS, 16'(LATENCY)};
 
-  localparam logic [11:0] PLAIN_REGISTERS[9] = '{
+  localparam logic [11:0] PLAIN_REGISTERS[10] = '{
       A_IRQ_ENABLE,
       A_GAIN,
       A_CLIP,
       A_DEADLINE,
+      A_APRIORI,
       A_ID,
       A_STATUS,
       A_LATENCY,
       A_COUNT + 12'h010,
       A_LAST_COUNT + 12'h020
   };
-  localparam logic [11:0] SHADOWED[4] = '{A_GAIN, A_CLIP, A_DEADLINE, A_RU + 12'h1A8};
+  localparam logic [11:0] SHADOWED[5] = '{A_GAIN, A_CLIP, A_DEADLINE, A_APRIORI, A_RU + 12'h1A8};
 
   typedef enum int {
     PHASE_IDLE,
@@ -61,6 +65,10 @@ module tb;
     logic [15:0] gain;
     logic [6:0]  clip;
     logic [15:0] deadline;
+    bit          shadow_ap_enable;
+    logic [14:0] shadow_ap_gain;
+    bit          ap_enable;
+    logic [14:0] ap_gain;
     bit          pending;
     bit          active_copy;
     bit          copy_valid;
@@ -97,6 +105,7 @@ module tb;
   logic                  timer_overflow = 1'b0;
   logic                  saturation = 1'b0;
   logic                  clip_event = 1'b0;
+  logic                  ap_framing_error = 1'b0;
 
   // outputs of both instances
   logic      [31:0]      prdata                       [VARIANTS];
@@ -109,6 +118,10 @@ module tb;
   ru_entry_t             ru_read_data                 [VARIANTS];
   ru_entry_t [ 1:0]      ru_head                      [VARIANTS];
   logic                  ru_copy_valid                [VARIANTS];
+  logic      [14:0]      ap_gain                      [VARIANTS];
+  logic                  ap_enable                    [VARIANTS];
+  logic                  ap_enable_shadow             [VARIANTS];
+  logic                  commit_pending               [VARIANTS];
 
   for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_dut
     hsd_regs #(
@@ -130,6 +143,10 @@ module tb;
         .o_gain                 (gain[variant]),
         .o_clip                 (clip[variant]),
         .o_deadline             (deadline[variant]),
+        .o_ap_gain              (ap_gain[variant]),
+        .o_ap_enable            (ap_enable[variant]),
+        .o_commit_pending       (commit_pending[variant]),
+        .o_ap_enable_shadow     (ap_enable_shadow[variant]),
         .i_ru_read_enable       (ru_read_enable),
         .i_ru_read_address      (ru_read_address),
         .o_ru_read_data         (ru_read_data[variant]),
@@ -144,6 +161,7 @@ module tb;
         .i_framing_error_data   (framing_error_data),
         .i_framing_error_channel(framing_error_channel),
         .i_missing_channel      (missing_channel),
+        .i_ap_framing_error     (ap_framing_error),
         .i_ppdu_tone_out        (ppdu_tone_out),
         .i_tone_out             (tone_out),
         .i_deadline_miss        (deadline_miss),
@@ -187,6 +205,10 @@ module tb;
   int               clear_with_event = 0;
   int               saturated_reads = 0;
   int               refused_writes = 0;
+  int               apriori_applied = 0;
+  int               apriori_switches = 0;
+  logic             old_ap_enable;
+  logic      [14:0] old_ap_gain;
   bit               monitor_due = 1'b0;
 
   task automatic check(input bit condition, input string message);
@@ -262,7 +284,8 @@ module tb;
   function automatic bit is_mapped(input logic [11:0] address);
     logic [11:0] word;
     word = {address[11:2], 2'b00};
-    return word inside {A_ID, A_CTRL, A_STATUS, A_IRQ_STATUS, A_IRQ_ENABLE, A_LATENCY, A_GAIN, A_CLIP, A_DEADLINE} ||
+    return word inside {A_ID, A_CTRL, A_STATUS, A_IRQ_STATUS, A_IRQ_ENABLE, A_LATENCY, A_GAIN, A_CLIP, A_DEADLINE,
+                        A_APRIORI} ||
         counter_index(
         word, A_COUNT
     ) >= 0 || counter_index(
@@ -291,6 +314,7 @@ module tb;
       A_GAIN: return {16'b0, model.shadow_gain};
       A_CLIP: return {25'b0, model.shadow_clip};
       A_DEADLINE: return {16'b0, model.shadow_deadline};
+      A_APRIORI: return {1'b0, model.shadow_ap_gain, 15'b0, model.shadow_ap_enable};
       default: ;
     endcase
     if (counter_index(word, A_COUNT) >= 0) return model.count[variant][counter_index(word, A_COUNT)];
@@ -320,6 +344,10 @@ module tb;
     model.gain = 16'h0400;
     model.clip = 7'h7F;
     model.deadline = '0;
+    model.shadow_ap_enable = 1'b0;
+    model.shadow_ap_gain = '0;
+    model.ap_enable = 1'b0;
+    model.ap_gain = '0;
     model.pending = 1'b0;
     model.active_copy = 1'b0;
     model.copy_valid = 1'b0;
@@ -342,7 +370,7 @@ module tb;
     bit            commit_write;
     model_t        next;
     logic   [31:0] clear;
-    logic   [ 4:0] events;
+    logic   [ 5:0] events;
     int            steps        [COUNTERS];
     bit            restart      [COUNTERS];
 
@@ -372,6 +400,20 @@ module tb;
             model.deadline
             ));
       check(ru_copy_valid[variant] == model.copy_valid, "ru copy valid differs");
+      check(ap_enable[variant] == model.ap_enable && ap_gain[variant] == model.ap_gain, $sformatf(
+            "active a priori enable %0b gain %h, expected %0b %h",
+            ap_enable[variant],
+            ap_gain[variant],
+            model.ap_enable,
+            model.ap_gain
+            ));
+      check(ap_enable_shadow[variant] == model.shadow_ap_enable && commit_pending[variant] == model.pending, $sformatf(
+            "shadow a priori enable %0b commit pending %0b, expected %0b %0b",
+            ap_enable_shadow[variant],
+            commit_pending[variant],
+            model.shadow_ap_enable,
+            model.pending
+            ));
       check(irq[variant] == |(model.irq_status & model.irq_enable), $sformatf(
             "irq %0b, expected %0b", irq[variant], |(model.irq_status & model.irq_enable)));
     end
@@ -430,7 +472,7 @@ module tb;
       if (complete) begin
         refuse = !is_mapped(active.address) ||
             (active.write && model.pending &&
-             (is_ru(active.address) || {active.address[11:2], 2'b00} inside {A_GAIN, A_CLIP, A_DEADLINE})) ||
+             (is_ru(active.address) || {active.address[11:2], 2'b00} inside {A_GAIN, A_CLIP, A_DEADLINE, A_APRIORI})) ||
             (active.write && model.pending && {active.address[11:2], 2'b00} == A_CTRL && active.strobe[0] &&
              active.data[0]) || (active.write && is_ru(active.address) && active.strobe != 4'hF);
         for (int variant = 0; variant < VARIANTS; variant++) begin
@@ -475,11 +517,16 @@ module tb;
       end else begin
         case (word)
           A_CTRL: commit_write = active.strobe[0] && active.data[0];
-          A_IRQ_STATUS: if (active.strobe[0]) clear = {27'b0, active.data[4:0]};
-          A_IRQ_ENABLE: if (active.strobe[0]) next.irq_enable = {27'b0, active.data[4:0]};
+          A_IRQ_STATUS: if (active.strobe[0]) clear = {26'b0, active.data[5:0]};
+          A_IRQ_ENABLE: if (active.strobe[0]) next.irq_enable = {26'b0, active.data[5:0]};
           A_GAIN: next.shadow_gain = 16'(merge({16'b0, model.shadow_gain}, active.data, active.strobe));
           A_CLIP: if (active.strobe[0]) next.shadow_clip = active.data[6:0];
           A_DEADLINE: next.shadow_deadline = 16'(merge({16'b0, model.shadow_deadline}, active.data, active.strobe));
+          A_APRIORI: begin
+            if (active.strobe[0]) next.shadow_ap_enable = active.data[0];
+            if (active.strobe[2]) next.shadow_ap_gain[7:0] = active.data[23:16];
+            if (active.strobe[3]) next.shadow_ap_gain[14:8] = active.data[30:24];
+          end
           default: ;
         endcase
       end
@@ -488,14 +535,25 @@ module tb;
       next.gain = model.shadow_gain;
       next.clip = model.shadow_clip;
       next.deadline = model.shadow_deadline;
+      next.ap_enable = model.shadow_ap_enable;
+      next.ap_gain = model.shadow_ap_gain;
+      if (model.shadow_ap_enable != model.ap_enable) apriori_switches++;
+      if (model.shadow_ap_gain != model.ap_gain) apriori_applied++;
       next.active_copy = !model.active_copy;
-      next.copy_valid = 1'b1;
+      next.copy_valid  = 1'b1;
     end
     next.pending = commit_write || (model.pending && !apply);
 
-    events = {saturation, timer_overflow, deadline_miss, missing_channel, framing_error_data || framing_error_channel};
-    if ((clear[4:0] & events) != 0) clear_with_event++;
-    next.irq_status = (model.irq_status & ~clear) | {27'b0, events};
+    events = {
+      ap_framing_error,
+      saturation,
+      timer_overflow,
+      deadline_miss,
+      missing_channel,
+      framing_error_data || framing_error_channel
+    };
+    if ((clear[5:0] & events) != 0) clear_with_event++;
+    next.irq_status = (model.irq_status & ~clear) | {26'b0, events};
 
     steps = '{
         int'(symbol_start),
@@ -506,7 +564,8 @@ module tb;
         int'(missing_channel),
         int'(deadline_miss),
         int'(saturation),
-        int'(clip_event)
+        int'(clip_event),
+        int'(ap_framing_error)
     };
     restart = '{
         ppdu_start_accept,
@@ -517,7 +576,8 @@ module tb;
         ppdu_start_accept,
         ppdu_tone_out,
         ppdu_tone_out,
-        ppdu_tone_out
+        ppdu_tone_out,
+        ppdu_start_accept
     };
     for (int counter = 0; counter < COUNTERS; counter++) begin
       if (restart[counter] && steps[counter] > 0) counter_restart_with_event++;
@@ -600,6 +660,7 @@ module tb;
     timer_overflow = 1'b0;
     saturation = 1'b0;
     clip_event = 1'b0;
+    ap_framing_error = 1'b0;
   endtask
 
   task automatic random_events(input int percent);
@@ -614,6 +675,7 @@ module tb;
     timer_overflow = $urandom_range(1, 100) <= percent / 2;
     saturation = $urandom_range(1, 100) <= percent;
     clip_event = $urandom_range(1, 100) <= percent;
+    ap_framing_error = $urandom_range(1, 100) <= percent;
     ppdu_start_accept = $urandom_range(1, 400) <= percent;
     ppdu_tone_out = $urandom_range(1, 400) <= percent;
   endtask
@@ -726,7 +788,7 @@ module tb;
     // read-write registers with strobes, read-only ones ignore writes
     for (int index = 0; index < 300; index++) begin
       logic [11:0] address;
-      address = PLAIN_REGISTERS[$urandom_range(0, 8)];
+      address = PLAIN_REGISTERS[$urandom_range(0, 9)];
       push(1'b1, address, $urandom, 4'($urandom));
       push(1'b0, address);
     end
@@ -775,7 +837,7 @@ module tb;
     transfer_now(1'b1, A_CTRL, 32'h1);
     check(model.pending, "commit not pending");
     for (int index = 0; index < 30; index++) begin
-      push(1'b1, SHADOWED[$urandom_range(0, 3)], $urandom);
+      push(1'b1, SHADOWED[$urandom_range(0, 4)], $urandom);
       push(1'b0, 12'(int'(A_RU) + 4 * $urandom_range(0, 511)));
       push(1'b0, A_STATUS);
     end
@@ -877,6 +939,62 @@ module tb;
       transfer_now(1'b0, A_STATUS);
     end
 
+    // apriori: shadow write with strobes, reserved bits dropped, active values unchanged until a commit applies
+    old_ap_enable = ap_enable[0];
+    old_ap_gain   = ap_gain[0];
+    transfer_now(1'b1, A_APRIORI, 32'hFFFF_FFFF);
+    transfer_now(1'b0, A_APRIORI);
+    check(!last_refused && last_read[0] == 32'h7FFF_0001 && last_read[1] == 32'h7FFF_0001, $sformatf(
+          "APRIORI reads %h after a write of all ones, expected 7fff0001", last_read[0]));
+    check(ap_enable_shadow[0] && ap_enable[0] == old_ap_enable && ap_gain[0] == old_ap_gain,
+          "apriori write reached the active values");
+    transfer_now(1'b1, A_APRIORI, 32'h0000_0000, 4'h2);
+    transfer_now(1'b0, A_APRIORI);
+    check(last_read[0] == 32'h7FFF_0001, "APRIORI bits 15:8 changed a field");
+    transfer_now(1'b1, A_APRIORI, 32'h1234_5600, 4'h1);
+    transfer_now(1'b0, A_APRIORI);
+    check(last_read[0] == 32'h7FFF_0000 && !ap_enable_shadow[0], "APRIORI enable strobe");
+    transfer_now(1'b1, A_APRIORI, 32'h0056_0000, 4'h4);
+    transfer_now(1'b0, A_APRIORI);
+    check(last_read[0] == 32'h7F56_0000, $sformatf("APRIORI gain low strobe reads %h", last_read[0]));
+    transfer_now(1'b1, A_APRIORI, 32'hB300_0001, 4'h9);
+    transfer_now(1'b0, A_APRIORI);
+    check(last_read[0] == 32'h3356_0001, $sformatf("APRIORI gain high strobe reads %h", last_read[0]));
+
+    // commit, refused while pending, applied in the cycle after the ppdu-start beat
+    transfer_now(1'b1, A_CTRL, 32'h1);
+    check(commit_pending[0] && commit_pending[1], "commit pending not shown");
+    transfer_now(1'b1, A_APRIORI, 32'h0000_0000);
+    check(last_refused, "APRIORI write not refused while a commit is pending");
+    transfer_now(1'b0, A_APRIORI);
+    check(!last_refused && last_read[0] == 32'h3356_0001, "APRIORI changed by a refused write");
+    ppdu_start_accept = 1'b1;
+    #2;
+    check(commit_pending[0] && ap_enable[0] == old_ap_enable && ap_enable_shadow[0] && ap_gain[0] == old_ap_gain,
+          "a priori values changed before the applying edge");
+    step();
+    ppdu_start_accept = 1'b0;
+    check(!commit_pending[0] && ap_enable[0] && ap_gain[0] == 15'h3356 && ap_enable[1] && ap_gain[1] == 15'h3356,
+          "a priori enable and gain not active in the cycle after the ppdu-start beat");
+
+    // a commit that switches the enable off, and a ppdu start in the cycle of the COMMIT write
+    transfer_now(1'b1, A_APRIORI, 32'h0001_0000);
+    check(ap_enable[0] && ap_gain[0] == 15'h3356 && !ap_enable_shadow[0], "shadow write changed the active values");
+    push(1'b1, A_CTRL, 32'h1);
+    while (phase != PHASE_SETUP) step();
+    ppdu_start_accept = 1'b1;
+    #2;
+    check(!commit_pending[0], "commit pending before the COMMIT write completed");
+    step();
+    ppdu_start_accept = 1'b0;
+    check(commit_pending[0] && ap_enable[0] && ap_gain[0] == 15'h3356,
+          "ppdu start in the COMMIT write cycle applied it");
+    step();
+    ppdu_start_accept = 1'b1;
+    step();
+    ppdu_start_accept = 1'b0;
+    check(!commit_pending[0] && !ap_enable[0] && ap_gain[0] == 15'h0001, "enable not switched off by the commit");
+
     // entries 0 and 1 rewritten before every commit, with refused partial writes, and applied by ppdu starts one
     // and two cycles apart
     for (int round = 0; round < 12; round++) begin
@@ -898,22 +1016,43 @@ module tb;
     end
 
     // a clear in the same cycle as a new event keeps the flag
-    transfer_now(1'b1, A_IRQ_ENABLE, 32'h1F);
-    for (int flag = 0; flag < 5; flag++) begin
-      {saturation, timer_overflow, deadline_miss, missing_channel, framing_error_data} = 5'(1 << flag);
+    transfer_now(1'b1, A_IRQ_ENABLE, 32'h3F);
+    for (int flag = 0; flag < IRQ_FLAGS; flag++) begin
+      {ap_framing_error, saturation, timer_overflow, deadline_miss, missing_channel, framing_error_data} =
+          6'(1 << flag);
       step();
       quiet_events();
-      push(1'b1, A_IRQ_STATUS, 32'h1F);
+      push(1'b1, A_IRQ_STATUS, 32'h3F);
       while (phase != PHASE_SETUP) step();
-      {saturation, timer_overflow, deadline_miss, missing_channel, framing_error_data} = 5'(1 << flag);
+      {ap_framing_error, saturation, timer_overflow, deadline_miss, missing_channel, framing_error_data} =
+          6'(1 << flag);
       step();
       quiet_events();
       transfer_now(1'b0, A_IRQ_STATUS);
       check(last_read[0][flag], "flag cleared in the cycle of a new event");
-      transfer_now(1'b1, A_IRQ_STATUS, 32'h1F);
+      transfer_now(1'b1, A_IRQ_STATUS, 32'h3F);
       transfer_now(1'b0, A_IRQ_STATUS);
       check(last_read[0] == 0, "flag not cleared");
     end
+
+    // the a priori framing flag alone drives the interrupt through its own enable
+    transfer_now(1'b1, A_IRQ_ENABLE, 32'h20);
+    framing_error_data = 1'b1;
+    saturation = 1'b1;
+    step();
+    quiet_events();
+    step();
+    check(!irq[0] && !irq[1], "interrupt from a flag whose enable is clear");
+    ap_framing_error = 1'b1;
+    step();
+    quiet_events();
+    check(irq[0] && irq[1], "a priori framing error does not raise the interrupt");
+    transfer_now(1'b0, A_IRQ_STATUS);
+    check(last_read[0] == 32'h31, $sformatf("IRQ_STATUS reads %h, expected 31", last_read[0]));
+    transfer_now(1'b1, A_IRQ_STATUS, 32'h20);
+    check(!irq[0] && !irq[1], "interrupt stays after the a priori flag is cleared");
+    transfer_now(1'b1, A_IRQ_STATUS, 32'h3F);
+    transfer_now(1'b1, A_IRQ_ENABLE, 32'h3F);
 
     // counter restart with an event in the same cycle
     symbol_start = 1'b1;
@@ -930,6 +1069,38 @@ module tb;
     check(last_read[0] >= 2, "symbol count of the last ppdu lost");
     transfer_now(1'b0, A_COUNT + 12'h004);
     check(last_read[0] == 1, "tone counter does not load 1 at a restart with a tone");
+
+    // a priori framing errors restart with the ppdu-start beat, a same-cycle error counts toward the new ppdu
+    ppdu_start_accept = 1'b1;
+    step();
+    quiet_events();
+    for (int index = 0; index < 3; index++) begin
+      ap_framing_error = 1'b1;
+      step();
+      quiet_events();
+      step();
+    end
+    transfer_now(1'b0, A_COUNT + 12'h024);
+    check(last_read[0] == 3 && last_read[1] == 3, $sformatf("a priori error count %0d, expected 3", last_read[0]));
+    ppdu_tone_out = 1'b1;
+    ap_framing_error = 1'b1;
+    step();
+    quiet_events();
+    transfer_now(1'b0, A_COUNT + 12'h024);
+    check(last_read[0] == 4, "a priori error counter restarted by the output-side ppdu start");
+    ap_framing_error  = 1'b1;
+    ppdu_start_accept = 1'b1;
+    step();
+    quiet_events();
+    transfer_now(1'b0, A_COUNT + 12'h024);
+    check(last_read[0] == 1 && last_read[1] == 1, "a priori error counter does not load 1 at a restart with an error");
+    transfer_now(1'b0, A_LAST_COUNT + 12'h024);
+    check(last_read[0] == 4 && last_read[1] == 4, $sformatf(
+          "last-ppdu a priori error count %0d, expected 4", last_read[0]));
+    transfer_now(1'b0, A_COUNT + 12'h028);
+    check(last_refused, "address past the last counter mapped");
+    transfer_now(1'b0, A_LAST_COUNT + 12'h028);
+    check(last_refused, "address past the last last-ppdu counter mapped");
 
     // narrow counters run into saturation and stay there
     for (int index = 0; index < 200; index++) begin
@@ -964,7 +1135,7 @@ module tb;
           else if (kind < 60) push(1'b1, A_CTRL, 32'($urandom_range(0, 1)), 4'($urandom));
           else if (kind < 70) push(1'b1, A_IRQ_STATUS, $urandom, 4'($urandom));
           else if (kind < 75) push(1'b1, A_IRQ_ENABLE, $urandom, 4'($urandom));
-          else if (kind < 90) push(1'b1, SHADOWED[$urandom_range(0, 2)], $urandom, 4'($urandom));
+          else if (kind < 90) push(1'b1, SHADOWED[$urandom_range(0, 3)], $urandom, 4'($urandom));
           else push(1'b1, 12'($urandom_range(0, 12'hFFF)), $urandom, 4'($urandom));
         end
         random_events(round < 3 ? 10 : 40);
@@ -993,6 +1164,8 @@ module tb;
     check(counter_restart_with_event > 10, "restart with an event not exercised");
     check(clear_with_event > 5, "clear with an event not exercised");
     check(saturated_reads >= 2 * COUNTERS, "counter saturation not exercised");
+    $display("a priori enable switched by %0d commits, gain changed by %0d", apriori_switches, apriori_applied);
+    check(apriori_switches > 5 && apriori_applied > 5, "a priori commits barely exercised");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0 || passed == 0) $fatal(1, "register testbench failed");
     $finish;
