@@ -10,6 +10,7 @@ module hsd_ru_walk
     input logic [TONE_W-1:0] i_tone,
 
     // active table copy
+    input  logic                     i_copy_valid,
     input  ru_entry_t [         1:0] i_head,
     output logic                     o_ru_read_enable,
     output logic      [RU_IDX_W-1:0] o_ru_read_address,
@@ -40,10 +41,16 @@ module hsd_ru_walk
 
   assign restart = i_valid && i_start;
 
-  // a start walks in the first cycle of its table, so it takes entries 0 and 1 from the head flops and drops any
-  // read issued for the symbol before
+  // A start walks in the first cycle of its table, so it takes entries 0 and 1 from the head flops and drops any
+  // read issued for the symbol before. A copy that was never written holds nothing known, so the walk stays at
+  // entry 0 with an empty window and reads nothing until a commit makes a copy valid, which only a ppdu start does.
   always_comb begin
-    if (restart) begin
+    if (!i_copy_valid) begin
+      base_pointer = '0;
+      base_current = '0;
+      base_window = '0;
+      base_ok = '0;
+    end else if (restart) begin
       base_pointer = '0;
       base_current = i_head[0];
       base_window[0] = i_head[1];
@@ -62,7 +69,7 @@ module hsd_ru_walk
   end
 
   // one step at most per tone
-  assign step = i_valid && base_ok[0] && !base_current.last && base_pointer != LAST_INDEX &&
+  assign step = i_valid && i_copy_valid && base_ok[0] && !base_current.last && base_pointer != LAST_INDEX &&
       i_tone >= base_window[0].first_tone;
 
   assign o_entry = step ? base_window[0] : base_current;
@@ -81,7 +88,7 @@ module hsd_ru_walk
   end
 
   // the next entry after the window, read whenever a slot is free or a tone may take one
-  assign o_ru_read_enable  = !(base_ok[0] && base_ok[1]) || i_valid;
+  assign o_ru_read_enable  = i_copy_valid && (!(base_ok[0] && base_ok[1]) || i_valid);
   assign o_ru_read_address = base_pointer + RU_IDX_W'(1) + RU_IDX_W'(base_ok[0]) + RU_IDX_W'(base_ok[1]);
 
   always_ff @(posedge i_clk) begin
@@ -106,7 +113,7 @@ module hsd_ru_walk
   default disable iff (!i_rst_n);
 
   // the read of the next entry always lands before a tone needs it
-  assert property (i_valid |-> base_ok[0] || base_current.last || base_pointer == LAST_INDEX)
+  assert property (i_valid && i_copy_valid |-> base_ok[0] || base_current.last || base_pointer == LAST_INDEX)
   else $error("hsd_ru_walk: next entry of entry %0d missing at tone %0d", base_pointer, i_tone);
 
   assert property (i_valid && !i_start |-> i_tone != '0)
@@ -115,10 +122,21 @@ module hsd_ru_walk
   assert property (window_ok_r[1] |-> window_ok_r[0])
   else $error("hsd_ru_walk: window filled out of order");
 
+  // a copy turns valid only with a ppdu start, which restarts the walk from the head flops
+  assert property (i_copy_valid && !$past(i_copy_valid) |-> restart)
+  else $error("hsd_ru_walk: table copy became valid without a symbol start");
+
+  assert property (!i_copy_valid |-> !o_ru_read_enable && pointer_r == '0 && o_index == '0 && window_ok_r == '0)
+  else $error("hsd_ru_walk: walk moved on a table copy that was never written");
+
+  assert property (!$isunknown({o_ru_read_enable, o_ru_read_address, o_index}))
+  else $error("hsd_ru_walk: read control unknown");
+
   cover property (restart && step);
   cover property (i_valid && !i_start && step && !window_ok_r[0]);
   cover property (restart ##1 restart && step);
   cover property (i_valid && base_pointer == LAST_INDEX);
+  cover property (i_valid && !i_copy_valid);
 `endif
 
 endmodule
