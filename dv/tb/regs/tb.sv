@@ -81,47 +81,77 @@ module tb;
   always #5 clk = ~clk;
 
   // apb and side inputs
-  logic                  psel = 1'b0;
-  logic                  penable = 1'b0;
-  logic                  pwrite = 1'b0;
-  logic      [11:0]      paddr = '0;
-  logic      [31:0]      pwdata = '0;
-  logic      [ 3:0]      pstrb = '0;
-  logic      [ 2:0]      pprot = '0;
-  logic                  ru_read_enable = 1'b0;
-  logic      [ 7:0]      ru_read_address = '0;
-  logic      [ 1:0][2:0] bank_state = '0;
-  logic                  active_bank = 1'b0;
-  logic                  ppdu_start_accept = 1'b0;
-  logic                  symbol_start = 1'b0;
-  logic                  channel_set_done = 1'b0;
-  logic                  swap = 1'b0;
-  logic                  framing_error_data = 1'b0;
-  logic                  framing_error_channel = 1'b0;
-  logic                  missing_channel = 1'b0;
-  logic                  ppdu_tone_out = 1'b0;
-  logic                  tone_out = 1'b0;
-  logic                  deadline_miss = 1'b0;
-  logic                  timer_overflow = 1'b0;
-  logic                  saturation = 1'b0;
-  logic                  clip_event = 1'b0;
-  logic                  ap_framing_error = 1'b0;
+  logic                        psel = 1'b0;
+  logic                        penable = 1'b0;
+  logic                        pwrite = 1'b0;
+  logic      [      11:0]      paddr = '0;
+  logic      [      31:0]      pwdata = '0;
+  logic      [       3:0]      pstrb = '0;
+  logic      [       2:0]      pprot = '0;
+  logic                        ru_read_enable = 1'b0;
+  logic      [       7:0]      ru_read_address = '0;
+  logic      [       1:0][2:0] bank_state = '0;
+  logic                        active_bank = 1'b0;
+  logic                        ppdu_start_accept = 1'b0;
+  logic                        symbol_start = 1'b0;
+  logic                        channel_set_done = 1'b0;
+  logic                        swap = 1'b0;
+  logic                        framing_error_data = 1'b0;
+  logic                        framing_error_channel = 1'b0;
+  logic                        missing_channel = 1'b0;
+  logic                        ppdu_tone_out = 1'b0;
+  logic                        tone_out = 1'b0;
+  logic                        deadline_miss = 1'b0;
+  logic                        timer_overflow = 1'b0;
+  logic                        saturation = 1'b0;
+  logic                        clip_event = 1'b0;
+  logic                        ap_framing_error = 1'b0;
 
   // outputs of both instances
-  logic      [31:0]      prdata                       [VARIANTS];
-  logic                  pready                       [VARIANTS];
-  logic                  pslverr                      [VARIANTS];
-  logic                  irq                          [VARIANTS];
-  logic      [15:0]      gain                         [VARIANTS];
-  logic      [ 6:0]      clip                         [VARIANTS];
-  logic      [15:0]      deadline                     [VARIANTS];
-  ru_entry_t             ru_read_data                 [VARIANTS];
-  ru_entry_t [ 1:0]      ru_head                      [VARIANTS];
-  logic                  ru_copy_valid                [VARIANTS];
-  logic      [14:0]      ap_gain                      [VARIANTS];
-  logic                  ap_enable                    [VARIANTS];
-  logic                  ap_enable_shadow             [VARIANTS];
-  logic                  commit_pending               [VARIANTS];
+  logic      [      31:0]      prdata                       [VARIANTS];
+  logic                        pready                       [VARIANTS];
+  logic                        pslverr                      [VARIANTS];
+  logic                        irq                          [VARIANTS];
+  logic      [      15:0]      gain                         [VARIANTS];
+  logic      [       6:0]      clip                         [VARIANTS];
+  logic      [      15:0]      deadline                     [VARIANTS];
+  ru_entry_t                   ru_read_data                 [VARIANTS];
+  ru_entry_t [       1:0]      ru_head                      [VARIANTS];
+  logic                        ru_copy_valid                [VARIANTS];
+  logic      [      14:0]      ap_gain                      [VARIANTS];
+  logic                        ap_enable                    [VARIANTS];
+  logic                        ap_enable_shadow             [VARIANTS];
+  logic                        commit_pending               [VARIANTS];
+
+  // the ru walk reads both instances' active copies in walk mode, the sequencer's random reads otherwise
+  bit                          walk_mode = 1'b0;
+  logic                        walk_valid = 1'b0;
+  logic                        walk_start = 1'b0;
+  logic      [TONE_W-1:0]      walk_tone = '0;
+  logic                        walk_read_enable;
+  logic      [       7:0]      walk_read_address;
+  ru_entry_t                   walk_entry;
+  logic      [       7:0]      walk_index;
+  logic                        port_read_enable;
+  logic      [       7:0]      port_read_address;
+
+  assign port_read_enable  = walk_mode ? walk_read_enable : ru_read_enable;
+  assign port_read_address = walk_mode ? walk_read_address : ru_read_address;
+
+  hsd_ru_walk u_walk (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_valid          (walk_valid),
+      .i_start          (walk_start),
+      .i_tone           (walk_tone),
+      .i_copy_valid     (ru_copy_valid[0]),
+      .i_head           (ru_head[0]),
+      .o_ru_read_enable (walk_read_enable),
+      .o_ru_read_address(walk_read_address),
+      .i_ru_read_data   (ru_read_data[0]),
+      .o_entry          (walk_entry),
+      .o_index          (walk_index)
+  );
 
   for (genvar variant = 0; variant < VARIANTS; variant++) begin : g_dut
     hsd_regs #(
@@ -147,8 +177,8 @@ module tb;
         .o_ap_enable            (ap_enable[variant]),
         .o_commit_pending       (commit_pending[variant]),
         .o_ap_enable_shadow     (ap_enable_shadow[variant]),
-        .i_ru_read_enable       (ru_read_enable),
-        .i_ru_read_address      (ru_read_address),
+        .i_ru_read_enable       (port_read_enable),
+        .i_ru_read_address      (port_read_address),
         .o_ru_read_data         (ru_read_data[variant]),
         .o_ru_head              (ru_head[variant]),
         .o_ru_copy_valid        (ru_copy_valid[variant]),
@@ -207,6 +237,16 @@ module tb;
   int               refused_writes = 0;
   int               apriori_applied = 0;
   int               apriori_switches = 0;
+  int               walk_expected = 0;
+  bit               walk_known = 1'b0;
+  int               walk_tones = 0;
+  int               walk_moves = 0;
+  int               walk_still_tones = 0;
+  bit               accept_valid = 1'b0;
+  bit               accept_start = 1'b0;
+  int               accept_tone = 0;
+  int               next_tone = 0;
+  bit               ppdu_previous = 1'b0;
   logic             old_ap_enable;
   logic      [14:0] old_ap_gain;
   bit               monitor_due = 1'b0;
@@ -433,9 +473,41 @@ module tb;
       end
       ru_port_checks++;
     end
-    read_pending = ru_read_enable;
+    read_pending = port_read_enable;
     read_copy = model.active_copy;
-    read_address = ru_read_address;
+    read_address = port_read_address;
+
+    // ru walk against the walk rules, entry n + 1 taken at the first tone at or past its first tone
+    if (!model.copy_valid) begin
+      check(!walk_read_enable && !$isunknown(walk_read_address) && walk_index == 0, $sformatf(
+            "walk on a never-written copy: read %b address %h index %h", walk_read_enable, walk_read_address, walk_index
+            ));
+      if (walk_valid) walk_still_tones++;
+    end else if (walk_valid) begin
+      int expected;
+      expected = walk_start ? 0 : walk_expected;
+      if (walk_known) begin
+        if (expected != ENTRIES - 1 && !table_data[model.active_copy][expected][13] &&
+            int'(walk_tone) >= int'(table_data[model.active_copy][expected+1][11:0]))
+          expected++;
+        check(int'(walk_index) == expected && port_register(walk_entry) == table_data[model.active_copy][expected],
+              $sformatf(
+              "walk at tone %0d start %0b: entry %0d %h, expected %0d %h",
+              walk_tone,
+              walk_start,
+              walk_index,
+              port_register(
+                  walk_entry
+              ),
+              expected,
+              table_data[model.active_copy][expected]
+              ));
+        if (expected != 0) walk_moves++;
+        walk_tones++;
+      end
+      walk_expected = expected;
+    end
+    check(!$isunknown({walk_read_enable, walk_index}), "walk control unknown");
 
     // entries 0 and 1 of the active copy, without a read
     for (int entry = 0; entry < 2; entry++) begin
@@ -635,7 +707,14 @@ module tb;
   // drive one cycle, checked in the middle by the monitor process
   task automatic step(input int gap_percent = 0);
     drive_apb(gap_percent);
-    monitor_due = 1'b1;
+    // outside walk phases the walk still sees every ppdu start, as in the ingress
+    if (!walk_mode) begin
+      walk_valid = ppdu_previous;
+      walk_start = 1'b1;
+      walk_tone  = '0;
+    end
+    ppdu_previous = ppdu_start_accept;
+    monitor_due   = 1'b1;
     @(negedge clk);
     @(posedge clk);
     #1;
@@ -731,6 +810,75 @@ module tb;
     end
   endtask
 
+  function automatic bit all_known(input bit copy);
+    for (int entry = 0; entry < ENTRIES; entry++)
+    if (!(table_known[copy][entry][0] && table_known[copy][entry][1])) return 0;
+    return 1;
+  endfunction
+
+  // ascending first tones, or random ones, and the last bit on one entry or none
+  task automatic write_walk_table();
+    int last_entry;
+    bit ordered;
+    ordered = $urandom_range(0, 3) != 0;
+    last_entry = $urandom_range(0, 1) ? $urandom_range(1, ENTRIES - 1) : ENTRIES;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      logic [31:0] low;
+      low = $urandom;
+      if (ordered) low[11:0] = 12'(entry * N_TONE / ENTRIES + $urandom_range(0, N_TONE / ENTRIES - 1));
+      else low[11:0] = 12'($urandom_range(0, N_TONE - 1));
+      if (entry == 0) low[11:0] = '0;
+      low[13] = entry == last_entry;
+      push(1'b1, 12'(int'(A_RU) + 8 * entry), low);
+      push(1'b1, 12'(int'(A_RU) + 8 * entry + 4), $urandom);
+    end
+  endtask
+
+  // a tone accepted in one cycle walks in the next, and a ppdu start is seen by the registers when accepted
+  task automatic walk_drive(input int start_per_mille);
+    walk_valid = accept_valid;
+    walk_start = accept_start;
+    walk_tone = TONE_W'(accept_tone);
+    accept_valid = $urandom_range(1, 100) <= 85;
+    accept_start = 1'b0;
+    if (accept_valid) begin
+      accept_start = next_tone == 0 || next_tone >= N_TONE || $urandom_range(1, 1000) <= start_per_mille ||
+          (next_tone == 1 && $urandom_range(1, 20) == 1);
+      accept_tone = accept_start ? 0 : next_tone;
+      next_tone = accept_tone + 1;
+    end
+    ppdu_start_accept = accept_valid && accept_start && $urandom_range(1, 3) == 1;
+  endtask
+
+  task automatic walk_phase(input int cycles, input bit commits, input int start_per_mille);
+    bit copy;
+    walk_mode = 1'b1;
+    accept_valid = 1'b0;
+    next_tone = 0;
+    copy = model.active_copy;
+    walk_known = model.copy_valid && all_known(model.active_copy);
+    for (int index = 0; index < cycles; index++) begin
+      if (commits && queue.size() == 0 && !model.pending && phase == PHASE_IDLE) begin
+        write_walk_table();
+        push(1'b1, A_CTRL, 32'h1);
+      end
+      walk_drive(start_per_mille);
+      step($urandom_range(0, 30));
+      if (model.active_copy != copy) begin
+        copy = model.active_copy;
+        walk_known = all_known(copy);
+      end
+    end
+    quiet_events();
+    accept_valid = 1'b0;
+    walk_drive(0);
+    step();
+    walk_drive(0);
+    walk_valid = 1'b0;
+    walk_mode  = 1'b0;
+    step();
+  endtask
+
   task automatic do_reset(input int cycles);
     rst_n = 1'b0;
     psel = 1'b0;
@@ -776,6 +924,10 @@ module tb;
             "LATENCY reads %h, expected latency %0d and zero above the chain count", last_read[0], LATENCY));
       transfer_now(1'b1, A_LATENCY, '1);
     end
+
+    // ru walk over copies never written since reset, ppdu starts without a commit apply nothing
+    walk_phase(3000, 1'b0, 2);
+    check(walk_still_tones > 2000, "walk on never-written copies barely exercised");
 
     // reset values and the whole map, low address bits ignored
     for (logic [11:0] address = 12'h000; address < 12'h180; address += 4)
@@ -1014,6 +1166,12 @@ module tb;
       step();
       check(!model.pending, "commit of the head round not applied");
     end
+
+    // ru walk over committed tables, commits at ppdu starts and symbols cut short
+    walk_phase(40000, 1'b1, 1);
+    $display("walk tones checked %0d, of them on entries past 0 %0d, tones on an invalid copy %0d", walk_tones,
+             walk_moves, walk_still_tones);
+    check(walk_tones > 20000 && walk_moves > 10000, "walk over committed tables barely exercised");
 
     // a clear in the same cycle as a new event keeps the flag
     transfer_now(1'b1, A_IRQ_ENABLE, 32'h3F);
