@@ -542,6 +542,10 @@ raises at most one such event.
 While hunt is set, a head without the start bit is dropped (see *Timing at
 the ports*, *A priori port*), with no error event. A head with the start bit
 ends the hunt and stays at the head, which sets ``p`` to 0 and clears hunt.
+A start beat that finds hunt set waits for that, and a start beat that finds
+hunt clear and ``p`` other than 0 raises an error, sets hunt and waits in the
+same way. Either then continues with the rows for ``p`` 0 below, and the
+start beat that found ``p`` other than 0 raises no second event there.
 
 .. list-table::
    :header-rows: 1
@@ -550,15 +554,6 @@ ends the hunt and stays at the head, which sets ``p`` to 0 and clears hunt.
      - head of the a priori slice
      - outcome
      - error
-   * - start, hunt set
-     - start bit
-     - joined, TLAST of the head is not checked, ``p`` becomes 1
-     - no
-   * - start, hunt clear, ``p`` other than 0
-     - any
-     - hunt is set and the beat waits for a start head, then joined as in
-       the row above
-     - yes
    * - start, hunt clear, ``p`` 0
      - start bit, TLAST low
      - joined, ``p`` becomes 1
@@ -589,12 +584,18 @@ ends the hunt and stays at the head, which sets ``p`` to 0 and clears hunt.
      - joined, ``p`` becomes ``t + 1`` (0 after 4,095)
      - no
 
-A start beat inside an open data symbol can be accepted in its first cycle
-while the head is not one that it can take (see *Timing at the ports*, *A
-priori port*). When the head carries the start bit the beat is joined as in
-the second row. Otherwise, or when the slice is empty, the beat cannot wait,
-and it is accepted with zero bytes and one error event. Hunt is set and the
-rest of its symbol is zeroed, without a head being taken.
+A start beat can be accepted without a head that it can take in two cases
+that the registered readiness cannot foresee: a start inside an open data
+symbol in its first cycle, and a PPDU-start beat whose commit became pending
+in the cycle before and switches AP_ENABLE on. Such a beat is accepted with
+zero bytes and one error event, and its a priori beat stays owed. The owed
+beat is settled by the framing rules above as if the start beat were still
+waiting (the hunt drops heads until a start head, and that head is taken
+and discarded, or handled as an error row, which raises an event of its
+own in the cycle the head is taken). Later tones of the symbol wait until it
+is settled, and then continue as usual. The host avoids the second case by
+leaving at least one cycle between the COMMIT write and the PPDU-start beat
+(for example by reading CTRL back before it releases the beat).
 
 After an error the next correctly framed a priori symbol pairs with the next
 data symbol, so one error costs one symbol and never shifts later symbols.
@@ -1017,6 +1018,10 @@ Requests that meet
        AP_ENABLE
      - the old AP_ENABLE applies to the beat and the new one from the next
        PPDU start
+   * - a COMMIT write that switches AP_ENABLE on, and a PPDU-start beat
+       presented in the next cycle
+     - the commit applies, and the beat can be accepted before its a priori
+       beat is at the head, as given in *A priori framing*
    * - an a priori start beat at the head and a data beat above tone 0
      - error, the start beat stays at the head for the next data symbol,
        the rest of the data symbol uses zero bytes
@@ -1027,10 +1032,10 @@ Requests that meet
    * - a data start beat inside a data symbol while an a priori symbol is
        open
      - one a priori framing error and the hunt drops the rest of the
-       unfinished a priori symbol. The beat joins the head if it carries the
-       start bit. Otherwise a beat accepted in its first cycle and its whole
-       symbol use zero bytes, and a refused beat waits for the next a priori
-       start beat.
+       unfinished a priori symbol. A refused beat waits for the next a priori
+       start beat and joins it. A beat accepted in its first cycle uses zero
+       bytes and its a priori beat is owed, so its later tones join the next
+       a priori symbol from beat 1 on.
    * - a data framing error and an a priori framing error of one beat
      - each is counted in its own counter (4 and 9) and sets its own flag
    * - an a priori framing error and a PPDU-start beat accepted
