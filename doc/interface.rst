@@ -516,7 +516,9 @@ which its a priori beat is at the head of the a priori slice, and that beat
 leaves the slice in the same cycle, so a late a priori stream holds the
 data port as a slow data source would. A data beat whose enable is clear
 takes no a priori beat and carries zero a priori information. Beats dropped
-by the data framing (outside any symbol) take no a priori beat.
+by the data framing (outside any symbol) take no a priori beat. The start
+beats that *A priori framing* lets through before their a priori beat are
+the only exception to this rule.
 
 A joined beat's bytes are used as they are, with TKEEP applied. The data
 beats of the error cases in *A priori framing* use zero bytes.
@@ -530,14 +532,17 @@ Each data symbol has a zeroed-rest flag, cleared at its start beat, and a
 tone of a symbol with the flag set is accepted with zero a priori bytes and
 takes no a priori beat.
 
-In normal operation hunt is clear and ``p`` is 0 at every data start beat.
+In normal operation hunt is clear and ``p`` is 0 at every data start beat,
+except at the first one after reset, whose a priori start beat ends the
+hunt.
 Tone 0 takes the head, which carries the start bit, and tone ``t`` takes the
 head as beat ``t`` of that a priori symbol, so ``p`` becomes ``t + 1`` (0
 after tone 4,095, whose a priori beat carries TLAST). The cases below apply
 to every data beat that needs an a priori beat. A case with an error raises
 one a priori framing error event in the cycle in which the data beat is
 accepted, which sets IRQ_STATUS bit 5 and increments counter 9. A data beat
-raises at most one such event.
+raises at most one such event, and the settling of an owed beat (below) one
+more.
 
 While hunt is set, a head without the start bit is dropped (see *Timing at
 the ports*, *A priori port*), with no error event. A head with the start bit
@@ -621,9 +626,11 @@ data symbol, so one error costs one symbol and never shifts later symbols.
      - tones ``k`` to 4,095 of data symbol ``n`` use zero bytes, and the
        beat with the start bit joins tone 0 of symbol ``n + 1``
 
-A data symbol cut short by the data framing leaves ``p`` other than 0, so
-the next data start beat raises an error and waits for the next a priori
-start beat, and the hunt drops the rest of the unfinished a priori symbol.
+A data symbol ended early by TLAST leaves ``p`` other than 0, so the next
+data start beat raises an error and waits for the next a priori start beat,
+and the hunt drops the rest of the unfinished a priori symbol. A start beat
+inside a data symbol does the same when it is refused in its first cycle,
+and otherwise follows the owed-beat rule above.
 
 Channel banks
 -------------
