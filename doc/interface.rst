@@ -514,11 +514,11 @@ A data beat that belongs to a symbol is joined with an a priori beat exactly
 when the enable that applies to it is set. It is accepted only in a cycle in
 which its a priori beat is at the head of the a priori slice, and that beat
 leaves the slice in the same cycle, so a late a priori stream holds the
-data port as a slow data source would. A data beat whose enable is clear
-takes no a priori beat and carries zero a priori information. Beats dropped
-by the data framing (outside any symbol) take no a priori beat. The start
-beats that *A priori framing* lets through before their a priori beat are
-the only exception to this rule.
+data port as a slow data source would. The only exception is a start beat
+that *A priori framing* lets through before its a priori beat. A data beat
+whose enable is clear takes no a priori beat and carries zero a priori
+information. Beats dropped by the data framing (outside any symbol) take no
+a priori beat.
 
 A joined beat's bytes are used as they are, with TKEEP applied. The data
 beats of the error cases in *A priori framing* use zero bytes.
