@@ -969,24 +969,25 @@ Reset
 -----
 
 While ``i_rst_n`` is low, ``o_ch_tready``, ``o_data_tready``,
-``o_ap_tready``, ``o_llr_tvalid``, ``o_pready`` and ``o_irq`` are low, every register takes its
-reset value, both banks and both RU copies become invalid, and every tone in
-flight is discarded. The channel slice empties and no claim is held. Both
-TREADY registers reset to 1, so a transfer on either port is accepted in the
-first cycle after ``i_rst_n`` rises, and a data beat that waited before the
-reset is then taken without channel. RAM contents are not reset. Both RU copies are invalid
-after reset, and a copy becomes valid when a commit makes it active. While
-the active copy is invalid, every tone is inactive and carries no LLRs, and
-its RU index and user fields are 0. The RU walk then stays at entry 0 and
-reads no entry, so no content of a copy that was never written reaches a
-tone.
+``o_ap_tready``, ``o_llr_tvalid``, ``o_pready`` and ``o_irq`` are low, every
+register takes its reset value, both banks and both RU copies become
+invalid, and every tone in flight is discarded. The channel slice empties
+and no claim is held. The TREADY registers of the channel and data ports
+reset to 1, so a transfer on either port is accepted in the first cycle
+after ``i_rst_n`` rises, and a data beat that waited before the reset is then
+taken without channel. RAM contents are not reset. Both RU copies are
+invalid after reset, and a copy becomes valid when a commit makes it active.
+While the active copy is invalid, every tone is inactive and carries no
+LLRs, and its RU index and user fields are 0. The RU walk then stays at
+entry 0 and reads no entry, so no content of a copy that was never written
+reaches a tone.
 
 Reset empties the a priori slice, sets hunt and ``p`` to 0, and clears
-APRIORI in both its shadow and its active copy. ``o_ap_tready`` is low in the
-first cycle after reset, because the enable term holds only once AP_ENABLE
-is set in the shadow register and committed. It rises no earlier than the
-second cycle after the COMMIT write completes. A data beat that waited before the reset is taken without
-a priori information.
+APRIORI in both its shadow and its active copy. ``o_ap_tready`` resets to 0
+and is low in the first cycle after reset, because the enable term holds
+only once AP_ENABLE is set in the shadow register and committed. It rises
+no earlier than the second cycle after the COMMIT write completes. A data
+beat that waited before the reset is taken without a priori information.
 
 Requests that meet
 ------------------
