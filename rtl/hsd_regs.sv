@@ -358,39 +358,45 @@ module hsd_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ru_wait_r          <= 1'b0;
-      pending_r          <= 1'b0;
-      active_copy_r      <= 1'b0;
-      copy_valid_r       <= 1'b0;
-      shadow_gain_r      <= GAIN_RESET;
-      shadow_clip_r      <= CLIP_RESET;
-      shadow_deadline_r  <= DEADLINE_RESET;
-      gain_r             <= GAIN_RESET;
-      clip_r             <= CLIP_RESET;
-      deadline_r         <= DEADLINE_RESET;
+      ru_wait_r         <= 1'b0;
+      pending_r         <= 1'b0;
+      active_copy_r     <= 1'b0;
+      copy_valid_r      <= 1'b0;
+      shadow_gain_r     <= GAIN_RESET;
+      shadow_clip_r     <= CLIP_RESET;
+      shadow_deadline_r <= DEADLINE_RESET;
+      gain_r            <= GAIN_RESET;
+      clip_r            <= CLIP_RESET;
+      deadline_r        <= DEADLINE_RESET;
+      irq_status_r      <= '0;
+      irq_enable_r      <= '0;
+    end else begin
+      ru_wait_r         <= ru_wait_nxt;
+      pending_r         <= pending_nxt;
+      active_copy_r     <= active_copy_nxt;
+      copy_valid_r      <= copy_valid_nxt;
+      shadow_gain_r     <= shadow_gain_nxt;
+      shadow_clip_r     <= shadow_clip_nxt;
+      shadow_deadline_r <= shadow_deadline_nxt;
+      gain_r            <= gain_nxt;
+      clip_r            <= clip_nxt;
+      deadline_r        <= deadline_nxt;
+      irq_status_r      <= irq_status_nxt;
+      irq_enable_r      <= irq_enable_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       shadow_ap_enable_r <= 1'b0;
       shadow_ap_gain_r   <= '0;
       ap_enable_r        <= 1'b0;
       ap_gain_r          <= '0;
-      irq_status_r       <= '0;
-      irq_enable_r       <= '0;
     end else begin
-      ru_wait_r          <= ru_wait_nxt;
-      pending_r          <= pending_nxt;
-      active_copy_r      <= active_copy_nxt;
-      copy_valid_r       <= copy_valid_nxt;
-      shadow_gain_r      <= shadow_gain_nxt;
-      shadow_clip_r      <= shadow_clip_nxt;
-      shadow_deadline_r  <= shadow_deadline_nxt;
-      gain_r             <= gain_nxt;
-      clip_r             <= clip_nxt;
-      deadline_r         <= deadline_nxt;
       shadow_ap_enable_r <= shadow_ap_enable_nxt;
       shadow_ap_gain_r   <= shadow_ap_gain_nxt;
       ap_enable_r        <= ap_enable_nxt;
       ap_gain_r          <= ap_gain_nxt;
-      irq_status_r       <= irq_status_nxt;
-      irq_enable_r       <= irq_enable_nxt;
     end
   end
 
