@@ -37,6 +37,11 @@ module hsd_regs
     output logic o_commit_pending,
     output logic o_ap_enable_shadow,
 
+    // the same after this cycle's write and commit, for the ingress's registered readiness
+    output logic o_commit_pending_next,
+    output logic o_ap_enable_next,
+    output logic o_ap_enable_shadow_next,
+
     // ru walk, active copy
     input  logic                     i_ru_read_enable,
     input  logic      [RU_IDX_W-1:0] i_ru_read_address,
@@ -407,6 +412,9 @@ module hsd_regs
   assign o_ap_gain = ap_gain_r;
   assign o_ap_enable_shadow = shadow_ap_enable_r;
   assign o_commit_pending = pending_r;
+  assign o_commit_pending_next = pending_nxt;
+  assign o_ap_enable_next = ap_enable_nxt;
+  assign o_ap_enable_shadow_next = shadow_ap_enable_nxt;
   assign o_ru_copy_valid = copy_valid_r;
   assign o_irq = i_rst_n && |(irq_status_r & irq_enable_r);
 

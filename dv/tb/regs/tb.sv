@@ -122,6 +122,9 @@ module tb;
   logic                        ap_enable                    [VARIANTS];
   logic                        ap_enable_shadow             [VARIANTS];
   logic                        commit_pending               [VARIANTS];
+  logic                        commit_pending_next          [VARIANTS];
+  logic                        ap_enable_next               [VARIANTS];
+  logic                        ap_enable_shadow_next        [VARIANTS];
 
   // the ru walk reads both instances' active copies in walk mode, the sequencer's random reads otherwise
   bit                          walk_mode = 1'b0;
@@ -177,6 +180,9 @@ module tb;
         .o_ap_enable            (ap_enable[variant]),
         .o_commit_pending       (commit_pending[variant]),
         .o_ap_enable_shadow     (ap_enable_shadow[variant]),
+        .o_commit_pending_next  (commit_pending_next[variant]),
+        .o_ap_enable_next       (ap_enable_next[variant]),
+        .o_ap_enable_shadow_next(ap_enable_shadow_next[variant]),
         .i_ru_read_enable       (port_read_enable),
         .i_ru_read_address      (port_read_address),
         .o_ru_read_data         (ru_read_data[variant]),
@@ -663,6 +669,20 @@ module tb;
           next.count[variant][counter] = saturate(sum[32] ? 32'hFFFF_FFFF : sum[31:0], variant);
         end
       end
+    end
+
+    // the next-cycle outputs announce the model's next state
+    for (int variant = 0; variant < VARIANTS; variant++) begin
+      check(commit_pending_next[variant] == next.pending && ap_enable_next[variant] == next.ap_enable &&
+                ap_enable_shadow_next[variant] == next.shadow_ap_enable, $sformatf(
+            "next-cycle pending %0b enable %0b shadow %0b, expected %0b %0b %0b",
+            commit_pending_next[variant],
+            ap_enable_next[variant],
+            ap_enable_shadow_next[variant],
+            next.pending,
+            next.ap_enable,
+            next.shadow_ap_enable
+            ));
     end
     model = next;
   endtask
