@@ -8,80 +8,124 @@ module hsd_llr
     input  survivor_t [K_BEST-1:0] i_survivors,
     input  llr_side_t              i_side,
     input  logic                   i_tree_overflow,
+    output logic                   o_ap_read,
+    output logic [  AP_SLOT_W-1:0] o_ap_read_slot,
+    input  logic [ AP_TDATA_W-1:0] i_ap_read_data,
     output logic                   o_valid,
     output llr_beat_t              o_beat
 );
 
-  localparam int N_RIVAL = K_BEST - 1;
+  // minimum searches, two comparator levels a stage
+  localparam int GROUP = 4;
+  localparam int GROUPS = K_BEST / GROUP;
 
-  // delta times the scale mantissa in three pieces of delta, low to high
+  // |v| times the scale mantissa in four pieces of |v|, low to high
+  localparam int ABS_W = PM_W + 1;
   localparam int PIECE_W = 16;
-  localparam int TOP_PIECE_W = PD_W - 2 * PIECE_W;
+  localparam int TOP_PIECE_W = ABS_W - 3 * PIECE_W;
   localparam int PIECE_PRODUCT_W = PIECE_W + LLR_SCALE_MANT_W;
   localparam int TOP_PRODUCT_W = TOP_PIECE_W + LLR_SCALE_MANT_W;
   localparam int LOW_SUM_W = PIECE_PRODUCT_W + 1;
-  localparam int HIGH_SUM_W = TOP_PRODUCT_W + 1;
+  localparam int HIGH_SUM_W = TOP_PRODUCT_W + PIECE_W + 1;
   localparam int PRESHIFT = LLR_SCALE_BIAS - 1;
-  localparam int SHIFTED_W = PD_W + LLR_SCALE_MANT_W - PRESHIFT;
+  localparam int SHIFTED_W = ABS_W + LLR_SCALE_MANT_W - PRESHIFT;
   localparam int COARSE_STEP = 8;
   localparam int HALF_W = LLR_W + 1;
   localparam int MAG_W = LLR_W - 1;
+  localparam int APMAG_W = $clog2(AP_MAG_MAX + 1);
+  localparam int PENALTY_W = WEIGHT_W - WEIGHT_SHIFT;
   localparam int GRAY_INDEX_W = $clog2($size(GRAY_TABLE));
 
   // stages holding each result
-  localparam int PRODUCT_STAGE = 5;
-  localparam int COARSE_STAGE = 8;
-  localparam int MAG_STAGE = 10;
-  localparam int LANE_STAGE = 11;
+  localparam int AP_READ_STAGE = 4;
+  localparam int AP_STAGE = 5;
+  localparam int DELTA_STAGE = 6;
+  localparam int ABS_STAGE = 7;
+  localparam int COARSE_STAGE = 11;
+  localparam int MAG_STAGE = 13;
+  localparam int LANE_STAGE = 14;
   localparam int OUT_PAD = LLR_DEPTH - LANE_STAGE;
   localparam int SIDE_DELAY = LANE_STAGE - 1;
-  localparam int SCALE_DELAY = COARSE_STAGE;
 
   typedef logic [BITS_AXIS_MAX-1:0] axis_bits_t;
-  typedef logic [N_RIVAL-1:0] rival_t;
   typedef logic [LLR_W-1:0] llr_t;
-  typedef logic [PD_W-1:0] distance_t;
+  typedef logic [PM_W-1:0] metric_t;
   typedef logic [LLR_SCALE_MANT_W-1:0] mantissa_t;
+  typedef logic [AP_PRODUCT_W-1:0] product_t;
+  typedef axis_bits_t [N_LEVEL-1:0] labels_t;
+
+  typedef struct packed {
+    logic    valid;
+    metric_t metric;
+    labels_t labels;
+  } candidate_t;
+
+  // least key wins, the left operand (lower index) on a tie; invalid survivors lose to any valid one
+  function automatic candidate_t best_of(input candidate_t left, input candidate_t right);
+    if ({!left.valid, left.metric} <= {!right.valid, right.metric}) return left;
+    return right;
+  endfunction
+
+  function automatic metric_t least_of(input metric_t left, input metric_t right);
+    return (left <= right) ? left : right;
+  endfunction
 
   logic                                                                 enable;
   logic       [  LLR_DEPTH-1:0]                                         valid_r;
   llr_side_t                                                            side_r           [   SIDE_DELAY];
   logic       [ LANE_STAGE-1:0]                                         overflow_r;
-  logic       [ LANE_STAGE-2:0]                                         best_valid_r;
-  llr_scale_t                                                           scale_r          [  SCALE_DELAY];
 
-  axis_bits_t [     K_BEST-1:0][      N_LEVEL-1:0]                      label_nxt;
-  axis_bits_t [     K_BEST-1:0][      N_LEVEL-1:0]                      label_r;
-  logic       [     K_BEST-1:0]                                         survivor_valid_r;
-  logic       [     K_BEST-1:0][         PD_W-1:0]                      distance_r       [            2];
+  labels_t    [     K_BEST-1:0]                                         label_nxt;
+  labels_t    [     K_BEST-1:0]                                         label_r          [            3];
+  logic       [     K_BEST-1:0]                                         survivor_valid_r [            3];
+  metric_t    [     K_BEST-1:0]                                         metric_r         [            3];
 
-  rival_t     [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      rival_nxt;
-  rival_t     [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      rival_r;
-  axis_bits_t [    N_LEVEL-1:0]                                         found_nxt;
-  axis_bits_t [    N_LEVEL-1:0]                                         found_r          [MAG_STAGE - 2];
-  axis_bits_t [    N_LEVEL-1:0]                                         sign_r           [MAG_STAGE - 2];
+  candidate_t [     GROUPS-1:0]                                         group_best_nxt;
+  candidate_t [     GROUPS-1:0]                                         group_best_r;
+  candidate_t                                                           best_nxt;
+  labels_t                                                              best_labels_r;
+  logic       [LANE_STAGE-4:0]                                          best_valid_r;
+  metric_t                                                              best_metric_r    [            2];
 
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][           PD_W-1:0] counter_nxt;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][           PD_W-1:0] counter_r;
+  metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][     GROUPS-1:0]     group_least_nxt;
+  metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][     GROUPS-1:0]     group_least_r;
+  metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      counter_nxt;
+  metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      counter_r;
+  labels_t                                                              best_bit_r       [            3];
 
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][           PD_W-1:0] delta_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0] low_product_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0] middle_product_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][  TOP_PRODUCT_W-1:0] high_product_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      LOW_SUM_W-1:0] low_sum_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][  TOP_PRODUCT_W-1:0] high_product_2_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      SHIFTED_W-1:0] shifted_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      SHIFTED_W-1:0] coarse_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][          LLR_W-1:0] fine_nxt;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][          LLR_W-1:0] fine_r;
-  axis_bits_t [    N_LEVEL-1:0]                                         large_nxt;
-  axis_bits_t [    N_LEVEL-1:0]                                         large_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][    APMAG_W-1:0]     ap_magnitude_nxt;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][    APMAG_W-1:0]     ap_magnitude_r;
+  labels_t                                                              ap_hard_nxt;
+  labels_t                                                              ap_hard_r;
+
+  metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      delta_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][  PENALTY_W-1:0]     penalty_r;
+  labels_t                                                              agree_r;
+  labels_t                                                              found_r          [MAG_STAGE - DELTA_STAGE];
+
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      ABS_W-1:0]     abs_nxt;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      ABS_W-1:0]     abs_r;
+  labels_t                                                              negative_nxt;
+  labels_t                                                              sign_r           [MAG_STAGE - ABS_STAGE];
+
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0]  low_product_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0]  middle_product_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0]  upper_product_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][  TOP_PRODUCT_W-1:0]  top_product_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      LOW_SUM_W-1:0]  low_sum_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][     HIGH_SUM_W-1:0]  high_sum_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      SHIFTED_W-1:0]  shifted_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      SHIFTED_W-1:0]  coarse_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][          LLR_W-1:0]  fine_nxt;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][          LLR_W-1:0]  fine_r;
+  labels_t                                                              large_nxt;
+  labels_t                                                              large_r;
 
   llr_t       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      axis_llr_nxt;
   llr_t       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      axis_llr_r;
-  axis_bits_t [    N_LEVEL-1:0]                                         axis_clip_r;
-  axis_bits_t [    N_LEVEL-1:0]                                         axis_limit_nxt;
-  axis_bits_t [    N_LEVEL-1:0]                                         axis_limit_r;
+  labels_t                                                              axis_clip_r;
+  labels_t                                                              axis_limit_nxt;
+  labels_t                                                              axis_limit_r;
   logic       [      MAG_W-1:0]                                         clip_value;
 
   llr_t       [   N_STREAM-1:0][     LANE_LLR-1:0]                      lane_llr_nxt;
@@ -96,10 +140,12 @@ module hsd_llr
   llr_beat_t                                                            beat_nxt;
   llr_beat_t                                                            beat_r           [      OUT_PAD];
 
-  // One copy per level of the best distance and of the scale mantissa, each
-  // read by one level's subtractors or multipliers. A single register would
-  // drive every product of the stage and miss the clock on its fan-out.
-  (* dont_touch = "true" *)distance_t  [    N_LEVEL-1:0]                                         best_copy_r;
+  // One copy per level of the best metric, the a priori product and the
+  // scale mantissa, each read by one level's subtractors or multipliers. A
+  // single register would drive every one of them and miss the clock on its
+  // fan-out.
+  (* dont_touch = "true" *)metric_t    [    N_LEVEL-1:0]                                         best_copy_r;
+  (* dont_touch = "true" *)product_t   [    N_LEVEL-1:0]                                         product_copy_r;
   (* dont_touch = "true" *)mantissa_t  [    N_LEVEL-1:0]                                         mantissa_copy_r;
 
   assign enable = !i_freeze;
@@ -118,15 +164,10 @@ module hsd_llr
   // side information beside the data
   always_ff @(posedge i_clk) begin
     if (enable) begin
-      side_r[0] <= i_side;
+      side_r[0]  <= i_side;
       overflow_r <= {overflow_r[LANE_STAGE-2:0], i_side.overflow | i_tree_overflow};
-      best_valid_r <= {best_valid_r[LANE_STAGE-3:0], i_survivors[0].valid};
       for (int s = 1; s < SIDE_DELAY; s++) begin
         side_r[s] <= side_r[s-1];
-      end
-      scale_r[0] <= i_side.scale;
-      for (int s = 1; s < SCALE_DELAY; s++) begin
-        scale_r[s] <= scale_r[s-1];
       end
     end
   end
@@ -148,135 +189,260 @@ module hsd_llr
 
   always_ff @(posedge i_clk) begin
     if (enable) begin
-      label_r <= label_nxt;
+      label_r[0] <= label_nxt;
       for (int r = 0; r < K_BEST; r++) begin
-        survivor_valid_r[r] <= i_survivors[r].valid;
-        distance_r[0][r] <= i_survivors[r].pd;
+        survivor_valid_r[0][r] <= i_survivors[r].valid;
+        metric_r[0][r] <= i_survivors[r].pd;
       end
-      distance_r[1] <= distance_r[0];
+      for (int s = 1; s < 3; s++) begin
+        label_r[s] <= label_r[s-1];
+        survivor_valid_r[s] <= survivor_valid_r[s-1];
+        metric_r[s] <= metric_r[s-1];
+      end
     end
   end
 
-  // stage 2: first valid survivor that disagrees with survivor 0
+  // stage 2: best of each group of four
   always_comb begin
-    rival_t differs;
-    logic   seen;
+    candidate_t candidate[GROUP];
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int m = 0; m < GROUP; m++) begin
+        candidate[m].valid = survivor_valid_r[0][GROUP*g+m];
+        candidate[m].metric = metric_r[0][GROUP*g+m];
+        candidate[m].labels = label_r[0][GROUP*g+m];
+      end
+      group_best_nxt[g] = best_of(best_of(candidate[0], candidate[1]), best_of(candidate[2], candidate[3]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (enable) begin
+      group_best_r <= group_best_nxt;
+    end
+  end
+
+  // stage 3: best of the groups
+  always_comb begin
+    candidate_t round[GROUPS];
+    for (int g = 0; g < GROUPS; g++) begin
+      round[g] = group_best_r[g];
+    end
+    for (int width = GROUPS; width > 1; width = width / 2) begin
+      for (int g = 0; g < width / 2; g++) begin
+        round[g] = best_of(round[2*g], round[2*g+1]);
+      end
+    end
+    best_nxt = round[0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (enable) begin
+      best_labels_r <= best_nxt.labels;
+      best_metric_r[0] <= best_nxt.metric;
+      best_valid_r <= {best_valid_r[LANE_STAGE-5:0], best_nxt.valid};
+    end
+  end
+
+  // stage 4: least metric of each group among the survivors whose bit differs from the best's
+  // A survivor outside the mask enters as PM_SAT, which also stands for no counter-hypothesis.
+  always_comb begin
+    metric_t masked[GROUP];
+    logic    differs;
     for (int l = 0; l < N_LEVEL; l++) begin
       for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-        for (int r = 1; r < K_BEST; r++) begin
-          differs[r-1] = survivor_valid_r[r] && (label_r[r][l][BITS_AXIS_MAX-1-k] != label_r[0][l][BITS_AXIS_MAX-1-k]);
+        for (int g = 0; g < GROUPS; g++) begin
+          for (int m = 0; m < GROUP; m++) begin
+            differs = survivor_valid_r[2][GROUP*g+m] &&
+                (label_r[2][GROUP*g+m][l][BITS_AXIS_MAX-1-k] != best_labels_r[l][BITS_AXIS_MAX-1-k]);
+            masked[m] = differs ? metric_r[2][GROUP*g+m] : PM_SAT;
+          end
+          group_least_nxt[l][k][g] = least_of(least_of(masked[0], masked[1]), least_of(masked[2], masked[3]));
         end
-        seen = 1'b0;
-        for (int r = 0; r < N_RIVAL; r++) begin
-          rival_nxt[l][k][r] = differs[r] && !seen;
-          seen = seen || differs[r];
-        end
-        found_nxt[l][k] = |differs;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (enable) begin
-      rival_r <= rival_nxt;
-      found_r[0] <= found_nxt;
+      group_least_r <= group_least_nxt;
+      best_metric_r[1] <= best_metric_r[0];
       for (int l = 0; l < N_LEVEL; l++) begin
         for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-          sign_r[0][l][k] <= label_r[0][l][BITS_AXIS_MAX-1-k];
+          best_bit_r[0][l][k] <= best_labels_r[l][BITS_AXIS_MAX-1-k];
         end
       end
-      for (int s = 1; s < MAG_STAGE - 2; s++) begin
-        found_r[s] <= found_r[s-1];
-        sign_r[s]  <= sign_r[s-1];
+      for (int s = 1; s < 3; s++) begin
+        best_bit_r[s] <= best_bit_r[s-1];
       end
     end
   end
 
-  // stage 3: counter-hypothesis distance
+  // read port: the tone that stage 5 takes from stage 4 in the next cycle, which under a freeze is the one there now
+  assign o_ap_read = i_rst_n && (i_freeze ? valid_r[AP_READ_STAGE-1] : valid_r[AP_READ_STAGE-2]);
+  assign o_ap_read_slot = i_freeze ? side_r[AP_READ_STAGE-1].ap_slot : side_r[AP_READ_STAGE-2].ap_slot;
+
+  // stage 5: counter-hypothesis metric, a priori byte of every bit
   always_comb begin
+    metric_t round[GROUPS];
     for (int l = 0; l < N_LEVEL; l++) begin
       for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-        counter_nxt[l][k] = '0;
-        for (int r = 1; r < K_BEST; r++) begin
-          counter_nxt[l][k] = counter_nxt[l][k] | (rival_r[l][k][r-1] ? distance_r[1][r] : '0);
+        for (int g = 0; g < GROUPS; g++) begin
+          round[g] = group_least_r[l][k][g];
         end
+        for (int width = GROUPS; width > 1; width = width / 2) begin
+          for (int g = 0; g < width / 2; g++) begin
+            round[g] = least_of(round[2*g], round[2*g+1]);
+          end
+        end
+        counter_nxt[l][k] = round[0];
+      end
+    end
+  end
+
+  always_comb begin
+    level_cfg_t cfg;
+    logic [LANE_LLR-1:0][LLR_W-1:0] lane;
+    llr_t byte_value;
+    logic [LLR_W-1:0] magnitude;
+    for (int l = 0; l < N_LEVEL; l++) begin
+      cfg  = side_r[AP_STAGE-2].cfg[l];
+      lane = i_ap_read_data[LANE_W*int'(STREAM_W'(cfg.stream))+:LANE_W];
+      for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+        // the imaginary axis follows the real one's bits
+        byte_value = '0;
+        for (int j = 0; j < LANE_LLR; j++) begin
+          if (((l % 2 == 1) ? int'(cfg.bits) + k : k) == j) byte_value = lane[j];
+        end
+        magnitude = byte_value[LLR_W-1] ? -byte_value : byte_value;
+        if (k >= int'(cfg.bits)) begin
+          ap_magnitude_nxt[l][k] = '0;
+        end else if (magnitude > LLR_W'(AP_MAG_MAX)) begin
+          ap_magnitude_nxt[l][k] = APMAG_W'(AP_MAG_MAX);
+        end else begin
+          ap_magnitude_nxt[l][k] = APMAG_W'(magnitude);
+        end
+        ap_hard_nxt[l][k] = byte_value[LLR_W-1];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (enable) begin
-      counter_r   <= counter_nxt;
-      best_copy_r <= {N_LEVEL{distance_r[1][0]}};
+      counter_r <= counter_nxt;
+      ap_magnitude_r <= ap_magnitude_nxt;
+      ap_hard_r <= ap_hard_nxt;
+      best_copy_r <= {N_LEVEL{best_metric_r[1]}};
+      product_copy_r <= {N_LEVEL{side_r[AP_STAGE-2].ap_product}};
     end
   end
 
-  // stage 4: distance difference, never negative for a sorted list
+  // stage 6: metric difference, never negative, and the bit's weight without its zero low byte
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
         for (int k = 0; k < BITS_AXIS_MAX; k++) begin
           delta_r[l][k] <= counter_r[l][k] - best_copy_r[l];
+          penalty_r[l][k] <= PENALTY_W'(ap_magnitude_r[l][k]) * PENALTY_W'(product_copy_r[l]);
+          found_r[0][l][k] <= counter_r[l][k] != PM_SAT;
         end
       end
-      mantissa_copy_r <= {N_LEVEL{scale_r[PRODUCT_STAGE-3].mantissa}};
+      agree_r <= ~(best_bit_r[1] ^ ap_hard_r);
+      for (int s = 1; s < MAG_STAGE - DELTA_STAGE; s++) begin
+        found_r[s] <= found_r[s-1];
+      end
     end
   end
 
-  // stage 5: delta times the scale mantissa in three pieces
+  // stage 7: |v| with v = delta - s * w, in three adders side by side
+  always_comb begin
+    logic [ABS_W-1:0] weight;
+    logic [ABS_W-1:0] sum;
+    logic [  ABS_W:0] below;
+    logic [ABS_W-1:0] above;
+    for (int l = 0; l < N_LEVEL; l++) begin
+      for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+        weight = ABS_W'({penalty_r[l][k], WEIGHT_SHIFT'(0)});
+        sum = ABS_W'(delta_r[l][k]) + weight;
+        below = (ABS_W + 1)'(delta_r[l][k]) - (ABS_W + 1)'(weight);
+        above = weight - ABS_W'(delta_r[l][k]);
+        negative_nxt[l][k] = agree_r[l][k] && below[ABS_W];
+        if (!agree_r[l][k]) begin
+          abs_nxt[l][k] = sum;
+        end else if (below[ABS_W]) begin
+          abs_nxt[l][k] = above;
+        end else begin
+          abs_nxt[l][k] = below[ABS_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (enable) begin
+      abs_r <= abs_nxt;
+      sign_r[0] <= best_bit_r[2] ^ (found_r[0] & negative_nxt);
+      for (int s = 1; s < MAG_STAGE - ABS_STAGE; s++) begin
+        sign_r[s] <= sign_r[s-1];
+      end
+      mantissa_copy_r <= {N_LEVEL{side_r[ABS_STAGE-2].scale.mantissa}};
+    end
+  end
+
+  // stage 8: |v| times the scale mantissa in four pieces
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
         for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-          low_product_r[l][k] <= delta_r[l][k][PIECE_W-1:0] * mantissa_copy_r[l];
-          middle_product_r[l][k] <= delta_r[l][k][2*PIECE_W-1:PIECE_W] * mantissa_copy_r[l];
-          high_product_r[l][k] <= delta_r[l][k][PD_W-1:2*PIECE_W] * mantissa_copy_r[l];
+          low_product_r[l][k] <= abs_r[l][k][PIECE_W-1:0] * mantissa_copy_r[l];
+          middle_product_r[l][k] <= abs_r[l][k][2*PIECE_W-1:PIECE_W] * mantissa_copy_r[l];
+          upper_product_r[l][k] <= abs_r[l][k][3*PIECE_W-1:2*PIECE_W] * mantissa_copy_r[l];
+          top_product_r[l][k] <= abs_r[l][k][ABS_W-1:3*PIECE_W] * mantissa_copy_r[l];
         end
       end
     end
   end
 
-  // stage 6: low and middle pieces, the low piece's own low bits never reach the result
+  // stage 9: pairs of pieces, the low piece's own low bits never reach the result
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
         for (int k = 0; k < BITS_AXIS_MAX; k++) begin
           low_sum_r[l][k] <= LOW_SUM_W'(middle_product_r[l][k]) + LOW_SUM_W'(low_product_r[l][k] >> PIECE_W);
-          high_product_2_r[l][k] <= high_product_r[l][k];
+          high_sum_r[l][k] <= HIGH_SUM_W'({top_product_r[l][k], PIECE_W'(0)}) + HIGH_SUM_W'(upper_product_r[l][k]);
         end
       end
     end
   end
 
-  // stage 7: high piece, and the fixed part of the shift
+  // stage 10: both pairs, and the fixed part of the shift
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
         for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-          shifted_r[l][k] <= SHIFTED_W'({HIGH_SUM_W'(high_product_2_r[l][k]) + HIGH_SUM_W'(low_sum_r[l][k] >> PIECE_W),
+          shifted_r[l][k] <= SHIFTED_W'({HIGH_SUM_W'(high_sum_r[l][k]) + HIGH_SUM_W'(low_sum_r[l][k] >> PIECE_W),
                                          low_sum_r[l][k][PIECE_W-1:0]} >> (PRESHIFT - PIECE_W));
         end
       end
     end
   end
 
-  // stage 8: coarse variable shift
+  // stage 11: coarse variable shift
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
         for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-          coarse_r[l][k] <= shifted_r[l][k] >> (scale_r[COARSE_STAGE-2].exponent & ~LLR_SCALE_EXP_W'(COARSE_STEP - 1));
+          coarse_r[l][k] <= shifted_r[l][k] >> (side_r[COARSE_STAGE-2].scale.exponent & ~LLR_SCALE_EXP_W'(COARSE_STEP - 1));
         end
       end
     end
   end
 
-  // stage 9: fine variable shift, keeping one bit below the rounding point
+  // stage 12: fine variable shift, keeping one bit below the rounding point
   always_comb begin
     logic [SHIFTED_W-1:0] fine;
     for (int l = 0; l < N_LEVEL; l++) begin
       for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-        fine = coarse_r[l][k] >> scale_r[COARSE_STAGE-1].exponent[$clog2(COARSE_STEP)-1:0];
+        fine = coarse_r[l][k] >> side_r[COARSE_STAGE-1].scale.exponent[$clog2(COARSE_STEP)-1:0];
         fine_nxt[l][k] = fine[LLR_W-1:0];
         large_nxt[l][k] = |fine[SHIFTED_W-1:LLR_W];
       end
@@ -290,16 +456,18 @@ module hsd_llr
     end
   end
 
-  // stage 10: round, limit to 1..127, clip, sign
+  // stage 13: round, limit to 1..127, clip, sign
   assign clip_value = (side_r[MAG_STAGE-2].clip == '0) ? MAG_W'(1) : side_r[MAG_STAGE-2].clip;
 
   always_comb begin
     logic [HALF_W-1:0] half;
     logic [ MAG_W-1:0] magnitude;
+    logic              found;
     for (int l = 0; l < N_LEVEL; l++) begin
       for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+        found = found_r[MAG_STAGE-DELTA_STAGE-1][l][k];
         half = (HALF_W'(fine_r[l][k]) + HALF_W'(1)) >> 1;
-        axis_limit_nxt[l][k] = found_r[MAG_STAGE-3][l][k] && (large_r[l][k] || half > HALF_W'(LLR_MAX));
+        axis_limit_nxt[l][k] = found && (large_r[l][k] || half > HALF_W'(LLR_MAX));
         if (large_r[l][k] || half > HALF_W'(LLR_MAX)) begin
           magnitude = MAG_W'(LLR_MAX);
         end else if (half == '0) begin
@@ -307,10 +475,10 @@ module hsd_llr
         end else begin
           magnitude = MAG_W'(half);
         end
-        if (!found_r[MAG_STAGE-3][l][k]) begin
+        if (!found) begin
           magnitude = clip_value;
         end
-        axis_llr_nxt[l][k] = sign_r[MAG_STAGE-3][l][k] ? -LLR_W'(magnitude) : LLR_W'(magnitude);
+        axis_llr_nxt[l][k] = sign_r[MAG_STAGE-ABS_STAGE-1][l][k] ? -LLR_W'(magnitude) : LLR_W'(magnitude);
       end
     end
   end
@@ -318,17 +486,17 @@ module hsd_llr
   always_ff @(posedge i_clk) begin
     if (enable) begin
       axis_llr_r   <= axis_llr_nxt;
-      axis_clip_r  <= ~found_r[MAG_STAGE-3];
+      axis_clip_r  <= ~found_r[MAG_STAGE-DELTA_STAGE-1];
       axis_limit_r <= axis_limit_nxt;
     end
   end
 
-  // stage 11: lanes in original stream order
+  // stage 14: lanes in original stream order
   always_comb begin
     level_cfg_t cfg;
     logic zero;
     logic placed;
-    zero = side_r[LANE_STAGE-2].no_channel || !best_valid_r[LANE_STAGE-2];
+    zero = side_r[LANE_STAGE-2].no_channel || !best_valid_r[LANE_STAGE-4];
     lane_llr_nxt = '0;
     lane_keep_nxt = '0;
     lane_clip_nxt = '0;
@@ -362,7 +530,7 @@ module hsd_llr
     end
   end
 
-  // stage 12: beat flags, raised only by tones that carry llrs
+  // stage 15: beat flags, raised only by tones that carry llrs
   always_comb begin
     beat_nxt.overflow = (lane_channel_r && |lane_keep_r && overflow_r[LANE_STAGE-1]) || |lane_limit_r;
     beat_nxt.clipped = |lane_clip_r;
@@ -385,8 +553,12 @@ module hsd_llr
   initial begin
     assert (OUT_PAD >= 1)
     else $fatal(1, "llr pipeline deeper than LLR_DEPTH");
+    assert (GROUPS >= 1 && GROUPS <= GROUP && K_BEST == GROUP * GROUPS && (GROUPS & (GROUPS - 1)) == 0)
+    else $fatal(1, "the minimum searches take K_BEST of 4, 8 or 16");
     assert (PRESHIFT >= PIECE_W && TOP_PIECE_W > 0 && TOP_PIECE_W <= PIECE_W)
-    else $fatal(1, "distance width or scale bias does not suit the split product");
+    else $fatal(1, "metric width or scale bias does not suit the split product");
+    assert (ABS_W >= WEIGHT_W + 1 && PENALTY_W >= APMAG_W + AP_PRODUCT_W)
+    else $fatal(1, "weight does not fit the extrinsic difference");
   end
 
   property p_valid_known;
@@ -413,18 +585,30 @@ module hsd_llr
   a_freeze_holds :
   assert property (p_freeze_holds);
 
+  property p_read_known;
+    @(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+        o_ap_read
+    ) && (!o_ap_read || !$isunknown(
+        o_ap_read_slot
+    ));
+  endproperty
+  a_read_known :
+  assert property (p_read_known);
+
+  // the bytes that stage 5 takes were read for the tone it takes them with
+  property p_read_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) valid_r[AP_READ_STAGE-1] |->
+        $past(o_ap_read) && $past(o_ap_read_slot) == side_r[AP_READ_STAGE-1].ap_slot;
+  endproperty
+  a_read_slot :
+  assert property (p_read_slot);
+
   for (genvar r = 1; r < K_BEST; r++) begin : g_survivor_check
     property p_invalid_last;
       @(posedge i_clk) disable iff (!i_rst_n) i_valid && i_survivors[r].valid |-> i_survivors[r-1].valid;
     endproperty
     a_invalid_last :
     assert property (p_invalid_last);
-
-    property p_sorted;
-      @(posedge i_clk) disable iff (!i_rst_n) i_valid && i_survivors[r].valid |-> i_survivors[r].pd >= i_survivors[r-1].pd;
-    endproperty
-    a_sorted :
-    assert property (p_sorted);
   end
 
   for (genvar b = 0; b < LLR_TKEEP_W; b++) begin : g_byte_check
@@ -457,47 +641,99 @@ module hsd_llr
 `endif
 
 `ifndef SYNTHESIS
-  // llr signs follow the labels of survivor 0, carried beside the pipeline
+  // Survivors are sorted when no bit of the tone carries a weight. The flag
+  // is formed at the input and checked where the weights are known.
+  logic                   sorted_nxt;
+  logic                   sorted_r      [DELTA_STAGE];
+  logic                   unweighted;
+
+  always_comb begin
+    sorted_nxt = 1'b1;
+    for (int r = 1; r < K_BEST; r++) begin
+      if (i_survivors[r].valid && i_survivors[r].pd < i_survivors[r-1].pd) sorted_nxt = 1'b0;
+    end
+    unweighted = penalty_r == '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      sorted_r[0] <= sorted_nxt;
+      for (int stage = 1; stage < DELTA_STAGE; stage++) sorted_r[stage] <= sorted_r[stage-1];
+    end
+  end
+
+  // lane positions of one bit per level and axis bit
+  function automatic logic [LLR_TKEEP_W-1:0] lane_bits(input labels_t bits, input level_cfg_t [N_LEVEL-1:0] cfg);
+    logic [LLR_TKEEP_W-1:0] placed;
+    int axis_bits;
+    placed = '0;
+    for (int l = 0; l < N_LEVEL; l++) begin
+      axis_bits = int'(cfg[l].bits);
+      for (int k = 0; k < axis_bits && k < BITS_AXIS_MAX; k++) begin
+        placed[int'(STREAM_W'(cfg[l].stream))*LANE_LLR+((l%2==1)?axis_bits+k : k)] = bits[l][k];
+      end
+    end
+    return placed;
+  endfunction
+
+  // llr signs follow the labels of the least-metric survivor, found here
+  // without the search tree and carried beside the pipeline
   logic [LLR_TKEEP_W-1:0] best_bits_nxt;
   logic [LLR_TKEEP_W-1:0] best_bits_r   [LLR_DEPTH];
+  logic [LLR_TKEEP_W-1:0] exempt_nxt;
+  logic [LLR_TKEEP_W-1:0] exempt_r      [LLR_DEPTH - ABS_STAGE + 1];
   logic                   signs_agree;
 
   always_comb begin
-    best_bits_nxt = '0;
+    int      best;
+    labels_t bits;
+    best = 0;
+    for (int r = 1; r < K_BEST; r++) begin
+      if (i_survivors[r].valid && (!i_survivors[best].valid || i_survivors[r].pd < i_survivors[best].pd)) best = r;
+    end
     for (int l = 0; l < N_LEVEL; l++) begin
-      int bits;
+      int axis_bits;
       int index;
       logic [BITS_AXIS_MAX-1:0] label;
-      bits  = int'(i_side.cfg[l].bits);
-      index = (int'($signed(i_survivors[0].path[l])) + (1 << bits) - 1) / 2;
+      axis_bits = int'(i_side.cfg[l].bits);
+      index = (int'($signed(i_survivors[best].path[l])) + (1 << axis_bits) - 1) / 2;
       label = axis_bits_t'(GRAY_TABLE[index%PAM_MAX]);
-      for (int k = 0; k < bits && k < BITS_AXIS_MAX; k++) begin
-        best_bits_nxt[int'(STREAM_W'(i_side.cfg[l].stream))*LANE_LLR+((l%2==1)?bits+k : k)] = label[bits-1-k];
+      for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+        bits[l][k] = (k < axis_bits) ? label[axis_bits-1-k] : 1'b0;
       end
     end
+    best_bits_nxt = lane_bits(bits, i_side.cfg);
+    exempt_nxt = lane_bits(found_r[0] & negative_nxt, side_r[ABS_STAGE-2].cfg);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_freeze) begin
       best_bits_r[0] <= best_bits_nxt;
       for (int stage = 1; stage < LLR_DEPTH; stage++) best_bits_r[stage] <= best_bits_r[stage-1];
+      exempt_r[0] <= exempt_nxt;
+      for (int stage = 1; stage <= LLR_DEPTH - ABS_STAGE; stage++) exempt_r[stage] <= exempt_r[stage-1];
     end
   end
 
   always_comb begin
     signs_agree = 1'b1;
     for (int b = 0; b < LLR_TKEEP_W; b++) begin
-      if (o_beat.keep[b] && o_beat.llr[LLR_W*b+:LLR_W] != '0 && o_beat.llr[LLR_W*b+LLR_W-1] != best_bits_r[LLR_DEPTH-1][b])
+      if (o_beat.keep[b] && o_beat.llr[LLR_W*b+:LLR_W] != '0 && !exempt_r[LLR_DEPTH-ABS_STAGE][b] &&
+          o_beat.llr[LLR_W*b+LLR_W-1] != best_bits_r[LLR_DEPTH-1][b])
         signs_agree = 1'b0;
     end
   end
 
 `ifndef FORMAL
+  a_survivors_sorted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[DELTA_STAGE-1] && unweighted |-> sorted_r[DELTA_STAGE-1]);
+
   a_llr_sign_best :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> signs_agree);
 `endif
 
-  // one-expression form
+  // one-expression forms
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r[DELTA_STAGE-1] || !unweighted || sorted_r[DELTA_STAGE-1]);
   assert property (@(posedge i_clk) !i_rst_n || !o_valid || signs_agree);
 `endif
 
