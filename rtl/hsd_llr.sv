@@ -1,18 +1,18 @@
 module hsd_llr
   import hsd_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_freeze,
-    input  logic                   i_valid,
-    input  survivor_t [K_BEST-1:0] i_survivors,
-    input  llr_side_t              i_side,
-    input  logic                   i_tree_overflow,
-    output logic                   o_ap_read,
-    output logic [  AP_SLOT_W-1:0] o_ap_read_slot,
-    input  logic [ AP_TDATA_W-1:0] i_ap_read_data,
-    output logic                   o_valid,
-    output llr_beat_t              o_beat
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_freeze,
+    input  logic                       i_valid,
+    input  survivor_t [    K_BEST-1:0] i_survivors,
+    input  llr_side_t                  i_side,
+    input  logic                       i_tree_overflow,
+    output logic                       o_ap_read,
+    output logic      [ AP_SLOT_W-1:0] o_ap_read_slot,
+    input  logic      [AP_TDATA_W-1:0] i_ap_read_data,
+    output logic                       o_valid,
+    output llr_beat_t                  o_beat
 );
 
   // minimum searches, two comparator levels a stage
@@ -72,52 +72,52 @@ module hsd_llr
 
   logic                                                                 enable;
   logic       [  LLR_DEPTH-1:0]                                         valid_r;
-  llr_side_t                                                            side_r           [   SIDE_DELAY];
+  llr_side_t                                                            side_r           [             SIDE_DELAY];
   logic       [ LANE_STAGE-1:0]                                         overflow_r;
 
   labels_t    [     K_BEST-1:0]                                         label_nxt;
-  labels_t    [     K_BEST-1:0]                                         label_r          [            3];
-  logic       [     K_BEST-1:0]                                         survivor_valid_r [            3];
-  metric_t    [     K_BEST-1:0]                                         metric_r         [            3];
+  labels_t    [     K_BEST-1:0]                                         label_r          [                      3];
+  logic       [     K_BEST-1:0]                                         survivor_valid_r [                      3];
+  metric_t    [     K_BEST-1:0]                                         metric_r         [                      3];
 
   candidate_t [     GROUPS-1:0]                                         group_best_nxt;
   candidate_t [     GROUPS-1:0]                                         group_best_r;
   candidate_t                                                           best_nxt;
   labels_t                                                              best_labels_r;
-  logic       [LANE_STAGE-4:0]                                          best_valid_r;
-  metric_t                                                              best_metric_r    [            2];
+  logic       [ LANE_STAGE-4:0]                                         best_valid_r;
+  metric_t                                                              best_metric_r    [                      2];
 
-  metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][     GROUPS-1:0]     group_least_nxt;
-  metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][     GROUPS-1:0]     group_least_r;
+  metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][         GROUPS-1:0] group_least_nxt;
+  metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][         GROUPS-1:0] group_least_r;
   metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      counter_nxt;
   metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      counter_r;
-  labels_t                                                              best_bit_r       [            3];
+  labels_t                                                              best_bit_r       [                      3];
 
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][    APMAG_W-1:0]     ap_magnitude_nxt;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][    APMAG_W-1:0]     ap_magnitude_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][        APMAG_W-1:0] ap_magnitude_nxt;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][        APMAG_W-1:0] ap_magnitude_r;
   labels_t                                                              ap_hard_nxt;
   labels_t                                                              ap_hard_r;
 
   metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      delta_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][  PENALTY_W-1:0]     penalty_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      PENALTY_W-1:0] penalty_r;
   labels_t                                                              agree_r;
   labels_t                                                              found_r          [MAG_STAGE - DELTA_STAGE];
 
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      ABS_W-1:0]     abs_nxt;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      ABS_W-1:0]     abs_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][          ABS_W-1:0] abs_nxt;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][          ABS_W-1:0] abs_r;
   labels_t                                                              negative_nxt;
-  labels_t                                                              sign_r           [MAG_STAGE - ABS_STAGE];
+  labels_t                                                              sign_r           [  MAG_STAGE - ABS_STAGE];
 
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0]  low_product_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0]  middle_product_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0]  upper_product_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][  TOP_PRODUCT_W-1:0]  top_product_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      LOW_SUM_W-1:0]  low_sum_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][     HIGH_SUM_W-1:0]  high_sum_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      SHIFTED_W-1:0]  shifted_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      SHIFTED_W-1:0]  coarse_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][          LLR_W-1:0]  fine_nxt;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][          LLR_W-1:0]  fine_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0] low_product_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0] middle_product_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0] upper_product_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][  TOP_PRODUCT_W-1:0] top_product_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      LOW_SUM_W-1:0] low_sum_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][     HIGH_SUM_W-1:0] high_sum_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      SHIFTED_W-1:0] shifted_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][      SHIFTED_W-1:0] coarse_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][          LLR_W-1:0] fine_nxt;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][          LLR_W-1:0] fine_r;
   labels_t                                                              large_nxt;
   labels_t                                                              large_r;
 
@@ -138,7 +138,7 @@ module hsd_llr
   logic       [LLR_TKEEP_W-1:0]                                         lane_limit_r;
   logic                                                                 lane_channel_r;
   llr_beat_t                                                            beat_nxt;
-  llr_beat_t                                                            beat_r           [      OUT_PAD];
+  llr_beat_t                                                            beat_r           [                OUT_PAD];
 
   // One copy per level of the best metric, the a priori product and the
   // scale mantissa, each read by one level's subtractors or multipliers. A
@@ -207,7 +207,7 @@ module hsd_llr
     candidate_t candidate[GROUP];
     for (int g = 0; g < GROUPS; g++) begin
       for (int m = 0; m < GROUP; m++) begin
-        candidate[m].valid = survivor_valid_r[0][GROUP*g+m];
+        candidate[m].valid  = survivor_valid_r[0][GROUP*g+m];
         candidate[m].metric = metric_r[0][GROUP*g+m];
         candidate[m].labels = label_r[0][GROUP*g+m];
       end
@@ -407,7 +407,7 @@ module hsd_llr
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
         for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-          low_sum_r[l][k] <= LOW_SUM_W'(middle_product_r[l][k]) + LOW_SUM_W'(low_product_r[l][k] >> PIECE_W);
+          low_sum_r[l][k]  <= LOW_SUM_W'(middle_product_r[l][k]) + LOW_SUM_W'(low_product_r[l][k] >> PIECE_W);
           high_sum_r[l][k] <= HIGH_SUM_W'({top_product_r[l][k], PIECE_W'(0)}) + HIGH_SUM_W'(upper_product_r[l][k]);
         end
       end
@@ -597,8 +597,11 @@ module hsd_llr
 
   // the bytes that stage 5 takes were read for the tone it takes them with
   property p_read_slot;
-    @(posedge i_clk) disable iff (!i_rst_n) valid_r[AP_READ_STAGE-1] |->
-        $past(o_ap_read) && $past(o_ap_read_slot) == side_r[AP_READ_STAGE-1].ap_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) valid_r[AP_READ_STAGE-1] |-> $past(
+        o_ap_read
+    ) && $past(
+        o_ap_read_slot
+    ) == side_r[AP_READ_STAGE-1].ap_slot;
   endproperty
   a_read_slot :
   assert property (p_read_slot);
@@ -643,9 +646,9 @@ module hsd_llr
 `ifndef SYNTHESIS
   // Survivors are sorted when no bit of the tone carries a weight. The flag
   // is formed at the input and checked where the weights are known.
-  logic                   sorted_nxt;
-  logic                   sorted_r      [DELTA_STAGE];
-  logic                   unweighted;
+  logic sorted_nxt;
+  logic sorted_r   [DELTA_STAGE];
+  logic unweighted;
 
   always_comb begin
     sorted_nxt = 1'b1;
@@ -679,7 +682,7 @@ module hsd_llr
   // llr signs follow the labels of the least-metric survivor, found here
   // without the search tree and carried beside the pipeline
   logic [LLR_TKEEP_W-1:0] best_bits_nxt;
-  logic [LLR_TKEEP_W-1:0] best_bits_r   [LLR_DEPTH];
+  logic [LLR_TKEEP_W-1:0] best_bits_r   [                LLR_DEPTH];
   logic [LLR_TKEEP_W-1:0] exempt_nxt;
   logic [LLR_TKEEP_W-1:0] exempt_r      [LLR_DEPTH - ABS_STAGE + 1];
   logic                   signs_agree;

@@ -2,23 +2,23 @@ module tb;
   import hsd_pkg::*;
 
   typedef struct packed {
-    survivor_t [K_BEST-1:0]  survivors;
-    llr_side_t               side;
-    logic                    tree_overflow;
-    logic [AP_TDATA_W-1:0]   apriori;
+    survivor_t [K_BEST-1:0] survivors;
+    llr_side_t              side;
+    logic                   tree_overflow;
+    logic [AP_TDATA_W-1:0]  apriori;
   } llr_input_t;
 
-  logic                  clk;
-  logic                  rst_n;
-  logic                  freeze;
-  logic                  valid;
-  llr_input_t            stimulus;
-  logic                  out_valid;
-  llr_beat_t             beat;
-  logic                  ap_read;
-  logic [ AP_SLOT_W-1:0] ap_read_slot;
-  logic [AP_TDATA_W-1:0] ap_read_data;
-  logic [AP_TDATA_W-1:0] apriori_buffer[AP_SLOTS];
+  logic                        clk;
+  logic                        rst_n;
+  logic                        freeze;
+  logic                        valid;
+  llr_input_t                  stimulus;
+  logic                        out_valid;
+  llr_beat_t                   beat;
+  logic                        ap_read;
+  logic       [ AP_SLOT_W-1:0] ap_read_slot;
+  logic       [AP_TDATA_W-1:0] ap_read_data;
+  logic       [AP_TDATA_W-1:0] apriori_buffer[AP_SLOTS];
 
   tb_stream_bench #(
       .IN_W      ($bits(llr_input_t)),
