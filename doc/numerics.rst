@@ -261,18 +261,48 @@ survivor's path is its parent's path with ``path[l] = s``.
 LLRs
 ----
 
-Survivor 0 is the best candidate. For every bit ``b_k`` of every used axis,
-the counter-hypothesis is the valid survivor with the lowest index whose
-label bit differs from survivor 0's. With ``Delta = D_c - D_0`` and the tone's LLR scale
-``(m, e)``, the magnitude is
+The best candidate is the valid survivor with the least path metric, the
+lowest index on a tie. Survivors leave the tree in emission order, which is
+not sorted by metric when a priori information steers the search. For every
+bit ``b_k`` of every used axis, the counter-hypothesis is the valid survivor
+with the least metric among those whose bit differs from the best
+candidate's, again the lowest index on a tie. A bit has no
+counter-hypothesis when no valid survivor's bit differs or when the least
+such metric is ``PM_SAT``. With ``M_b`` and ``M_c`` the metrics of the best
+candidate and the counter-hypothesis, ``Delta = M_c - M_b``, which is never
+negative and fits 50 bits.
 
-``mag = min(max(rnd(Delta * m, e + 20), 1), 127)``
+The port carries the extrinsic LLR, formed in metric units before scaling
+and limiting. With ``w`` and ``h`` the weight and hard bit of the bit's a
+priori byte (section *A priori setup*), ``c`` the best candidate's bit and
+``s = +1`` when ``c = h`` and ``-1`` otherwise,
 
-and ``mag`` is the clip register value when there is no counter-hypothesis.
-A clip value of 0 is read as 1. The LLR is ``+mag`` when survivor 0's bit is
-0 and ``-mag`` when it is 1, so a positive LLR favours 0, the sign always
-agrees with the best candidate, and a zero LLR is never emitted. The value
--128 is never emitted.
+``v = Delta - s * w``
+
+exactly, a signed value with ``|v| < 2^51``. With the tone's LLR scale
+``(m, e)`` the magnitude is
+
+``mag = min(max(rnd(|v| * m, e + 20), 1), 127)``
+
+and the LLR is ``+mag`` when ``(c = 0) XOR (v < 0)`` and ``-mag``
+otherwise, so a positive LLR favours 0. The subtraction comes before the
+limit to 127 because a limited a posteriori value minus the a priori part
+would be wrong whenever the a posteriori value saturates, and ``w`` is the
+penalty that the tree applied, so a damped ``gain_A`` is taken out exactly.
+
+A bit without a counter-hypothesis takes the clip register value as its
+magnitude and the sign of ``c`` (positive for ``c = 0``), with no
+subtraction. A clip value of 0 is read as 1. A zero LLR and the value -128
+are never emitted.
+
+When every weight of a tone is 0 the survivors are sorted, survivor 0 is the
+best candidate, the counter-hypothesis is the first valid survivor whose bit
+differs, ``v = Delta`` and every sign agrees with the best candidate. These
+are the LLRs of release 1.1, except on tones where release 1.1 saturated a
+distance at ``2^40 - 1``, which the 50-bit metric now holds unsaturated.
+With a priori information the sign differs from the best candidate's bit
+exactly when ``v < 0``. The a posteriori LLR is the output plus the a priori
+byte.
 
 LLR ``j`` of stream ``t`` is byte ``j`` of lane ``t``. Bytes beyond ``2n`` of
 a lane, all bytes of a lane beyond the stream count, and every byte of a
