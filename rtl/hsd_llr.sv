@@ -300,21 +300,21 @@ module hsd_llr
   end
 
   always_comb begin
-    level_cfg_t cfg;
+    logic [2:0] axis_bits;
     logic [LANE_LLR-1:0][LLR_W-1:0] lane;
     llr_t byte_value;
     logic [LLR_W-1:0] magnitude;
     for (int l = 0; l < N_LEVEL; l++) begin
-      cfg  = side_r[AP_STAGE-2].cfg[l];
-      lane = i_ap_read_data[LANE_W*int'(STREAM_W'(cfg.stream))+:LANE_W];
+      axis_bits = side_r[AP_STAGE-2].cfg[l].bits;
+      lane = i_ap_read_data[LANE_W*int'(STREAM_W'(side_r[AP_STAGE-2].cfg[l].stream))+:LANE_W];
       for (int k = 0; k < BITS_AXIS_MAX; k++) begin
         // the imaginary axis follows the real one's bits
         byte_value = '0;
         for (int j = 0; j < LANE_LLR; j++) begin
-          if (((l % 2 == 1) ? int'(cfg.bits) + k : k) == j) byte_value = lane[j];
+          if (((l % 2 == 1) ? int'(axis_bits) + k : k) == j) byte_value = lane[j];
         end
         magnitude = byte_value[LLR_W-1] ? -byte_value : byte_value;
-        if (k >= int'(cfg.bits)) begin
+        if (k >= int'(axis_bits)) begin
           ap_magnitude_nxt[l][k] = '0;
         end else if (magnitude > LLR_W'(AP_MAG_MAX)) begin
           ap_magnitude_nxt[l][k] = APMAG_W'(AP_MAG_MAX);
