@@ -644,6 +644,15 @@ module hsd_llr
 `endif
 
 `ifndef SYNTHESIS
+  // last cycle's read, for the one-expression form of the read check
+  logic                 read_r;
+  logic [AP_SLOT_W-1:0] read_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    read_r <= o_ap_read;
+    read_slot_r <= o_ap_read_slot;
+  end
+
   // Survivors are sorted when no bit of the tone carries a weight. The flag
   // is formed at the input and checked where the weights are known.
   logic sorted_nxt;
@@ -738,6 +747,8 @@ module hsd_llr
   // one-expression forms
   assert property (@(posedge i_clk) !i_rst_n || !valid_r[DELTA_STAGE-1] || !unweighted || sorted_r[DELTA_STAGE-1]);
   assert property (@(posedge i_clk) !i_rst_n || !o_valid || signs_agree);
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r[AP_READ_STAGE-1] ||
+                   (read_r && read_slot_r == side_r[AP_READ_STAGE-1].ap_slot));
 `endif
 
 endmodule
