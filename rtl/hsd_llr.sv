@@ -37,13 +37,12 @@ module hsd_llr
   localparam int GRAY_INDEX_W = $clog2($size(GRAY_TABLE));
 
   // stages holding each result
-  localparam int AP_READ_STAGE = 4;
-  localparam int AP_STAGE = 5;
-  localparam int DELTA_STAGE = 6;
-  localparam int ABS_STAGE = 7;
-  localparam int COARSE_STAGE = 11;
-  localparam int MAG_STAGE = 13;
-  localparam int LANE_STAGE = 14;
+  localparam int AP_STAGE = 6;
+  localparam int DELTA_STAGE = 7;
+  localparam int ABS_STAGE = 8;
+  localparam int COARSE_STAGE = 12;
+  localparam int MAG_STAGE = 14;
+  localparam int LANE_STAGE = 15;
   localparam int OUT_PAD = LLR_DEPTH - LANE_STAGE;
   localparam int SIDE_DELAY = LANE_STAGE - 1;
 
@@ -78,20 +77,22 @@ module hsd_llr
   labels_t    [     K_BEST-1:0]                                         label_nxt;
   labels_t    [     K_BEST-1:0]                                         label_r          [                      3];
   logic       [     K_BEST-1:0]                                         survivor_valid_r [                      3];
-  metric_t    [     K_BEST-1:0]                                         metric_r         [                      3];
+  metric_t    [     K_BEST-1:0]                                         metric_r         [                      4];
 
   candidate_t [     GROUPS-1:0]                                         group_best_nxt;
   candidate_t [     GROUPS-1:0]                                         group_best_r;
   candidate_t                                                           best_nxt;
   labels_t                                                              best_labels_r;
   logic       [ LANE_STAGE-4:0]                                         best_valid_r;
-  metric_t                                                              best_metric_r    [                      2];
+  metric_t                                                              best_metric_r    [                      3];
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][         K_BEST-1:0] differs_nxt;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][         K_BEST-1:0] differs_r;
 
   metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][         GROUPS-1:0] group_least_nxt;
   metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][         GROUPS-1:0] group_least_r;
   metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      counter_nxt;
   metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      counter_r;
-  labels_t                                                              best_bit_r       [                      3];
+  labels_t                                                              best_bit_r       [                      4];
 
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][        APMAG_W-1:0] ap_magnitude_nxt;
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][        APMAG_W-1:0] ap_magnitude_r;
@@ -197,6 +198,8 @@ module hsd_llr
       for (int s = 1; s < 3; s++) begin
         label_r[s] <= label_r[s-1];
         survivor_valid_r[s] <= survivor_valid_r[s-1];
+      end
+      for (int s = 1; s < 4; s++) begin
         metric_r[s] <= metric_r[s-1];
       end
     end
@@ -243,18 +246,46 @@ module hsd_llr
     end
   end
 
-  // stage 4: least metric of each group among the survivors whose bit differs from the best's
+  // stage 4: valid survivors whose bit differs from the best's
+  // The mask gets a register of its own because each bit of it selects a
+  // whole metric, and the label compare and that fan-out in front of two
+  // comparator levels miss the clock.
+  always_comb begin
+    for (int l = 0; l < N_LEVEL; l++) begin
+      for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+        for (int r = 0; r < K_BEST; r++) begin
+          differs_nxt[l][k][r] = survivor_valid_r[2][r] &&
+              (label_r[2][r][l][BITS_AXIS_MAX-1-k] != best_labels_r[l][BITS_AXIS_MAX-1-k]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (enable) begin
+      differs_r <= differs_nxt;
+      best_metric_r[1] <= best_metric_r[0];
+      best_metric_r[2] <= best_metric_r[1];
+      for (int l = 0; l < N_LEVEL; l++) begin
+        for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+          best_bit_r[0][l][k] <= best_labels_r[l][BITS_AXIS_MAX-1-k];
+        end
+      end
+      for (int s = 1; s < 4; s++) begin
+        best_bit_r[s] <= best_bit_r[s-1];
+      end
+    end
+  end
+
+  // stage 5: least metric of each group among the masked survivors
   // A survivor outside the mask enters as PM_SAT, which also stands for no counter-hypothesis.
   always_comb begin
     metric_t masked[GROUP];
-    logic    differs;
     for (int l = 0; l < N_LEVEL; l++) begin
       for (int k = 0; k < BITS_AXIS_MAX; k++) begin
         for (int g = 0; g < GROUPS; g++) begin
           for (int m = 0; m < GROUP; m++) begin
-            differs = survivor_valid_r[2][GROUP*g+m] &&
-                (label_r[2][GROUP*g+m][l][BITS_AXIS_MAX-1-k] != best_labels_r[l][BITS_AXIS_MAX-1-k]);
-            masked[m] = differs ? metric_r[2][GROUP*g+m] : PM_SAT;
+            masked[m] = differs_r[l][k][GROUP*g+m] ? metric_r[3][GROUP*g+m] : PM_SAT;
           end
           group_least_nxt[l][k][g] = least_of(least_of(masked[0], masked[1]), least_of(masked[2], masked[3]));
         end
@@ -265,23 +296,14 @@ module hsd_llr
   always_ff @(posedge i_clk) begin
     if (enable) begin
       group_least_r <= group_least_nxt;
-      best_metric_r[1] <= best_metric_r[0];
-      for (int l = 0; l < N_LEVEL; l++) begin
-        for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-          best_bit_r[0][l][k] <= best_labels_r[l][BITS_AXIS_MAX-1-k];
-        end
-      end
-      for (int s = 1; s < 3; s++) begin
-        best_bit_r[s] <= best_bit_r[s-1];
-      end
     end
   end
 
-  // read port: the tone that stage 5 takes from stage 4 in the next cycle, which under a freeze is the one there now
-  assign o_ap_read = i_rst_n && (i_freeze ? valid_r[AP_READ_STAGE-1] : valid_r[AP_READ_STAGE-2]);
-  assign o_ap_read_slot = i_freeze ? side_r[AP_READ_STAGE-1].ap_slot : side_r[AP_READ_STAGE-2].ap_slot;
+  // read port: the tone that stage 6 takes from stage 5 in the next cycle, which under a freeze is the one there now
+  assign o_ap_read = i_rst_n && (i_freeze ? valid_r[AP_STAGE-2] : valid_r[AP_STAGE-3]);
+  assign o_ap_read_slot = i_freeze ? side_r[AP_STAGE-2].ap_slot : side_r[AP_STAGE-3].ap_slot;
 
-  // stage 5: counter-hypothesis metric, a priori byte of every bit
+  // stage 6: counter-hypothesis metric, a priori byte of every bit
   always_comb begin
     metric_t round[GROUPS];
     for (int l = 0; l < N_LEVEL; l++) begin
@@ -331,12 +353,12 @@ module hsd_llr
       counter_r <= counter_nxt;
       ap_magnitude_r <= ap_magnitude_nxt;
       ap_hard_r <= ap_hard_nxt;
-      best_copy_r <= {N_LEVEL{best_metric_r[1]}};
+      best_copy_r <= {N_LEVEL{best_metric_r[2]}};
       product_copy_r <= {N_LEVEL{side_r[AP_STAGE-2].ap_product}};
     end
   end
 
-  // stage 6: metric difference, never negative, and the bit's weight without its zero low byte
+  // stage 7: metric difference, never negative, and the bit's weight without its zero low byte
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
@@ -346,14 +368,14 @@ module hsd_llr
           found_r[0][l][k] <= counter_r[l][k] != PM_SAT;
         end
       end
-      agree_r <= ~(best_bit_r[1] ^ ap_hard_r);
+      agree_r <= ~(best_bit_r[2] ^ ap_hard_r);
       for (int s = 1; s < MAG_STAGE - DELTA_STAGE; s++) begin
         found_r[s] <= found_r[s-1];
       end
     end
   end
 
-  // stage 7: |v| with v = delta - s * w, in three adders side by side
+  // stage 8: |v| with v = delta - s * w, in three adders side by side
   always_comb begin
     logic [ABS_W-1:0] weight;
     logic [ABS_W-1:0] sum;
@@ -380,7 +402,7 @@ module hsd_llr
   always_ff @(posedge i_clk) begin
     if (enable) begin
       abs_r <= abs_nxt;
-      sign_r[0] <= best_bit_r[2] ^ (found_r[0] & negative_nxt);
+      sign_r[0] <= best_bit_r[3] ^ (found_r[0] & negative_nxt);
       for (int s = 1; s < MAG_STAGE - ABS_STAGE; s++) begin
         sign_r[s] <= sign_r[s-1];
       end
@@ -388,7 +410,7 @@ module hsd_llr
     end
   end
 
-  // stage 8: |v| times the scale mantissa in four pieces
+  // stage 9: |v| times the scale mantissa in four pieces
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
@@ -402,7 +424,7 @@ module hsd_llr
     end
   end
 
-  // stage 9: pairs of pieces, the low piece's own low bits never reach the result
+  // stage 10: pairs of pieces, the low piece's own low bits never reach the result
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
@@ -414,7 +436,7 @@ module hsd_llr
     end
   end
 
-  // stage 10: both pairs, and the fixed part of the shift
+  // stage 11: both pairs, and the fixed part of the shift
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
@@ -426,7 +448,7 @@ module hsd_llr
     end
   end
 
-  // stage 11: coarse variable shift
+  // stage 12: coarse variable shift
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
@@ -437,7 +459,7 @@ module hsd_llr
     end
   end
 
-  // stage 12: fine variable shift, keeping one bit below the rounding point
+  // stage 13: fine variable shift, keeping one bit below the rounding point
   always_comb begin
     logic [SHIFTED_W-1:0] fine;
     for (int l = 0; l < N_LEVEL; l++) begin
@@ -456,7 +478,7 @@ module hsd_llr
     end
   end
 
-  // stage 13: round, limit to 1..127, clip, sign
+  // stage 14: round, limit to 1..127, clip, sign
   assign clip_value = (side_r[MAG_STAGE-2].clip == '0) ? MAG_W'(1) : side_r[MAG_STAGE-2].clip;
 
   always_comb begin
@@ -491,7 +513,7 @@ module hsd_llr
     end
   end
 
-  // stage 14: lanes in original stream order
+  // stage 15: lanes in original stream order
   always_comb begin
     level_cfg_t cfg;
     logic zero;
@@ -530,7 +552,7 @@ module hsd_llr
     end
   end
 
-  // stage 15: beat flags, raised only by tones that carry llrs
+  // stage 16: beat flags, raised only by tones that carry llrs
   always_comb begin
     beat_nxt.overflow = (lane_channel_r && |lane_keep_r && overflow_r[LANE_STAGE-1]) || |lane_limit_r;
     beat_nxt.clipped = |lane_clip_r;
@@ -597,11 +619,11 @@ module hsd_llr
 
   // the bytes that stage 5 takes were read for the tone it takes them with
   property p_read_slot;
-    @(posedge i_clk) disable iff (!i_rst_n) valid_r[AP_READ_STAGE-1] |-> $past(
+    @(posedge i_clk) disable iff (!i_rst_n) valid_r[AP_STAGE-2] |-> $past(
         o_ap_read
     ) && $past(
         o_ap_read_slot
-    ) == side_r[AP_READ_STAGE-1].ap_slot;
+    ) == side_r[AP_STAGE-2].ap_slot;
   endproperty
   a_read_slot :
   assert property (p_read_slot);
@@ -747,8 +769,8 @@ module hsd_llr
   // one-expression forms
   assert property (@(posedge i_clk) !i_rst_n || !valid_r[DELTA_STAGE-1] || !unweighted || sorted_r[DELTA_STAGE-1]);
   assert property (@(posedge i_clk) !i_rst_n || !o_valid || signs_agree);
-  assert property (@(posedge i_clk) !i_rst_n || !valid_r[AP_READ_STAGE-1] ||
-                   (read_r && read_slot_r == side_r[AP_READ_STAGE-1].ap_slot));
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r[AP_STAGE-2] ||
+                   (read_r && read_slot_r == side_r[AP_STAGE-2].ap_slot));
 `endif
 
 endmodule
