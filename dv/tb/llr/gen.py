@@ -114,45 +114,69 @@ def llr_reference(case):
     return {
         "overflow": int((emits and not side["no_channel"] and carried) or limited),
         "clipped": clipped,
+        "limited": limited,
         "keep": keep,
         "llr": llr,
     }
 
 
+def model_inputs(case):
+    side = case["side"]
+    perm = [side["cfg"][2 * (N_STREAM - 1 - column)][0] for column in range(N_STREAM)]
+    bits = [b for _, b in side["cfg"]]
+    lane_valid = [bool((side["lane_valid"] >> t) & 1) for t in range(N_STREAM)]
+    apriori = [[signed_byte(b) for b in lane] for lane in case["apriori"]]
+    return perm, bits, lane_valid, apriori
+
+
 def model_check(cases, beats):
-    """The bit-true model's LLR generation on the cases without a priori weight, which must agree."""
+    """Every case with a valid survivor and a channel through the model's per-tone LLR generation, and those at
+    the rotate unit's scale exponents (8 to 35) through its vectorized one too. Both must agree with the reference."""
     from dv.model import llr as model_llr
 
+    if not hasattr(model_llr, "llr_tone"):
+        sys.exit("the model has no per-tone LLR generation with a priori bytes")
     chosen = [index for index, case in enumerate(cases)
-              if not any(carried_weights(case)) and not cases[index]["side"]["no_channel"]
-              and best_rank(case["survivors"]) is not None]
+              if not case["side"]["no_channel"] and best_rank(case["survivors"]) is not None]
+    wrong = []
+    for index in chosen:
+        case = cases[index]
+        perm, bits, lane_valid, apriori = model_inputs(case)
+        survivors = [(s["valid"], s["pd"], s["path"]) for s in case["survivors"]]
+        mantissa, exponent = case["side"]["scale"]
+        llr, keep, saturated, clipped = model_llr.llr_tone(survivors, bits, perm, mantissa, exponent,
+                                                           case["side"]["clip"], lane_valid, apriori,
+                                                           case["side"]["ap_product"])
+        beat = beats[index]
+        if (llr != beat["llr"] or [[int(b) for b in lane] for lane in keep] != beat["keep"]
+                or bool(clipped) != bool(beat["clipped"]) or bool(saturated) != bool(beat["limited"])):
+            wrong.append(index)
+
+    vector = [index for index in chosen if 8 <= cases[index]["side"]["scale"][1] <= 35]
 
     class Tree:
         pass
 
     tree = Tree()
-    tree.distance = np.array([[s["pd"] for s in cases[i]["survivors"]] for i in chosen], dtype=object)
-    tree.paths = np.array([[[(p - 128 if p > 63 else p) for p in s["path"]] for s in cases[i]["survivors"]]
-                           for i in chosen], dtype=np.int64)
-    tree.valid = np.array([[bool(s["valid"]) for s in cases[i]["survivors"]] for i in chosen])
-    perm = np.array([[cases[i]["side"]["cfg"][2 * (N_STREAM - 1 - column)][0] for column in range(N_STREAM)]
-                     for i in chosen], dtype=np.int64)
-    bits = np.array([[b for _, b in cases[i]["side"]["cfg"]] for i in chosen], dtype=np.int64)
-    mantissa = np.array([cases[i]["side"]["scale"][0] for i in chosen], dtype=object)
-    exponent = np.array([cases[i]["side"]["scale"][1] for i in chosen], dtype=np.int64)
-    clip = np.array([cases[i]["side"]["clip"] for i in chosen], dtype=np.int64)
-    lane_valid = np.array([[(cases[i]["side"]["lane_valid"] >> t) & 1 for t in range(N_STREAM)] for i in chosen],
-                          dtype=bool)
-    result = model_llr.generate(tree, perm, bits, mantissa, exponent, clip, lane_valid)
-    wrong = 0
-    for row, index in enumerate(chosen):
+    tree.metric = np.array([[s["pd"] for s in cases[i]["survivors"]] for i in vector], dtype=np.int64)
+    tree.valid = np.array([[bool(s["valid"]) for s in cases[i]["survivors"]] for i in vector])
+    tree.paths = np.array([[s["path"] if s["valid"] else [0] * N_LEVEL for s in cases[i]["survivors"]]
+                           for i in vector], dtype=np.int64)
+    inputs = [model_inputs(cases[i]) for i in vector]
+    result = model_llr.generate(
+        tree, np.array([x[0] for x in inputs], dtype=np.int64), np.array([x[1] for x in inputs], dtype=np.int64),
+        np.array([cases[i]["side"]["scale"][0] for i in vector], dtype=np.int64),
+        np.array([cases[i]["side"]["scale"][1] for i in vector], dtype=np.int64),
+        np.array([cases[i]["side"]["clip"] for i in vector], dtype=np.int64),
+        np.array([x[2] for x in inputs], dtype=bool), np.array([x[3] for x in inputs], dtype=np.int64),
+        np.array([cases[i]["side"]["ap_product"] for i in vector], dtype=np.int64))
+    for row, index in enumerate(vector):
         beat = beats[index]
-        same = (np.array_equal(result.llr[row], np.array(beat["llr"]))
-                and np.array_equal(result.keep[row], np.array(beat["keep"], dtype=bool))
-                and bool(result.clipped[row]) == bool(beat["clipped"])
-                and (not result.saturated[row] or beat["overflow"]))
-        wrong += not same
-    return len(chosen), wrong
+        if (result.llr[row].tolist() != beat["llr"] or result.keep[row].astype(int).tolist() != beat["keep"]
+                or bool(result.clipped[row]) != bool(beat["clipped"])
+                or bool(result.saturated[row]) != bool(beat["limited"])):
+            wrong.append(index)
+    return len(chosen), len(vector), sorted(set(wrong))
 
 
 def pack_input(case):
@@ -550,9 +574,9 @@ def main():
     stim = Stimulus(args.seed)
     cases = build_cases(stim, args.count)
     beats = [llr_reference(case) for case in cases]
-    checked, wrong = model_check(cases, beats)
-    if wrong or not checked:
-        sys.exit(f"the model disagrees on {wrong} of {checked} cases without a priori weight")
+    checked, vectorized, wrong = model_check(cases, beats)
+    if wrong or not checked or not vectorized:
+        sys.exit(f"the model disagrees on {len(wrong)} cases, the first {wrong[:10]}")
 
     args.out.mkdir(parents=True, exist_ok=True)
     clipped = 0
@@ -573,7 +597,8 @@ def main():
     assert all(magnitudes[1:128]), [m for m in range(1, 128) if not magnitudes[m]]
     assert negative > 0
     (args.out / "count.txt").write_text(f"{len(cases)}\n")
-    print(f"{len(cases)} cases, {weighted} with a priori weight, {checked} without it checked against the model, "
+    print(f"{len(cases)} cases, {weighted} with a priori weight, {checked} checked against the model's per-tone and "
+          f"{vectorized} against its vectorized LLR generation, "
           f"{clipped} with a clipped llr, {negative} llrs against the best's bit, llr magnitudes 0: {magnitudes[0]}, "
           f"1: {magnitudes[1]}, 2..126: {magnitudes[2:127].sum()}, 127: {magnitudes[127]}")
 
