@@ -59,14 +59,49 @@ module hsd_llr
     labels_t labels;
   } candidate_t;
 
-  // least key wins, the left operand (lower index) on a tie; invalid survivors lose to any valid one
-  function automatic candidate_t best_of(input candidate_t left, input candidate_t right);
-    if ({!left.valid, left.metric} <= {!right.valid, right.metric}) return left;
-    return right;
+  // Four at a time, all six compares side by side, then one select. Two
+  // levels of compare and 50-bit select in a row miss the clock.
+  function automatic logic [GROUP-1:0] first_least(input logic [GROUP-1:0][PM_W:0] key);
+    logic [GROUP-1:0][GROUP-1:0] below;
+    logic [GROUP-1:0] wins;
+    // a lower index wins a tie, and each pair has one compare
+    below = '0;
+    for (int i = 0; i < GROUP; i++) begin
+      for (int j = i + 1; j < GROUP; j++) begin
+        below[i][j] = key[i] <= key[j];
+        below[j][i] = !below[i][j];
+      end
+    end
+    for (int i = 0; i < GROUP; i++) begin
+      wins[i] = 1'b1;
+      for (int j = 0; j < GROUP; j++) begin
+        if (j != i) wins[i] = wins[i] && below[i][j];
+      end
+    end
+    return wins;
   endfunction
 
-  function automatic metric_t least_of(input metric_t left, input metric_t right);
-    return (left <= right) ? left : right;
+  // invalid survivors lose to any valid one
+  function automatic candidate_t best_of(input candidate_t [GROUP-1:0] candidate);
+    logic [GROUP-1:0][PM_W:0] key;
+    logic [GROUP-1:0] wins;
+    candidate_t best;
+    for (int i = 0; i < GROUP; i++) key[i] = {!candidate[i].valid, candidate[i].metric};
+    wins = first_least(key);
+    best = '0;
+    for (int i = 0; i < GROUP; i++) best = best | (wins[i] ? candidate[i] : '0);
+    return best;
+  endfunction
+
+  function automatic metric_t least_of(input metric_t [GROUP-1:0] metric);
+    logic [GROUP-1:0][PM_W:0] key;
+    logic [GROUP-1:0] wins;
+    metric_t least;
+    for (int i = 0; i < GROUP; i++) key[i] = {1'b0, metric[i]};
+    wins  = first_least(key);
+    least = '0;
+    for (int i = 0; i < GROUP; i++) least = least | (wins[i] ? metric[i] : '0);
+    return least;
   endfunction
 
   logic                                                                 enable;
@@ -207,14 +242,14 @@ module hsd_llr
 
   // stage 2: best of each group of four
   always_comb begin
-    candidate_t candidate[GROUP];
+    candidate_t [GROUP-1:0] candidate;
     for (int g = 0; g < GROUPS; g++) begin
       for (int m = 0; m < GROUP; m++) begin
         candidate[m].valid  = survivor_valid_r[0][GROUP*g+m];
         candidate[m].metric = metric_r[0][GROUP*g+m];
         candidate[m].labels = label_r[0][GROUP*g+m];
       end
-      group_best_nxt[g] = best_of(best_of(candidate[0], candidate[1]), best_of(candidate[2], candidate[3]));
+      group_best_nxt[g] = best_of(candidate);
     end
   end
 
@@ -224,18 +259,13 @@ module hsd_llr
     end
   end
 
-  // stage 3: best of the groups
+  // stage 3: best of the groups, an invalid candidate in place of each group a smaller K lacks
   always_comb begin
-    candidate_t round[GROUPS];
-    for (int g = 0; g < GROUPS; g++) begin
-      round[g] = group_best_r[g];
+    candidate_t [GROUP-1:0] candidate;
+    for (int g = 0; g < GROUP; g++) begin
+      candidate[g] = (g < GROUPS) ? group_best_r[g%GROUPS] : '{valid: 1'b0, metric: PM_SAT, labels: '0};
     end
-    for (int width = GROUPS; width > 1; width = width / 2) begin
-      for (int g = 0; g < width / 2; g++) begin
-        round[g] = best_of(round[2*g], round[2*g+1]);
-      end
-    end
-    best_nxt = round[0];
+    best_nxt = best_of(candidate);
   end
 
   always_ff @(posedge i_clk) begin
@@ -280,14 +310,14 @@ module hsd_llr
   // stage 5: least metric of each group among the masked survivors
   // A survivor outside the mask enters as PM_SAT, which also stands for no counter-hypothesis.
   always_comb begin
-    metric_t masked[GROUP];
+    metric_t [GROUP-1:0] masked;
     for (int l = 0; l < N_LEVEL; l++) begin
       for (int k = 0; k < BITS_AXIS_MAX; k++) begin
         for (int g = 0; g < GROUPS; g++) begin
           for (int m = 0; m < GROUP; m++) begin
             masked[m] = differs_r[l][k][GROUP*g+m] ? metric_r[3][GROUP*g+m] : PM_SAT;
           end
-          group_least_nxt[l][k][g] = least_of(least_of(masked[0], masked[1]), least_of(masked[2], masked[3]));
+          group_least_nxt[l][k][g] = least_of(masked);
         end
       end
     end
@@ -305,18 +335,13 @@ module hsd_llr
 
   // stage 6: counter-hypothesis metric, a priori byte of every bit
   always_comb begin
-    metric_t round[GROUPS];
+    metric_t [GROUP-1:0] group_least;
     for (int l = 0; l < N_LEVEL; l++) begin
       for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-        for (int g = 0; g < GROUPS; g++) begin
-          round[g] = group_least_r[l][k][g];
+        for (int g = 0; g < GROUP; g++) begin
+          group_least[g] = (g < GROUPS) ? group_least_r[l][k][g%GROUPS] : PM_SAT;
         end
-        for (int width = GROUPS; width > 1; width = width / 2) begin
-          for (int g = 0; g < width / 2; g++) begin
-            round[g] = least_of(round[2*g], round[2*g+1]);
-          end
-        end
-        counter_nxt[l][k] = round[0];
+        counter_nxt[l][k] = least_of(group_least);
       end
     end
   end
@@ -575,8 +600,8 @@ module hsd_llr
   initial begin
     assert (OUT_PAD >= 1)
     else $fatal(1, "llr pipeline deeper than LLR_DEPTH");
-    assert (GROUPS >= 1 && GROUPS <= GROUP && K_BEST == GROUP * GROUPS && (GROUPS & (GROUPS - 1)) == 0)
-    else $fatal(1, "the minimum searches take K_BEST of 4, 8 or 16");
+    assert (GROUPS >= 1 && GROUPS <= GROUP && K_BEST == GROUP * GROUPS)
+    else $fatal(1, "the minimum searches take K_BEST of 4, 8, 12 or 16");
     assert (PRESHIFT >= PIECE_W && TOP_PIECE_W > 0 && TOP_PIECE_W <= PIECE_W)
     else $fatal(1, "metric width or scale bias does not suit the split product");
     assert (ABS_W >= WEIGHT_W + 1 && PENALTY_W >= APMAG_W + AP_PRODUCT_W)
