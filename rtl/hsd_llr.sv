@@ -39,10 +39,10 @@ module hsd_llr
   // stages holding each result
   localparam int AP_STAGE = 6;
   localparam int DELTA_STAGE = 7;
-  localparam int ABS_STAGE = 8;
-  localparam int COARSE_STAGE = 12;
-  localparam int MAG_STAGE = 14;
-  localparam int LANE_STAGE = 15;
+  localparam int ABS_STAGE = 9;
+  localparam int COARSE_STAGE = 13;
+  localparam int MAG_STAGE = 15;
+  localparam int LANE_STAGE = 16;
   localparam int OUT_PAD = LLR_DEPTH - LANE_STAGE;
   localparam int SIDE_DELAY = LANE_STAGE - 1;
 
@@ -127,7 +127,7 @@ module hsd_llr
   metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][         GROUPS-1:0] group_least_r;
   metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      counter_nxt;
   metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      counter_r;
-  labels_t                                                              best_bit_r       [                      4];
+  labels_t                                                              best_bit_r       [                      5];
 
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][        APMAG_W-1:0] ap_magnitude_nxt;
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][        APMAG_W-1:0] ap_magnitude_r;
@@ -139,9 +139,9 @@ module hsd_llr
   labels_t                                                              agree_r;
   labels_t                                                              found_r          [MAG_STAGE - DELTA_STAGE];
 
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][          ABS_W-1:0] abs_nxt;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][            ABS_W:0] value_r;
+  labels_t                                                              negative;
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][          ABS_W-1:0] abs_r;
-  labels_t                                                              negative_nxt;
   labels_t                                                              sign_r           [  MAG_STAGE - ABS_STAGE];
 
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][PIECE_PRODUCT_W-1:0] low_product_r;
@@ -182,7 +182,7 @@ module hsd_llr
   // fan-out.
   (* dont_touch = "true" *)metric_t    [    N_LEVEL-1:0]                                         best_copy_r;
   (* dont_touch = "true" *)product_t   [    N_LEVEL-1:0]                                         product_copy_r;
-  (* dont_touch = "true" *)mantissa_t  [    N_LEVEL-1:0]                                         mantissa_copy_r;
+  (* dont_touch = "true" *)mantissa_t  [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      mantissa_copy_r;
 
   assign enable = !i_freeze;
 
@@ -301,7 +301,7 @@ module hsd_llr
           best_bit_r[0][l][k] <= best_labels_r[l][BITS_AXIS_MAX-1-k];
         end
       end
-      for (int s = 1; s < 4; s++) begin
+      for (int s = 1; s < 5; s++) begin
         best_bit_r[s] <= best_bit_r[s-1];
       end
     end
@@ -400,56 +400,62 @@ module hsd_llr
     end
   end
 
-  // stage 8: |v| with v = delta - s * w, in three adders side by side
-  always_comb begin
-    logic [ABS_W-1:0] weight;
-    logic [ABS_W-1:0] sum;
-    logic [  ABS_W:0] below;
-    logic [ABS_W-1:0] above;
-    for (int l = 0; l < N_LEVEL; l++) begin
-      for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-        weight = ABS_W'({penalty_r[l][k], WEIGHT_SHIFT'(0)});
-        sum = ABS_W'(delta_r[l][k]) + weight;
-        below = (ABS_W + 1)'(delta_r[l][k]) - (ABS_W + 1)'(weight);
-        above = weight - ABS_W'(delta_r[l][k]);
-        negative_nxt[l][k] = agree_r[l][k] && below[ABS_W];
-        if (!agree_r[l][k]) begin
-          abs_nxt[l][k] = sum;
-        end else if (below[ABS_W]) begin
-          abs_nxt[l][k] = above;
-        end else begin
-          abs_nxt[l][k] = below[ABS_W-1:0];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (enable) begin
-      abs_r <= abs_nxt;
-      sign_r[0] <= best_bit_r[3] ^ (found_r[0] & negative_nxt);
-      for (int s = 1; s < MAG_STAGE - ABS_STAGE; s++) begin
-        sign_r[s] <= sign_r[s-1];
-      end
-      mantissa_copy_r <= {N_LEVEL{side_r[ABS_STAGE-2].scale.mantissa}};
-    end
-  end
-
-  // stage 9: |v| times the scale mantissa in four pieces
+  // stage 8: v = delta - s * w
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
         for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-          low_product_r[l][k] <= abs_r[l][k][PIECE_W-1:0] * mantissa_copy_r[l];
-          middle_product_r[l][k] <= abs_r[l][k][2*PIECE_W-1:PIECE_W] * mantissa_copy_r[l];
-          upper_product_r[l][k] <= abs_r[l][k][3*PIECE_W-1:2*PIECE_W] * mantissa_copy_r[l];
-          top_product_r[l][k] <= abs_r[l][k][ABS_W-1:3*PIECE_W] * mantissa_copy_r[l];
+          value_r[l][k] <= agree_r[l][k] ?
+              (ABS_W + 1)'(delta_r[l][k]) - (ABS_W + 1)'({penalty_r[l][k], WEIGHT_SHIFT'(0)}) :
+              (ABS_W + 1)'(delta_r[l][k]) + (ABS_W + 1)'({penalty_r[l][k], WEIGHT_SHIFT'(0)});
         end
       end
     end
   end
 
-  // stage 10: pairs of pieces, the low piece's own low bits never reach the result
+  // stage 9: |v| and the llr sign
+  always_comb begin
+    for (int l = 0; l < N_LEVEL; l++) begin
+      for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+        negative[l][k] = value_r[l][k][ABS_W];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (enable) begin
+      for (int l = 0; l < N_LEVEL; l++) begin
+        for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+          abs_r[l][k] <= negative[l][k] ? ABS_W'(-value_r[l][k]) : value_r[l][k][ABS_W-1:0];
+        end
+      end
+      sign_r[0] <= best_bit_r[4] ^ (found_r[1] & negative);
+      for (int s = 1; s < MAG_STAGE - ABS_STAGE; s++) begin
+        sign_r[s] <= sign_r[s-1];
+      end
+      for (int l = 0; l < N_LEVEL; l++) begin
+        for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+          mantissa_copy_r[l][k] <= side_r[ABS_STAGE-2].scale.mantissa;
+        end
+      end
+    end
+  end
+
+  // stage 10: |v| times the scale mantissa in four pieces
+  always_ff @(posedge i_clk) begin
+    if (enable) begin
+      for (int l = 0; l < N_LEVEL; l++) begin
+        for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+          low_product_r[l][k] <= abs_r[l][k][PIECE_W-1:0] * mantissa_copy_r[l][k];
+          middle_product_r[l][k] <= abs_r[l][k][2*PIECE_W-1:PIECE_W] * mantissa_copy_r[l][k];
+          upper_product_r[l][k] <= abs_r[l][k][3*PIECE_W-1:2*PIECE_W] * mantissa_copy_r[l][k];
+          top_product_r[l][k] <= abs_r[l][k][ABS_W-1:3*PIECE_W] * mantissa_copy_r[l][k];
+        end
+      end
+    end
+  end
+
+  // stage 11: pairs of pieces, the low piece's own low bits never reach the result
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
@@ -461,7 +467,7 @@ module hsd_llr
     end
   end
 
-  // stage 11: both pairs, and the fixed part of the shift
+  // stage 12: both pairs, and the fixed part of the shift
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
@@ -473,7 +479,7 @@ module hsd_llr
     end
   end
 
-  // stage 12: coarse variable shift
+  // stage 13: coarse variable shift
   always_ff @(posedge i_clk) begin
     if (enable) begin
       for (int l = 0; l < N_LEVEL; l++) begin
@@ -484,7 +490,7 @@ module hsd_llr
     end
   end
 
-  // stage 13: fine variable shift, keeping one bit below the rounding point
+  // stage 14: fine variable shift, keeping one bit below the rounding point
   always_comb begin
     logic [SHIFTED_W-1:0] fine;
     for (int l = 0; l < N_LEVEL; l++) begin
@@ -503,7 +509,7 @@ module hsd_llr
     end
   end
 
-  // stage 14: round, limit to 1..127, clip, sign
+  // stage 15: round, limit to 1..127, clip, sign
   assign clip_value = (side_r[MAG_STAGE-2].clip == '0) ? MAG_W'(1) : side_r[MAG_STAGE-2].clip;
 
   always_comb begin
@@ -538,7 +544,7 @@ module hsd_llr
     end
   end
 
-  // stage 15: lanes in original stream order
+  // stage 16: lanes in original stream order
   always_comb begin
     level_cfg_t cfg;
     logic zero;
@@ -577,7 +583,7 @@ module hsd_llr
     end
   end
 
-  // stage 16: beat flags, raised only by tones that carry llrs
+  // stage 17: beat flags, raised only by tones that carry llrs
   always_comb begin
     beat_nxt.overflow = (lane_channel_r && |lane_keep_r && overflow_r[LANE_STAGE-1]) || |lane_limit_r;
     beat_nxt.clipped = |lane_clip_r;
@@ -762,7 +768,7 @@ module hsd_llr
       end
     end
     best_bits_nxt = lane_bits(bits, i_side.cfg);
-    exempt_nxt = lane_bits(found_r[0] & negative_nxt, side_r[ABS_STAGE-2].cfg);
+    exempt_nxt = lane_bits(found_r[1] & negative, side_r[ABS_STAGE-2].cfg);
   end
 
   always_ff @(posedge i_clk) begin
