@@ -176,10 +176,10 @@ module hsd_llr
   llr_beat_t                                                            beat_nxt;
   llr_beat_t                                                            beat_r           [                OUT_PAD];
 
-  // One copy per level of the best metric, the a priori product and the
-  // scale mantissa, each read by one level's subtractors or multipliers. A
-  // single register would drive every one of them and miss the clock on its
-  // fan-out.
+  // Copies of the best metric and the a priori product for each level, and of
+  // the scale mantissa for each bit, each read by its own subtractors or
+  // multipliers. A single register would drive every one of them and miss
+  // the clock on its fan-out.
   (* dont_touch = "true" *)metric_t    [    N_LEVEL-1:0]                                         best_copy_r;
   (* dont_touch = "true" *)product_t   [    N_LEVEL-1:0]                                         product_copy_r;
   (* dont_touch = "true" *)mantissa_t  [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      mantissa_copy_r;
