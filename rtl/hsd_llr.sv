@@ -15,7 +15,7 @@ module hsd_llr
     output llr_beat_t                  o_beat
 );
 
-  // minimum searches, two comparator levels a stage
+  // minimum searches, four candidates a stage
   localparam int GROUP = 4;
   localparam int GROUPS = K_BEST / GROUP;
 
