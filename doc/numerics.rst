@@ -268,9 +268,9 @@ bit ``b_k`` of every used axis, the counter-hypothesis is the valid survivor
 with the least metric among those whose bit differs from the best
 candidate's, again the lowest index on a tie. A bit has no
 counter-hypothesis when no valid survivor's bit differs or when the least
-such metric is ``PM_SAT``. With ``M_b`` and ``M_c`` the metrics of the best
-candidate and the counter-hypothesis, ``Delta = M_c - M_b``, which is never
-negative and fits 50 bits.
+such metric is the saturated metric ``2^50 - 1`` (``PM_SAT``). With ``M_b``
+and ``M_c`` the metrics of the best candidate and the counter-hypothesis,
+``Delta = M_c - M_b``, which is never negative and fits 50 bits.
 
 The port carries the extrinsic LLR, formed in metric units before scaling
 and limiting. With ``w`` and ``h`` the weight and hard bit of the bit's a
