@@ -473,8 +473,9 @@ def build_cases(stim, count):
         else:
             # one weight on every bit, hard bits equal to the best's (s = +1) or opposite (s = -1)
             agree = mode == 1
-            magnitude = stim.integer(1, 127)
             largest = max(targets)
+            magnitude = stim.integer(largest // ((AP_PRODUCT_MAX - 1) << WEIGHT_SHIFT) + 1, 127) if agree else \
+                stim.integer(1, 127)
             if agree:
                 side["ap_product"] = stim.integer(largest // (magnitude << WEIGHT_SHIFT) + 1, AP_PRODUCT_MAX)
             else:
