@@ -18,10 +18,13 @@ rtl/hsd_sqr_merge.sv
 rtl/hsd_sqr_downdate.sv
 rtl/hsd_sqr.sv
 rtl/hsd_ram_sp.sv
+rtl/hsd_ram_1r1w.sv
 rtl/hsd_chstore.sv
 rtl/hsd_ru_walk.sv
 rtl/hsd_ingress_channel.sv
+rtl/hsd_ingress_apriori.sv
 rtl/hsd_ingress_data.sv
+rtl/hsd_apriori_buffer.sv
 rtl/hsd_ingress.sv
 rtl/hsd_sincos_table.sv
 rtl/hsd_rotate_setup.sv

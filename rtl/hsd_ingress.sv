@@ -22,6 +22,14 @@ module hsd_ingress
     input  logic [DATA_TUSER_W-1:0] i_data_tuser,
     input  logic                    i_data_tlast,
 
+    // a priori port
+    input  logic                  i_ap_tvalid,
+    output logic                  o_ap_tready,
+    input  logic [AP_TDATA_W-1:0] i_ap_tdata,
+    input  logic [AP_TKEEP_W-1:0] i_ap_tkeep,
+    input  logic [AP_TUSER_W-1:0] i_ap_tuser,
+    input  logic                  i_ap_tlast,
+
     // qr input
     output logic                            o_sqr_valid,
     output logic [N_RX*N_STREAM*CPLX_W-1:0] o_sqr_h,
@@ -60,6 +68,10 @@ module hsd_ingress
     input  logic                     i_ru_copy_valid,
     input  logic      [  GAIN_W-1:0] i_gain,
     input  logic      [  CLIP_W-1:0] i_clip,
+    input  logic                     i_ap_enable,
+    input  logic                     i_ap_enable_shadow,
+    input  logic      [GAIN_A_W-1:0] i_ap_gain,
+    input  logic                     i_commit_pending,
 
     // flow control
     input logic i_stall,
@@ -77,7 +89,13 @@ module hsd_ingress
     output logic o_data_framing_error,
     output logic o_channel_framing_error,
     output logic o_set_done,
-    output logic o_missing_channel
+    output logic o_missing_channel,
+    output logic o_ap_framing_error,
+
+    // a priori buffer write
+    output logic                  o_ap_write,
+    output logic [ AP_SLOT_W-1:0] o_ap_write_slot,
+    output logic [AP_TDATA_W-1:0] o_ap_write_data
 );
 
   logic swap_accept;
@@ -116,6 +134,12 @@ module hsd_ingress
       .i_data_tdata       (i_data_tdata),
       .i_data_tuser       (i_data_tuser),
       .i_data_tlast       (i_data_tlast),
+      .i_ap_tvalid        (i_ap_tvalid),
+      .o_ap_tready        (o_ap_tready),
+      .i_ap_tdata         (i_ap_tdata),
+      .i_ap_tkeep         (i_ap_tkeep),
+      .i_ap_tuser         (i_ap_tuser),
+      .i_ap_tlast         (i_ap_tlast),
       .i_stall            (i_stall),
       .i_stall_r          (i_stall_r),
       .i_freeze           (i_freeze),
@@ -146,10 +170,18 @@ module hsd_ingress
       .i_ru_copy_valid    (i_ru_copy_valid),
       .i_gain             (i_gain),
       .i_clip             (i_clip),
+      .i_ap_enable        (i_ap_enable),
+      .i_ap_enable_shadow (i_ap_enable_shadow),
+      .i_ap_gain          (i_ap_gain),
+      .i_commit_pending   (i_commit_pending),
       .o_symbol_start     (o_symbol_start),
       .o_ppdu_start_accept(o_ppdu_start_accept),
       .o_framing_error    (o_data_framing_error),
       .o_missing_channel  (o_missing_channel),
+      .o_ap_framing_error (o_ap_framing_error),
+      .o_ap_write         (o_ap_write),
+      .o_ap_write_slot    (o_ap_write_slot),
+      .o_ap_write_data    (o_ap_write_data),
       .o_job_valid        (o_job_valid),
       .o_job              (o_job),
       .o_tag              (o_tag)

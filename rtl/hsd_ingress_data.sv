@@ -15,6 +15,14 @@ module hsd_ingress_data
     input  logic [DATA_TUSER_W-1:0] i_data_tuser,
     input  logic                    i_data_tlast,
 
+    // a priori port
+    input  logic                  i_ap_tvalid,
+    output logic                  o_ap_tready,
+    input  logic [AP_TDATA_W-1:0] i_ap_tdata,
+    input  logic [AP_TKEEP_W-1:0] i_ap_tkeep,
+    input  logic [AP_TUSER_W-1:0] i_ap_tuser,
+    input  logic                  i_ap_tlast,
+
     // flow control
     input logic i_stall,
     input logic i_stall_r,
@@ -54,12 +62,22 @@ module hsd_ingress_data
     input  logic                     i_ru_copy_valid,
     input  logic      [  GAIN_W-1:0] i_gain,
     input  logic      [  CLIP_W-1:0] i_clip,
+    input  logic                     i_ap_enable,
+    input  logic                     i_ap_enable_shadow,
+    input  logic      [GAIN_A_W-1:0] i_ap_gain,
+    input  logic                     i_commit_pending,
 
     // events
     output logic o_symbol_start,
     output logic o_ppdu_start_accept,
     output logic o_framing_error,
     output logic o_missing_channel,
+    output logic o_ap_framing_error,
+
+    // a priori buffer write
+    output logic                  o_ap_write,
+    output logic [ AP_SLOT_W-1:0] o_ap_write_slot,
+    output logic [AP_TDATA_W-1:0] o_ap_write_data,
 
     // boundary
     output logic      o_job_valid,
@@ -86,6 +104,9 @@ module hsd_ingress_data
     logic                        copy_valid;
     ru_entry_t                   ru_entry;
     logic [RU_IDX_W-1:0]         ru_index;
+    logic [AP_TDATA_W-1:0]       ap_llr;
+    logic [GAIN_A_W-1:0]         ap_gain;
+    logic [AP_SLOT_W-1:0]        ap_slot;
   } front_t;
 
   // beat decode
@@ -117,6 +138,12 @@ module hsd_ingress_data
   logic continue_ok;
   logic active_first_ok;
   logic other_first_ok;
+  logic ap_ready_next;
+
+  // a priori join and slot
+  logic ap_joined;
+  logic [AP_TDATA_W-1:0] ap_bytes;
+  logic [AP_SLOT_W-1:0] slot_r;
 
   // symbol state
   logic in_symbol_r;
@@ -218,7 +245,7 @@ module hsd_ingress_data
   end
 
   // the backlog term only rises after framing errors, when reads of one bank come faster than every other cycle
-  assign tready_nxt = pair_ready_nxt && !i_stall && !i_backlog_next;
+  assign tready_nxt = pair_ready_nxt && ap_ready_next && !i_stall && !i_backlog_next;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -233,6 +260,40 @@ module hsd_ingress_data
   end
 
   assign o_hold = hold_r;
+
+  hsd_ingress_apriori u_apriori (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ap_tvalid       (i_ap_tvalid),
+      .o_ap_tready       (o_ap_tready),
+      .i_ap_tdata        (i_ap_tdata),
+      .i_ap_tkeep        (i_ap_tkeep),
+      .i_ap_tuser        (i_ap_tuser),
+      .i_ap_tlast        (i_ap_tlast),
+      .i_ap_enable       (i_ap_enable),
+      .i_ap_enable_shadow(i_ap_enable_shadow),
+      .i_commit_pending  (i_commit_pending),
+      .i_beat_valid      (i_data_tvalid),
+      .i_beat_tone       (is_tone),
+      .i_beat_start      (start),
+      .i_beat_ppdu       (ppdu),
+      .i_beat_final      (tone == LAST_TONE),
+      .i_accept          (accept),
+      .i_symbol_open_next(in_symbol_nxt),
+      .o_ready_next      (ap_ready_next),
+      .o_joined          (ap_joined),
+      .o_bytes           (ap_bytes),
+      .o_framing_error   (o_ap_framing_error)
+  );
+
+  // every accepted tone takes the next slot of the a priori buffer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r <= '0;
+    end else if (tone_accept) begin
+      slot_r <= slot_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -279,6 +340,9 @@ module hsd_ingress_data
     s1_nxt.copy_valid = 1'b0;
     s1_nxt.ru_entry = '0;
     s1_nxt.ru_index = '0;
+    s1_nxt.ap_llr = ap_bytes;
+    s1_nxt.ap_gain = '0;
+    s1_nxt.ap_slot = slot_r;
   end
 
   // front stages never freeze
@@ -301,8 +365,14 @@ module hsd_ingress_data
     s2_r.copy_valid <= i_ru_copy_valid;
     s2_r.ru_entry   <= ru_entry;
     s2_r.ru_index   <= ru_index;
+    s2_r.ap_gain    <= i_ap_gain;
     s3_r            <= s2_r;
   end
+
+  // the a priori bits of every tone, zero when not joined, are written one cycle after acceptance
+  assign o_ap_write = valid_r[1];
+  assign o_ap_write_slot = s1_r.ap_slot;
+  assign o_ap_write_data = s1_r.ap_llr;
 
   // channel-store read of the pair, the odd tone uses the held half
   assign o_read_enable = valid_r[2] && s2_r.channel && !s2_r.tone[0];
@@ -350,6 +420,9 @@ module hsd_ingress_data
 
   always_ff @(posedge i_clk) begin
     if (!i_freeze) begin
+      job_r.ap_slot           <= s3_r.ap_slot;
+      job_r.ap_gain           <= s3_r.ap_gain;
+      job_r.ap_llr            <= s3_r.ap_llr;
       job_r.record            <= '0;
       job_r.no_channel        <= !s3_r.channel;
       job_r.clip              <= s3_r.clip;
@@ -424,6 +497,9 @@ module hsd_ingress_data
   assert property (in_symbol_r |-> tone_r != '0)
   else $error("hsd_ingress_data: tone count zero inside a frame");
 
+  assert property (o_ap_write |-> o_ap_write_slot == slot_r - 1'b1)
+  else $error("hsd_ingress_data: a priori write out of step with the slot count");
+
   assert property (o_read_enable |=> o_result_take && !o_result_odd)
   else $error("hsd_ingress_data: read result without its tone");
 
@@ -433,6 +509,8 @@ module hsd_ingress_data
   cover property (tone_accept && start && in_symbol_r && i_bank_live[bank] && !channel);
   cover property (tone_accept && tone[0] && i_bank_live[bank] && !channel);
   cover property (o_framing_error);
+  cover property (tone_accept && ap_joined && start);
+  cover property (refused && pair_ready_r && !i_stall_r && !i_write_backlog);
   cover property (i_write_backlog);
 `endif
 

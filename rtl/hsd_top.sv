@@ -18,6 +18,14 @@ module hsd_top
     input  logic [DATA_TUSER_W-1:0] i_data_tuser,
     input  logic                    i_data_tlast,
 
+    // a priori port
+    input  logic                  i_ap_tvalid,
+    output logic                  o_ap_tready,
+    input  logic [AP_TDATA_W-1:0] i_ap_tdata,
+    input  logic [AP_TKEEP_W-1:0] i_ap_tkeep,
+    input  logic [AP_TUSER_W-1:0] i_ap_tuser,
+    input  logic                  i_ap_tlast,
+
     // llr port
     output logic                   o_llr_tvalid,
     input  logic                   i_llr_tready,
@@ -90,6 +98,18 @@ module hsd_top
   logic       [              GAIN_W-1:0]              gain;
   logic       [              CLIP_W-1:0]              clip;
   logic       [          DEADLINE_W-1:0]              deadline;
+  logic                                               ap_enable;
+  logic                                               ap_enable_shadow;
+  logic       [            GAIN_A_W-1:0]              ap_gain;
+  logic                                               commit_pending;
+
+  // a priori buffer
+  logic                                               ap_write;
+  logic       [           AP_SLOT_W-1:0]              ap_write_slot;
+  logic       [          AP_TDATA_W-1:0]              ap_write_data;
+  logic                                               ap_read;
+  logic       [           AP_SLOT_W-1:0]              ap_read_slot;
+  logic       [          AP_TDATA_W-1:0]              ap_read_data;
 
   // flow control
   logic                                               stall;
@@ -113,6 +133,7 @@ module hsd_top
   logic                                               set_done;
   logic                                               swap;
   logic                                               missing_channel;
+  logic                                               ap_framing_error;
   logic       [                     1:0][        2:0] bank_state;
   logic                                               active_bank;
 
@@ -152,6 +173,12 @@ module hsd_top
       .i_data_tdata           (i_data_tdata),
       .i_data_tuser           (i_data_tuser),
       .i_data_tlast           (i_data_tlast),
+      .i_ap_tvalid            (i_ap_tvalid),
+      .o_ap_tready            (o_ap_tready),
+      .i_ap_tdata             (i_ap_tdata),
+      .i_ap_tkeep             (i_ap_tkeep),
+      .i_ap_tuser             (i_ap_tuser),
+      .i_ap_tlast             (i_ap_tlast),
       .o_sqr_valid            (sqr_in_valid),
       .o_sqr_h                (sqr_in_h),
       .o_sqr_nv               (sqr_in_nv),
@@ -185,6 +212,10 @@ module hsd_top
       .i_ru_copy_valid        (ru_copy_valid),
       .i_gain                 (gain),
       .i_clip                 (clip),
+      .i_ap_enable            (ap_enable),
+      .i_ap_enable_shadow     (ap_enable_shadow),
+      .i_ap_gain              (ap_gain),
+      .i_commit_pending       (commit_pending),
       .i_stall                (stall),
       .i_stall_r              (stall_r),
       .i_freeze               (freeze_ingress),
@@ -196,7 +227,21 @@ module hsd_top
       .o_data_framing_error   (data_framing_error),
       .o_channel_framing_error(channel_framing_error),
       .o_set_done             (set_done),
-      .o_missing_channel      (missing_channel)
+      .o_missing_channel      (missing_channel),
+      .o_ap_framing_error     (ap_framing_error),
+      .o_ap_write             (ap_write),
+      .o_ap_write_slot        (ap_write_slot),
+      .o_ap_write_data        (ap_write_data)
+  );
+
+  hsd_apriori_buffer u_apriori_buffer (
+      .i_clk       (i_clk),
+      .i_write     (ap_write),
+      .i_write_slot(ap_write_slot),
+      .i_write_data(ap_write_data),
+      .i_read      (ap_read),
+      .i_read_slot (ap_read_slot),
+      .o_read_data (ap_read_data)
   );
 
   hsd_chstore u_chstore (
@@ -279,6 +324,9 @@ module hsd_top
       .i_survivors    (tree_survivors),
       .i_side         (llr_side_t'(tree_side)),
       .i_tree_overflow(tree_overflow),
+      .o_ap_read      (ap_read),
+      .o_ap_read_slot (ap_read_slot),
+      .i_ap_read_data (ap_read_data),
       .o_valid        (llr_valid),
       .o_beat         (llr_beat)
   );
@@ -345,6 +393,10 @@ module hsd_top
       .o_gain                 (gain),
       .o_clip                 (clip),
       .o_deadline             (deadline),
+      .o_ap_enable            (ap_enable),
+      .o_ap_enable_shadow     (ap_enable_shadow),
+      .o_ap_gain              (ap_gain),
+      .o_commit_pending       (commit_pending),
       .i_ru_read_enable       (ru_read_enable),
       .i_ru_read_address      (ru_read_address),
       .o_ru_read_data         (ru_read_data),
@@ -359,6 +411,7 @@ module hsd_top
       .i_framing_error_data   (data_framing_error),
       .i_framing_error_channel(channel_framing_error),
       .i_missing_channel      (missing_channel),
+      .i_ap_framing_error     (ap_framing_error),
       .i_ppdu_tone_out        (ppdu_tone_out),
       .i_tone_out             (tone_out),
       .i_deadline_miss        (deadline_miss),

@@ -58,6 +58,11 @@ module chstore_env
   logic set_done;
   logic swap;
   logic missing_channel;
+  logic ap_tready;
+  logic ap_framing_error;
+  logic ap_write;
+  logic [AP_SLOT_W-1:0] ap_write_slot;
+  logic [AP_TDATA_W-1:0] ap_write_data;
   logic [1:0][2:0] bank_state;
   logic active_bank;
   localparam int PAIR_W = $clog2(TONES / 2);
@@ -98,6 +103,12 @@ module chstore_env
       .i_data_tdata           (data_tdata),
       .i_data_tuser           (data_tuser),
       .i_data_tlast           (data_tlast),
+      .i_ap_tvalid            (1'b0),
+      .o_ap_tready            (ap_tready),
+      .i_ap_tdata             ('0),
+      .i_ap_tkeep             ('0),
+      .i_ap_tuser             ('0),
+      .i_ap_tlast             (1'b0),
       .o_sqr_valid            (sqr_in_valid),
       .o_sqr_h                (sqr_in_h),
       .o_sqr_nv               (sqr_in_nv),
@@ -131,6 +142,10 @@ module chstore_env
       .i_ru_copy_valid        (ru_copy_valid),
       .i_gain                 (gain),
       .i_clip                 (clip),
+      .i_ap_enable            (1'b0),
+      .i_ap_enable_shadow     (1'b0),
+      .i_ap_gain              (gain[GAIN_A_W-1:0]),
+      .i_commit_pending       (commit_pending),
       .i_stall                (stall_now),
       .i_stall_r              (stall_r),
       .i_freeze               (freeze),
@@ -142,7 +157,11 @@ module chstore_env
       .o_data_framing_error   (data_framing_error),
       .o_channel_framing_error(channel_framing_error),
       .o_set_done             (set_done),
-      .o_missing_channel      (missing_channel)
+      .o_missing_channel      (missing_channel),
+      .o_ap_framing_error     (ap_framing_error),
+      .o_ap_write             (ap_write),
+      .o_ap_write_slot        (ap_write_slot),
+      .o_ap_write_data        (ap_write_data)
   );
 
   hsd_chstore #(
@@ -518,6 +537,9 @@ module chstore_env
   bit channel_in_set;
   int channel_tone;
   int channel_set;
+  logic [AP_SLOT_W-1:0] ap_slot;
+  bit ap_write_due;
+  logic [AP_SLOT_W-1:0] ap_write_due_slot;
   logic channel_bank;
   bit data_in_symbol;
   int data_tone;
@@ -643,6 +665,8 @@ module chstore_env
     symbol_accept = -1000;
     symbol_number = '0;
     symbol_next = '0;
+    ap_slot = '0;
+    ap_write_due = 1'b0;
     expected.delete();
     forwarded.delete();
     for (int slot = 0; slot < QR_DELAY; slot++) begin
@@ -723,6 +747,17 @@ module chstore_env
     end else begin
       data_accept = data_tvalid && data_tready;
       channel_accept = ch_tvalid && ch_tready;
+
+      // a priori side, disabled here: every accepted tone writes zeros to its slot one cycle later
+      if (ap_write !== ap_write_due || ap_write_due && (ap_write_slot !== ap_write_due_slot || ap_write_data !== '0))
+        fail(
+            $sformatf(
+            "a priori write %b slot %0d, expected %b slot %0d", ap_write, ap_write_slot, ap_write_due, ap_write_due_slot
+            ));
+      else pass();
+      if (ap_tready !== 1'b0 || ap_framing_error !== 1'b0) fail("a priori port active while disabled");
+      else pass();
+      ap_write_due = 1'b0;
       backlog = write_backlog;
       if (backlog) backlog_cycles++;
 
@@ -870,6 +905,12 @@ module chstore_env
           entry.job.phase = symbol_phase;
           entry.job.tone = TONE_W'(tone);
           entry.job.y = data_tdata;
+          entry.job.ap_llr = '0;
+          entry.job.ap_gain = tone_gain[GAIN_A_W-1:0];
+          entry.job.ap_slot = ap_slot;
+          ap_write_due = 1'b1;
+          ap_write_due_slot = ap_slot;
+          ap_slot++;
           entry.tag.no_channel = !channel;
           entry.tag.ppdu_start = ppdu;
           entry.tag.symbol = symbol_number;

@@ -5,6 +5,7 @@ dv/formal/hsd_chstore_check.sv
 dv/formal/hsd_chstore_bind.sv
 rtl/hsd_ru_walk.sv
 rtl/hsd_ingress_channel.sv
+rtl/hsd_ingress_apriori.sv
 rtl/hsd_ingress_data.sv
 rtl/hsd_ingress.sv
 dv/models/fakeram7_2048x39.sv
