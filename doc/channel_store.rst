@@ -235,10 +235,11 @@ The read runs in the front of the data pipeline, whose stages never freeze.
      - work
    * - 1
      - 1
-     - beat, tone, bank and channel flag registered, RU walk
+     - beat, tone, bank, channel flag, a priori bytes and slot registered,
+       RU walk, a priori buffer write
    * - 2
      - 2
-     - pair read for an even tone with channel, gain, clip, RU copy
+     - pair read for an even tone with channel, gain, gain_A, clip, RU copy
        validity and RU entry taken
    * - 3
      - 3

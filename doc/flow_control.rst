@@ -182,3 +182,155 @@ A commit is applied in the cycle in which ``i_ppdu_start_accept`` is high, so
 the new gain, clip value, deadline and RU copy appear on the outputs of
 hsd_regs one cycle later. hsd_ingress samples them one cycle after acceptance,
 which gives the PPDU-start tone the committed values.
+
+A priori port
+-------------
+
+The a priori port feeds a register slice of two entries in hsd_ingress, like
+the channel port. A byte whose TKEEP bit is low is stored as zero, so the
+slice holds the bytes as they are used. The beat in the first entry is the
+head. A joined data beat and its a priori beat leave in the same cycle: the
+data beat is accepted at the data port and the head is taken from the slice.
+
+``o_ap_tready`` in cycle ``c + 1`` is high exactly when ``i_rst_n`` is high
+in ``c + 1`` and both of these hold in cycle ``c``:
+
+* the slice holds fewer than two beats after the events of ``c``,
+* the active enable is set, or a commit is pending and the shadow enable is
+  set.
+
+It is therefore low in the first cycle after reset, and it falls one cycle
+after a commit that clears the enable. Beats already in the slice stay there
+while both enables are clear.
+
+Framing state
+^^^^^^^^^^^^^
+
+The a priori side keeps four flags. Reset sets the hunt and clears the
+others.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flag
+     - set while
+   * - hunt
+     - heads without the start bit are dropped, one a cycle, while an enable
+       is set, until a head with the start bit clears the flag and stays
+   * - open
+     - an a priori symbol has started and its TLAST has not been taken
+       (the position of the next beat is not 0)
+   * - zero rest
+     - the remaining tones of the data symbol use zero bytes
+   * - owed
+     - a start was accepted before its a priori beat could be taken, see
+       *Late start*
+
+A data start whose enable is set and that finds the hunt clear and an open
+symbol raises the error and sets the hunt in the cycle it is first
+presented, whether or not it is accepted in that cycle, because it cannot be
+joined until the hunt has found a start beat. In that same cycle it takes no
+head. A start beat found by the hunt is then judged like any head that a
+start meets with the hunt clear and no open symbol: with TLAST it is an
+early TLAST. One data beat can thus cause two error events, in different
+cycles, when a data framing error is followed by an a priori symbol of one
+beat. Every other error is raised in the cycle the data beat is accepted.
+
+Data readiness
+^^^^^^^^^^^^^^
+
+The data port's TREADY register also takes the a priori readiness, decided
+in cycle ``c`` for cycle ``c + 1`` from the slice and the flags after the
+events of ``c``. The new head may be a beat accepted at the a priori port in
+``c``, so ``i_ap_tvalid`` reaches the TREADY register but no output.
+
+A tone after tone 0 needs a beat when the enable of its symbol is set and
+zero rest is clear, and it can be served when the slice is not empty and
+neither hunt nor owed is set. A start needs a beat when the enable that
+applies to it is set, and it can be served when the slice is not empty and
+either the hunt is set and the head carries the start bit, or the hunt is
+clear and no symbol is open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - in cycle ``c``
+     - the a priori readiness is true when
+   * - a start is presented and refused
+     - the start needs no beat, or it can be served
+   * - another beat is presented and refused, or a symbol is open
+     - no symbol is open, or the next tone needs no beat, or it can be served
+   * - no beat is refused and no symbol is open
+     - neither the active enable nor a pending shadow enable is set, or a
+       start can be served
+
+The enables after ``c`` follow from the commit rule: a PPDU start accepted
+in ``c`` with a commit pending makes the shadow enable active. The rows
+without a refused beat cover the beats that correct framing brings next, so
+a start between symbols can be refused for one cycle when an enable is set
+that does not apply to it.
+
+Late start
+^^^^^^^^^^
+
+Two kinds of start can be accepted in a cycle in which their a priori beat
+cannot be taken:
+
+* a start inside a symbol (a data framing error) in its first cycle at the
+  port, which the readiness treated as the next tone,
+* a PPDU start accepted in the cycle right after the APB write of the
+  commit, whose shadow enable the readiness could not see yet.
+
+Such a start is accepted with zero bytes, raises the a priori framing error
+(once, also when it found an open symbol) and leaves its beat owed. While a
+beat is owed the a priori side handles the heads as it would for a waiting
+start, hunting if the hunt is set, and discards the beat that start would
+have joined. The later tones of the symbol wait for that and then join as
+usual, so only tone 0 loses its bytes. The next data start that is
+presented cancels an owed beat.
+
+Slots and the a priori buffer
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every tone accepted at the data port takes a slot, the count of accepted
+tones modulo 512 (reset to 0). Beats dropped by data framing take none. The
+tone job carries its bytes (zero when not joined), its slot, and the active
+gain_A, which is sampled one cycle after acceptance like the LLR gain. One
+cycle after acceptance stage 1 writes the bytes into the a priori buffer at
+the slot, for every accepted tone.
+
+hsd_apriori_buffer holds 512 slots of ``AP_TDATA_W`` bits in the 1R1W RAM
+wrapper ``hsd_ram_1r1w``, which tiles 128 x 64 register-file macros: 4 x 6
+macros on the 4-chain and 8-chain builds, 4 x 1 on the reduced build. The
+read data of a slot read in cycle ``c`` is valid in ``c + 1`` only, because
+the macros do not hold their output, and the row of the last read selects
+the output. A slot must not be read and written in the same cycle. A slot
+is written again 512 tones later, which is after its tone has left.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - description
+   * - ``i_write``, ``i_write_slot``, ``i_write_data``
+     - in
+     - write of a tone's bytes, from ``o_ap_write``, ``o_ap_write_slot`` and
+       ``o_ap_write_data`` of hsd_ingress
+   * - ``i_read``, ``i_read_slot``
+     - in
+     - read request, from ``o_ap_read`` and ``o_ap_read_slot`` of hsd_llr
+   * - ``o_read_data``
+     - out
+     - bytes of the slot read in the cycle before, to ``i_ap_read_data`` of
+       hsd_llr
+
+The testbench ``dv/tb/ingress_apriori`` drives the slice alone behind a
+registered data readiness, with random gaps on both ports, enables switched
+by commits at PPDU starts, data symbols cut short by TLAST, and a priori
+symbols that are correct, short, long, cut short without TLAST, without
+TLAST or without a start bit. A reference of the framing rules names, for
+every accepted tone, the a priori beat it joins or zero, and the error
+count. It resets the slice once between two data beats while a priori beats
+wait, and drives the late start after a commit written in the cycle before
+once after a reset.

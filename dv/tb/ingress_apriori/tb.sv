@@ -11,7 +11,8 @@ module tb;
     AP_NO_TLAST,
     AP_NO_START,
     AP_SHORT,
-    AP_LONG
+    AP_LONG,
+    AP_CUT
   } ap_kind_e;
 
   typedef struct {
@@ -83,6 +84,7 @@ module tb;
   int cycle;
   int idle_cycles;
   int late_starts;
+  int resets;
   bit trace = $test$plusargs("trace");
 
   hsd_ingress_apriori u_dut (
@@ -143,10 +145,12 @@ module tb;
 
   task automatic add_ap_symbol(input ap_kind_e kind);
     int length;
-    length = kind == AP_SHORT ? $urandom_range(1, TONES - 1) : kind == AP_LONG ? TONES + $urandom_range(1, 3) : TONES;
+    length = kind == AP_SHORT || kind == AP_CUT ? $urandom_range(1, TONES - 1) :
+        kind == AP_LONG ? TONES + $urandom_range(1, 3) : TONES;
     for (int position = 0; position < length; position++) begin
-      ap_stream.push_back(make_beat(position == 0 && kind != AP_NO_START, position == length - 1 && kind != AP_NO_TLAST
-                          ));
+      ap_stream.push_back(
+          make_beat(
+          position == 0 && kind != AP_NO_START, position == length - 1 && kind != AP_NO_TLAST && kind != AP_CUT));
     end
   endtask
 
@@ -229,7 +233,8 @@ module tb;
       in_symbol_r <= 1'b0;
       tone_r <= '0;
       data_valid <= 1'b0;
-      ap_tvalid <= 1'b0;
+      ap_enable <= 1'b0;
+      if (ap_sent >= ap_stream.size()) ap_tvalid <= 1'b0;
     end else begin
       // checks of the tone accepted now
       check(!$isunknown(framing_error), "unknown framing error");
@@ -295,7 +300,7 @@ module tb;
       data_valid <= more;
       if (more) beat <= data_queue[0];
       if (ap_tvalid && ap_tready) ap_sent++;
-      if (ap_sent < ap_stream.size() && (ap_tvalid && !ap_tready || $urandom_range(0, 4) != 0)) begin
+      if (ap_sent < ap_stream.size() && (ap_tvalid && !ap_tready || gate_forced || $urandom_range(0, 4) != 0)) begin
         ap_tvalid <= 1'b1;
         ap_tdata  <= ap_stream[ap_sent].data;
         ap_tkeep  <= ap_stream[ap_sent].keep;
@@ -309,9 +314,10 @@ module tb;
     enabled_before <= ap_enable || commit_pending && ap_enable_shadow;
   end
 
-  task automatic push_symbol(input bit ppdu);
-    for (int position = 0; position < TONES; position++) begin
-      data_queue.push_back('{start: position == 0, ppdu: ppdu && position == 0, last: position == TONES - 1});
+  // a data symbol ends at its TLAST, which comes early on a cut symbol
+  task automatic push_symbol(input bit ppdu, input int length = TONES);
+    for (int position = 0; position < length; position++) begin
+      data_queue.push_back('{start: position == 0, ppdu: ppdu && position == 0, last: position == length - 1});
     end
   endtask
 
@@ -345,9 +351,34 @@ module tb;
     push_symbol(1'b1);
   endtask
 
+  // reset between two data beats while both ports carry traffic, the reference restarts at the next beat sent
+  task automatic reset_in_traffic();
+    repeat ($urandom_range(0, 20)) @(posedge clk);
+    while (data_valid || !ap_tvalid) @(posedge clk);
+    gate_forced = 1'b1;
+    check(ref_errors == dut_errors, $sformatf(
+          "framing errors %0d before the reset, expected %0d", dut_errors, ref_errors));
+    rst_n <= 1'b0;
+    @(posedge clk);
+    resets++;
+    data_queue.delete();
+    ap_enable_shadow <= 1'b0;
+    repeat (2) @(posedge clk);
+    check(!ap_tready, "a priori ready in reset");
+    ref_index = ap_sent;
+    ref_hunt = 1'b1;
+    ref_open = 1'b0;
+    ref_zero_rest = 1'b0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    check(!ap_tready && ap_tvalid, "a priori beat taken in the first cycle after reset, or none presented");
+    gate_forced = 1'b0;
+  endtask
+
   bit plan_commit[SYMBOLS];
   bit plan_ppdu  [SYMBOLS];
   bit plan_enable[SYMBOLS];
+  int plan_length[SYMBOLS];
 
   initial begin
     ap_kind_e kind;
@@ -364,19 +395,22 @@ module tb;
       draw = $urandom_range(0, 99);
       plan_commit[symbol] = draw < 6 || symbol == 1;
       plan_ppdu[symbol] = draw < 12;
+      plan_length[symbol] = draw >= 12 && draw < 16 ? $urandom_range(1, TONES - 1) : TONES;
       if (plan_commit[symbol]) enabled = symbol == 1 ? 1'b1 : !enabled;
       plan_enable[symbol] = enabled;
       if (enabled) begin
         draw = $urandom_range(0, 99);
-        kind = draw < 70 ? AP_GOOD : draw < 77 ? AP_NO_TLAST : draw < 84 ? AP_NO_START : draw < 92 ? AP_SHORT : AP_LONG;
+        kind = draw < 66 ? AP_GOOD : draw < 73 ? AP_NO_TLAST : draw < 80 ? AP_NO_START : draw < 87 ? AP_SHORT :
+            draw < 94 ? AP_LONG : AP_CUT;
         add_ap_symbol(kind);
       end
     end
     // a missing start bit met by a hunt moves every later join one symbol on, so the stream carries spares
     repeat (SYMBOLS / 10) add_ap_symbol(AP_GOOD);
     for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
+      if (symbol == SYMBOLS / 2) reset_in_traffic();
       if (plan_commit[symbol]) commit_ppdu(plan_enable[symbol]);
-      else push_symbol(plan_ppdu[symbol]);
+      else push_symbol(plan_ppdu[symbol], plan_length[symbol]);
       gate_percent = symbol % 100 < 50 ? 100 : 70;
       while (data_queue.size() > 2 * TONES) @(posedge clk);
     end
@@ -386,12 +420,12 @@ module tb;
 
     // reset, then a commit made in the cycle before its ppdu start is taken, with an empty slice
     rst_n <= 1'b0;
-    ap_enable <= 1'b0;
     ap_enable_shadow <= 1'b1;
-    repeat (3) @(posedge clk);
-    check(!ap_tready, "a priori ready in reset");
+    @(posedge clk);
     data_queue.delete();
     ap_sent = ap_stream.size();
+    repeat (2) @(posedge clk);
+    check(!ap_tready && !ap_tvalid, "a priori ready or beat left in reset");
     ref_index = ap_stream.size();
     ref_hunt = 1'b1;
     ref_open = 1'b0;
@@ -408,6 +442,7 @@ module tb;
     gate_forced = 1'b0;
     repeat (20) @(posedge clk);
     check(late_starts == 1, $sformatf("%0d starts taken before their beat, expected 1", late_starts));
+    check(resets == 1, "reset in traffic not reached");
     check(ref_errors == dut_errors, $sformatf("framing errors %0d, expected %0d", dut_errors, ref_errors));
 
     $display("%0d tones checked, %0d joined, %0d framing errors", tones_checked, joins_seen, dut_errors);
