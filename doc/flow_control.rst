@@ -333,4 +333,8 @@ TLAST or without a start bit. A reference of the framing rules names, for
 every accepted tone, the a priori beat it joins or zero, and the error
 count. It resets the slice once between two data beats while a priori beats
 wait, and drives the late start after a commit written in the cycle before
-once after a reset.
+once after a reset. Beside it, the RAM wrapper alone at 512 x 384,
+512 x 64 and 300 x 100 takes random reads and writes of different words in
+one cycle against a shadow copy, with the next address already applied when
+a read result is checked, and checks that the output is not held through a
+cycle without a read.

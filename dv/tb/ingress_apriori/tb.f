@@ -1,3 +1,6 @@
 rtl/hsd_pkg.sv
 rtl/hsd_ingress_apriori.sv
+rtl/hsd_ram_1r1w.sv
+dv/models/fakeregfile_128x64.sv
+dv/tb/ingress_apriori/ram_1r1w_check.sv
 dv/tb/ingress_apriori/tb.sv

@@ -87,6 +87,44 @@ module tb;
   int resets;
   bit trace = $test$plusargs("trace");
 
+  // the buffer's ram wrapper at the shipped shape, at the reduced width, and at a depth and width off the tiles
+  logic [2:0] ram_done;
+  int ram_passed[3];
+  int ram_failed[3];
+
+  ram_1r1w_check #(
+      .NAME ("ram 512x384"),
+      .DEPTH(512),
+      .WIDTH(384)
+  ) u_ram_shipped (
+      .clk   (clk),
+      .done  (ram_done[0]),
+      .passed(ram_passed[0]),
+      .failed(ram_failed[0])
+  );
+
+  ram_1r1w_check #(
+      .NAME ("ram 512x64"),
+      .DEPTH(512),
+      .WIDTH(64)
+  ) u_ram_reduced (
+      .clk   (clk),
+      .done  (ram_done[1]),
+      .passed(ram_passed[1]),
+      .failed(ram_failed[1])
+  );
+
+  ram_1r1w_check #(
+      .NAME ("ram 300x100"),
+      .DEPTH(300),
+      .WIDTH(100)
+  ) u_ram_odd (
+      .clk   (clk),
+      .done  (ram_done[2]),
+      .passed(ram_passed[2]),
+      .failed(ram_failed[2])
+  );
+
   hsd_ingress_apriori u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -447,6 +485,11 @@ module tb;
 
     $display("%0d tones checked, %0d joined, %0d framing errors", tones_checked, joins_seen, dut_errors);
     check(tones_checked > SYMBOLS * TONES / 2 && joins_seen > SYMBOLS * TONES / 4, "too few tones or joins");
+    wait (&ram_done);
+    for (int ram = 0; ram < 3; ram++) begin
+      passed += ram_passed[ram];
+      failed += ram_failed[ram];
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
