@@ -227,14 +227,15 @@ others.
        *Late start*
 
 A data start whose enable is set and that finds the hunt clear and an open
-symbol raises the error and sets the hunt in the cycle it is first
-presented, whether or not it is accepted in that cycle, because it cannot be
-joined until the hunt has found a start beat. In that same cycle it takes no
-head. A start beat found by the hunt is then judged like any head that a
-start meets with the hunt clear and no open symbol: with TLAST it is an
-early TLAST. One data beat can thus cause two error events, in different
-cycles, when a data framing error is followed by an a priori symbol of one
-beat. Every other error is raised in the cycle the data beat is accepted.
+symbol sets the hunt in the cycle it is first presented, whether or not it
+is accepted in that cycle, because it cannot be joined until the hunt has
+found a start beat. In that cycle it takes no head. A start beat found by
+the hunt is then judged like any head that a start meets with the hunt
+clear and no open symbol, so with TLAST it is an early TLAST. The error of
+the open symbol is held until the start is accepted and raised then, together
+with an error of the head it meets as one event. Every error event of a data
+beat is raised in the cycle that beat is accepted, and an owed beat raises
+the error of its head in the cycle that head is taken.
 
 Data readiness
 ^^^^^^^^^^^^^^
@@ -282,7 +283,9 @@ cannot be taken:
   commit, whose shadow enable the readiness could not see yet.
 
 Such a start is accepted with zero bytes, raises the a priori framing error
-(once, also when it found an open symbol) and leaves its beat owed. While a
+(once, also when it found an open symbol) and leaves its beat owed. The host
+avoids the second case by leaving at least one cycle between the COMMIT
+write and the PPDU start. While a
 beat is owed the a priori side handles the heads as it would for a waiting
 start, hunting if the hunt is set, and discards the beat that start would
 have joined. The later tones of the symbol wait for that and then join as
@@ -329,7 +332,8 @@ The testbench ``dv/tb/ingress_apriori`` drives the slice alone behind a
 registered data readiness, with random gaps on both ports, enables switched
 by commits at PPDU starts, data symbols cut short by TLAST, and a priori
 symbols that are correct, short, long, cut short without TLAST, without
-TLAST or without a start bit. A reference of the framing rules names, for
+TLAST or without a start bit, and once an unfinished symbol followed by an a
+priori symbol of one beat. A reference of the framing rules names, for
 every accepted tone, the a priori beat it joins or zero, and the error
 count. It resets the slice once between two data beats while a priori beats
 wait, and drives the late start after a commit written in the cycle before

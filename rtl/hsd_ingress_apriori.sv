@@ -65,6 +65,8 @@ module hsd_ingress_apriori
   logic owed_nxt;
   logic zero_rest_r;
   logic zero_rest_nxt;
+  logic open_seen_r;
+  logic open_seen_nxt;
 
   // the data beat and the enable that applies to it
   logic commit_applies;
@@ -137,8 +139,9 @@ module hsd_ingress_apriori
   assign hunt_drop = hunt_r && head_valid && !head.start && port_enabled;
   assign hunt_found = hunt_r && head_valid && head.start && port_enabled;
 
-  // tone 0 after an unfinished a priori symbol starts a hunt and waits
+  // tone 0 after an unfinished a priori symbol starts a hunt at once and raises its error when it is accepted
   assign open_error = due && !hunt_r && open_r;
+  assign open_seen_nxt = (open_seen_r || (open_error && start_due)) && !(i_accept && i_beat_start);
 
   // tone 0 settles with the head: a join, an early tlast or a missing start bit
   assign settle = due && head_valid && (hunt_r ? head.start : !open_r);
@@ -192,7 +195,8 @@ module hsd_ingress_apriori
 
   assign o_joined = (start_due && settle && settle_join) || (continue_due && continue_serve && continue_join);
   assign o_bytes = o_joined ? head.data : '0;
-  assign o_framing_error = open_error || late_start || (settle_now && !settle_join) || continue_error;
+  assign o_framing_error = (open_error && owed_due) || (i_accept && i_beat_start && (open_error || open_seen_r)) ||
+      late_start || (settle_now && !settle_join) || continue_error;
 
   // readiness for the next cycle, exact for a refused beat and for the next tone of an open symbol
   assign active_next = (i_accept && commit_applies) ? i_ap_enable_shadow : i_ap_enable;
@@ -222,6 +226,7 @@ module hsd_ingress_apriori
       open_r      <= 1'b0;
       owed_r      <= 1'b0;
       zero_rest_r <= 1'b0;
+      open_seen_r <= 1'b0;
     end else begin
       count_r     <= count_nxt;
       ready_r     <= count_nxt != SLICE_COUNT_W'(SLICE_DEPTH) && port_enabled;
@@ -229,6 +234,7 @@ module hsd_ingress_apriori
       open_r      <= open_nxt;
       owed_r      <= owed_nxt;
       zero_rest_r <= zero_rest_nxt;
+      open_seen_r <= open_seen_nxt;
     end
   end
 
@@ -285,6 +291,9 @@ module hsd_ingress_apriori
   assert property (i_beat_valid && i_beat_tone && !i_beat_start && i_ap_enable && !zero_rest_r |-> !hunt_r || owed_r)
   else $error("hsd_ingress_apriori: hunt inside a symbol that still joins");
 
+  assert property (open_seen_r |-> i_beat_valid && i_beat_start)
+  else $error("hsd_ingress_apriori: error of a waiting start kept after the start left");
+
   assert property (hunt_r |-> !open_r)
   else $error("hsd_ingress_apriori: hunt with an open a priori symbol");
 
@@ -302,6 +311,7 @@ module hsd_ingress_apriori
   cover property (hunt_drop && (start_due || owed_due));
   cover property (hunt_found && start_due && i_accept);
   cover property (open_error);
+  cover property (open_seen_r && i_accept && settle_now && !settle_join);
   cover property (late_start);
   cover property (settle_now && owed_due && settle_join);
   cover property (settle_now && !settle_join);

@@ -181,10 +181,11 @@ module tb;
     return ap_beat;
   endfunction
 
-  task automatic add_ap_symbol(input ap_kind_e kind);
+  task automatic add_ap_symbol(input ap_kind_e kind, input int short_length = 0);
     int length;
     length = kind == AP_SHORT || kind == AP_CUT ? $urandom_range(1, TONES - 1) :
         kind == AP_LONG ? TONES + $urandom_range(1, 3) : TONES;
+    if (short_length > 0) length = short_length;
     for (int position = 0; position < length; position++) begin
       ap_stream.push_back(
           make_beat(
@@ -195,6 +196,7 @@ module tb;
   // the framing rules for the data tone accepted now, in acceptance order and independent of timing
   function automatic logic [AP_TDATA_W-1:0] reference_tone(input bit start, input int position, input bit enable);
     ap_beat_t head;
+    bit open_error;
     if (start) ref_zero_rest = 1'b0;
     if (!enable || !start && ref_zero_rest) return '0;
     if (ref_index >= ap_stream.size()) begin
@@ -202,7 +204,9 @@ module tb;
       return '0;
     end
     if (start) begin
-      if (!ref_hunt && ref_open) begin
+      // a start that found an unfinished symbol raises one error, whatever head it then meets
+      open_error = !ref_hunt && ref_open;
+      if (open_error) begin
         ref_errors++;
         ref_hunt = 1'b1;
       end
@@ -217,7 +221,7 @@ module tb;
         ref_open = 1'b1;
         return masked(head);
       end
-      ref_errors++;
+      if (!open_error) ref_errors++;
       ref_hunt = 1'b1;
       ref_open = 1'b0;
       ref_zero_rest = 1'b1;
@@ -469,6 +473,21 @@ module tb;
     ref_open = 1'b0;
     ref_zero_rest = 1'b0;
     rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // a start after an unfinished symbol whose hunt finds a one-beat symbol raises one error, not two
+    commit_ppdu(1'b1);
+    add_ap_symbol(AP_GOOD);
+    push_symbol(1'b0, 3);
+    add_ap_symbol(AP_GOOD);
+    push_symbol(1'b0);
+    add_ap_symbol(AP_SHORT, 1);
+    push_symbol(1'b0);
+    add_ap_symbol(AP_GOOD);
+    commit_ppdu(1'b0);
+    drain();
+    check(ref_errors == dut_errors, $sformatf("framing errors %0d, expected %0d", dut_errors, ref_errors));
+    ap_enable_shadow <= 1'b1;
     repeat (3) @(posedge clk);
     gate_forced = 1'b1;
     push_symbol(1'b1);
