@@ -392,6 +392,7 @@ module hsd_ingress_data
       .i_valid          (valid_r[1]),
       .i_start          (s1_r.start),
       .i_tone           (s1_r.tone),
+      .i_copy_valid     (i_ru_copy_valid),
       .i_head           (i_ru_head),
       .o_ru_read_enable (o_ru_read_enable),
       .o_ru_read_address(o_ru_read_address),
