@@ -59,10 +59,13 @@ module hsd_rotate
 
   // per-tone fields that only travel to the side record
   typedef struct packed {
-    logic                no_channel;
-    logic [CLIP_W-1:0]   clip;
-    logic [N_STREAM-1:0] lane_valid;
+    logic [AP_SLOT_W-1:0] ap_slot;
+    logic                 no_channel;
+    logic [CLIP_W-1:0]    clip;
+    logic [N_STREAM-1:0]  lane_valid;
   } carry_t;
+
+  typedef logic [BITS_AXIS_MAX-1:0][LLR_W-1:0] axis_llr_t;
 
   typedef struct packed {
     level_row_t [N_LEVEL-1:0] rows;
@@ -116,6 +119,8 @@ module hsd_rotate
   inv_reff_t   [       N_STREAM-1:0]             inv_reff;
   level_cfg_t  [        N_LEVEL-1:0]             cfg;
   llr_scale_t                                    scale;
+  axis_llr_t   [        N_LEVEL-1:0]             ap_llr;
+  logic        [   AP_PRODUCT_W-1:0]             ap_product;
 
   result_t                                       result_nxt;
   result_t                                       result_r          [ OUT_PAD];
@@ -417,16 +422,26 @@ module hsd_rotate
       .i_streams_minus_one(i_job.streams_minus_one),
       .i_no_channel       (i_job.no_channel),
       .i_gain             (i_job.gain),
+      .i_ap_llr           (i_job.ap_llr),
+      .i_ap_gain          (i_job.ap_gain),
+      .i_noise_var        (i_job.record.noise_var),
       .o_reff_diag        (reff_diag),
       .o_reff_off         (reff_off),
       .o_inv_reff         (inv_reff),
       .o_cfg              (cfg),
-      .o_scale            (scale)
+      .o_scale            (scale),
+      .o_ap_llr           (ap_llr),
+      .o_ap_product       (ap_product)
   );
 
   always_ff @(posedge i_clk) begin
     if (enable) begin
-      carry_r[0] <= '{no_channel: i_job.no_channel, clip: i_job.clip, lane_valid: i_job.lane_valid};
+      carry_r[0] <= '{
+          ap_slot: i_job.ap_slot,
+          no_channel: i_job.no_channel,
+          clip: i_job.clip,
+          lane_valid: i_job.lane_valid
+      };
       for (int s = 1; s < Z_STAGE; s++) begin
         carry_r[s] <= carry_r[s-1];
       end
@@ -440,6 +455,8 @@ module hsd_rotate
       result_nxt.rows[l].z = (l % 2 == 1) ? z_r[N_STREAM-1-l/2].im : z_r[N_STREAM-1-l/2].re;
       result_nxt.rows[l].r_diag = reff_diag[N_STREAM-1-l/2];
       result_nxt.rows[l].inv_r = inv_reff[N_STREAM-1-l/2];
+      result_nxt.rows[l].ap_llr = ap_llr[l];
+      result_nxt.rows[l].ap_product = ap_product;
       for (int o = 0; o < N_STREAM - 1; o++) begin
         if (N_STREAM - 1 - l / 2 + o + 1 < N_STREAM) begin
           result_nxt.rows[l].r_off[o] = reff_off[offdiag_index(N_STREAM-1-l/2, N_STREAM-l/2+o)];
@@ -448,6 +465,8 @@ module hsd_rotate
         end
       end
     end
+    result_nxt.side.ap_slot = carry_r[Z_STAGE-1].ap_slot;
+    result_nxt.side.ap_product = ap_product;
     result_nxt.side.overflow = overflow_r;
     result_nxt.side.no_channel = carry_r[Z_STAGE-1].no_channel;
     result_nxt.side.lane_valid = carry_r[Z_STAGE-1].lane_valid;
@@ -491,6 +510,12 @@ module hsd_rotate
   a_valid_known :
   assert property (p_valid_known);
 
+  property p_no_channel_product;
+    @(posedge i_clk) disable iff (!i_rst_n) o_valid && o_side.no_channel |-> o_side.ap_product == '0;
+  endproperty
+  a_no_channel_product :
+  assert property (p_no_channel_product);
+
   property p_freeze_holds;
     @(posedge i_clk) disable iff (!i_rst_n) i_freeze |=> $stable(
         valid_r
@@ -520,6 +545,15 @@ module hsd_rotate
     endproperty
     a_pair_stream :
     assert property (p_pair_stream);
+
+    // a priori bytes only for the bits a level carries, one product for the tone
+    property p_apriori_row;
+      @(posedge i_clk) disable iff (!i_rst_n) o_valid |->
+          o_rows[l].ap_product == o_side.ap_product &&
+          (o_rows[l].ap_llr >> (LLR_W * int'(o_rows[l].cfg.bits))) == '0;
+    endproperty
+    a_apriori_row :
+    assert property (p_apriori_row);
 
     // a nonzero diagonal gets a normalized reciprocal, a zero one a zero mantissa
     property p_recip_normalized;

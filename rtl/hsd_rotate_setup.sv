@@ -3,21 +3,26 @@ module hsd_rotate_setup
 #(
     parameter int OUT_STAGE = 12
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_enable,
-    input  logic       [ N_STREAM-1:0][   R_W-1:0] i_r_diag,
-    input  r_cplx_t    [N_OFFDIAG-1:0]             i_r_offdiag,
-    input  logic       [ N_STREAM-1:0][PERM_W-1:0] i_perm,
-    input  recip_t                                 i_inv_noise,
-    input  mod_e       [ N_STREAM-1:0]             i_modulation,
-    input  logic       [          1:0]             i_streams_minus_one,
-    input  logic                                   i_no_channel,
-    input  logic       [   GAIN_W-1:0]             i_gain,
-    output logic       [ N_STREAM-1:0][REFF_W-1:0] o_reff_diag,
-    output reff_cplx_t [N_OFFDIAG-1:0]             o_reff_off,
-    output inv_reff_t  [ N_STREAM-1:0]             o_inv_reff,
-    output level_cfg_t [  N_LEVEL-1:0]             o_cfg,
-    output llr_scale_t                             o_scale
+    input  logic                                                        i_clk,
+    input  logic                                                        i_enable,
+    input  logic       [    N_STREAM-1:0][          R_W-1:0]            i_r_diag,
+    input  r_cplx_t    [   N_OFFDIAG-1:0]                               i_r_offdiag,
+    input  logic       [    N_STREAM-1:0][       PERM_W-1:0]            i_perm,
+    input  recip_t                                                      i_inv_noise,
+    input  mod_e       [    N_STREAM-1:0]                               i_modulation,
+    input  logic       [             1:0]                               i_streams_minus_one,
+    input  logic                                                        i_no_channel,
+    input  logic       [      GAIN_W-1:0]                               i_gain,
+    input  logic       [  AP_TDATA_W-1:0]                               i_ap_llr,
+    input  logic       [    GAIN_A_W-1:0]                               i_ap_gain,
+    input  logic       [        NV_W-1:0]                               i_noise_var,
+    output logic       [    N_STREAM-1:0][       REFF_W-1:0]            o_reff_diag,
+    output reff_cplx_t [   N_OFFDIAG-1:0]                               o_reff_off,
+    output inv_reff_t  [    N_STREAM-1:0]                               o_inv_reff,
+    output level_cfg_t [     N_LEVEL-1:0]                               o_cfg,
+    output llr_scale_t                                                  o_scale,
+    output logic       [     N_LEVEL-1:0][BITS_AXIS_MAX-1:0][LLR_W-1:0] o_ap_llr,
+    output logic       [AP_PRODUCT_W-1:0]                               o_ap_product
 );
 
   // column scaling
@@ -56,6 +61,9 @@ module hsd_rotate_setup
   localparam int REFF_DELAY = OUT_STAGE - REFF_STAGE + 1;
   localparam int INV_PAD = OUT_STAGE - INV_STAGE;
   localparam int RECIP_SHIFT_DELAY = INV_STAGE - REFF_STAGE;
+  localparam int AP_STAGE = 2;
+  localparam int AP_DELAY = OUT_STAGE - AP_STAGE + 1;
+  localparam int PRODUCT_DELAY = OUT_STAGE - KMOD_STAGE + 1;
 
   function automatic logic [LENGTH_W-1:0] bit_length(input logic [31:0] value);
     logic [LENGTH_W-1:0] length;
@@ -66,44 +74,50 @@ module hsd_rotate_setup
     return length;
   endfunction
 
-  logic        [       N_STREAM-1:0][      STREAM_W-1:0] column_stream;
-  logic        [       N_STREAM-1:0][        KMOD_W-1:0] kmod_nxt;
-  logic        [       N_STREAM-1:0][        KMOD_W-1:0] kmod_r;
-  level_cfg_t  [        N_LEVEL-1:0]                     cfg_nxt;
-  level_cfg_t  [        N_LEVEL-1:0]                     cfg_r            [        CFG_DELAY];
-  logic        [       N_STREAM-1:0][           R_W-1:0] r_diag_r;
-  r_cplx_t     [      N_OFFDIAG-1:0]                     r_offdiag_r;
+  logic        [       N_STREAM-1:0][      STREAM_W-1:0]            column_stream;
+  logic        [       N_STREAM-1:0][        KMOD_W-1:0]            kmod_nxt;
+  logic        [       N_STREAM-1:0][        KMOD_W-1:0]            kmod_r;
+  level_cfg_t  [        N_LEVEL-1:0]                                cfg_nxt;
+  level_cfg_t  [        N_LEVEL-1:0]                                cfg_r            [        CFG_DELAY];
+  logic        [       N_STREAM-1:0][           R_W-1:0]            r_diag_r;
+  r_cplx_t     [      N_OFFDIAG-1:0]                                r_offdiag_r;
 
-  logic        [SCALE_PRODUCT_W-1:0]                     scale_product_r;
-  logic        [SCALE_PRODUCT_W-1:0]                     scale_value_r;
-  logic        [       LENGTH_W-1:0]                     scale_length_r;
-  logic        [    RECIP_EXP_W-1:0]                     noise_exp_r      [                2];
-  llr_scale_t                                            scale_nxt;
-  llr_scale_t                                            scale_r          [       REFF_DELAY];
+  logic        [SCALE_PRODUCT_W-1:0]                                scale_product_r;
+  logic        [SCALE_PRODUCT_W-1:0]                                scale_value_r;
+  logic        [       LENGTH_W-1:0]                                scale_length_r;
+  logic        [    RECIP_EXP_W-1:0]                                noise_exp_r      [                2];
+  llr_scale_t                                                       scale_nxt;
+  llr_scale_t                                                       scale_r          [       REFF_DELAY];
 
-  logic        [       N_STREAM-1:0][DIAG_PRODUCT_W-1:0] diag_product_nxt;
-  logic        [       N_STREAM-1:0][DIAG_PRODUCT_W-1:0] diag_product_r;
-  logic signed [  OFF_PRODUCT_W-1:0]                     off_product_nxt  [        N_OFFDIAG] [2];
-  logic signed [  OFF_PRODUCT_W-1:0]                     off_product_r    [        N_OFFDIAG] [2];
-  logic        [       N_STREAM-1:0][        REFF_W-1:0] reff_diag_nxt;
-  reff_cplx_t  [      N_OFFDIAG-1:0]                     reff_off_nxt;
-  logic        [       N_STREAM-1:0][        REFF_W-1:0] reff_diag_r      [       REFF_DELAY];
-  reff_cplx_t  [      N_OFFDIAG-1:0]                     reff_off_r       [       REFF_DELAY];
+  logic        [       N_STREAM-1:0][DIAG_PRODUCT_W-1:0]            diag_product_nxt;
+  logic        [       N_STREAM-1:0][DIAG_PRODUCT_W-1:0]            diag_product_r;
+  logic signed [  OFF_PRODUCT_W-1:0]                                off_product_nxt  [        N_OFFDIAG] [2];
+  logic signed [  OFF_PRODUCT_W-1:0]                                off_product_r    [        N_OFFDIAG] [2];
+  logic        [       N_STREAM-1:0][        REFF_W-1:0]            reff_diag_nxt;
+  reff_cplx_t  [      N_OFFDIAG-1:0]                                reff_off_nxt;
+  logic        [       N_STREAM-1:0][        REFF_W-1:0]            reff_diag_r      [       REFF_DELAY];
+  reff_cplx_t  [      N_OFFDIAG-1:0]                                reff_off_r       [       REFF_DELAY];
 
-  logic        [       N_STREAM-1:0][        REFF_W-1:0] normal_nxt;
-  logic        [       N_STREAM-1:0][       SHIFT_W-1:0] recip_shift_nxt;
-  logic        [       N_STREAM-1:0][        REFF_W-1:0] normal_r;
-  logic        [       N_STREAM-1:0][       SHIFT_W-1:0] recip_shift_r    [RECIP_SHIFT_DELAY];
-  logic        [       N_STREAM-1:0][      2*HIGH_W-1:0] square_high_r;
-  logic        [       N_STREAM-1:0][       CROSS_W-1:0] square_cross_r;
-  logic        [       N_STREAM-1:0][       2*LOW_W-1:0] square_low_r;
-  logic        [       N_STREAM-1:0][      2*HIGH_W-1:0] square_high_2_r;
-  logic        [       N_STREAM-1:0][      MIDDLE_W-1:0] square_middle_r;
-  logic        [       N_STREAM-1:0][           U_W-1:0] mant_r;
-  logic        [       N_STREAM-1:0][           Y_W-1:0] root;
-  inv_reff_t   [       N_STREAM-1:0]                     inv_reff;
+  logic        [       N_STREAM-1:0][        REFF_W-1:0]            normal_nxt;
+  logic        [       N_STREAM-1:0][       SHIFT_W-1:0]            recip_shift_nxt;
+  logic        [       N_STREAM-1:0][        REFF_W-1:0]            normal_r;
+  logic        [       N_STREAM-1:0][       SHIFT_W-1:0]            recip_shift_r    [RECIP_SHIFT_DELAY];
+  logic        [       N_STREAM-1:0][      2*HIGH_W-1:0]            square_high_r;
+  logic        [       N_STREAM-1:0][       CROSS_W-1:0]            square_cross_r;
+  logic        [       N_STREAM-1:0][       2*LOW_W-1:0]            square_low_r;
+  logic        [       N_STREAM-1:0][      2*HIGH_W-1:0]            square_high_2_r;
+  logic        [       N_STREAM-1:0][      MIDDLE_W-1:0]            square_middle_r;
+  logic        [       N_STREAM-1:0][           U_W-1:0]            mant_r;
+  logic        [       N_STREAM-1:0][           Y_W-1:0]            root;
+  inv_reff_t   [       N_STREAM-1:0]                                inv_reff;
 
-  // stage 1: column constellations, level configuration, noise times gain
+  logic        [       N_STREAM-1:0][        LANE_W-1:0]            column_lane_nxt;
+  logic        [       N_STREAM-1:0][        LANE_W-1:0]            column_lane_r;
+  logic        [        N_LEVEL-1:0][ BITS_AXIS_MAX-1:0][LLR_W-1:0] ap_llr_nxt;
+  logic        [        N_LEVEL-1:0][ BITS_AXIS_MAX-1:0][LLR_W-1:0] ap_llr_r         [         AP_DELAY];
+  logic        [   AP_PRODUCT_W-1:0]                                ap_product_r     [    PRODUCT_DELAY];
+
+  // stage 1: column constellations, level configuration, noise times gain, a priori lanes
   always_comb begin
     for (int j = 0; j < N_STREAM; j++) begin
       // A tone without a channel has an all-zero permutation, so the identity keeps the lane
@@ -111,6 +125,7 @@ module hsd_rotate_setup
       // only column numbers below N_STREAM.
       column_stream[j] = i_no_channel ? STREAM_W'(j) : STREAM_W'(i_perm[j]);
       kmod_nxt[j] = KMOD_TABLE[i_modulation[column_stream[j]]];
+      column_lane_nxt[j] = i_ap_llr[LANE_W*column_stream[j]+:LANE_W];
     end
     for (int l = 0; l < N_LEVEL; l++) begin
       cfg_nxt[l].stream = PERM_W'(column_stream[N_STREAM-1-l/2]);
@@ -133,6 +148,45 @@ module hsd_rotate_setup
       end
       scale_product_r <= i_gain * i_inv_noise.mantissa;
       noise_exp_r[0]  <= i_inv_noise.exponent;
+      column_lane_r   <= column_lane_nxt;
+    end
+  end
+
+  // A tone without a channel may carry an unwritten record, so its product is forced to 0
+  // rather than left to travel as an unknown value.
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      ap_product_r[0] <= i_no_channel ? '0 : i_ap_gain * i_noise_var;
+      for (int s = 1; s < PRODUCT_DELAY; s++) begin
+        ap_product_r[s] <= ap_product_r[s-1];
+      end
+    end
+  end
+
+  // stage 2: a priori bytes of each level's axis, the imaginary axis after the real one's bits
+  always_comb begin
+    logic [2:0] bits;
+    logic placed;
+    for (int l = 0; l < N_LEVEL; l++) begin
+      bits = cfg_r[0][l].bits;
+      for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+        ap_llr_nxt[l][k] = '0;
+        for (int j = 0; j < LANE_LLR; j++) begin
+          placed = (l % 2 == 1) ? (j == int'(bits) + k) : (j == k);
+          if (placed && k < int'(bits)) begin
+            ap_llr_nxt[l][k] = column_lane_r[N_STREAM-1-l/2][LLR_W*j+:LLR_W];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      ap_llr_r[0] <= ap_llr_nxt;
+      for (int s = 1; s < AP_DELAY; s++) begin
+        ap_llr_r[s] <= ap_llr_r[s-1];
+      end
     end
   end
 
@@ -289,6 +343,8 @@ module hsd_rotate_setup
   assign o_reff_off = reff_off_r[REFF_DELAY-1];
   assign o_scale = scale_r[REFF_DELAY-1];
   assign o_cfg = cfg_r[CFG_DELAY-1];
+  assign o_ap_llr = ap_llr_r[AP_DELAY-1];
+  assign o_ap_product = ap_product_r[PRODUCT_DELAY-1];
 
   // kmod is at most 2^KMOD_FRAC, so scaled r needs R_W + KMOD_FRAC - REFF_SHIFT bits, signed or not
   if (R_W + KMOD_FRAC - REFF_SHIFT > REFF_W) begin : g_reff_check

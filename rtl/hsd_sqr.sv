@@ -132,6 +132,7 @@ module hsd_sqr
 
   always_comb begin
     carry_front = '0;
+    carry_front.record.noise_var = noise_front.nv_eff;
     carry_front.record.inv_noise = inv_noise;
     for (int col = 0; col < N_STREAM; col++) begin
       carry_front.record.perm[col] = PERM_W'(col);
@@ -332,6 +333,9 @@ module hsd_sqr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown({o_record, o_tag, o_overflow}));
+
+  // code 0 is written as 1
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_record.noise_var != '0);
 
   for (genvar column = 0; column < N_STREAM; column++) begin : g_record_check
     logic [N_STREAM-1:0] taken;

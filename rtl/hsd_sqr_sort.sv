@@ -178,7 +178,8 @@ module hsd_sqr_sort
       if (carry_out.record.perm[position] != carry_in.record.perm[position]) return 1'b0;
     end
     return carry_out.overflow == carry_in.overflow && carry_out.record.r_diag == carry_in.record.r_diag &&
-        carry_out.record.qh == carry_in.record.qh && carry_out.record.inv_noise == carry_in.record.inv_noise;
+        carry_out.record.qh == carry_in.record.qh && carry_out.record.inv_noise == carry_in.record.inv_noise &&
+        carry_out.record.noise_var == carry_in.record.noise_var;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
