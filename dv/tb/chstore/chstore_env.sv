@@ -1450,7 +1450,7 @@ module chstore_env
 
     // record width and macros a bank as the specification gives them for four and eight chains
     if (N_RX == 4 || N_RX == 8) begin
-      if (REC_W == (N_RX == 8 ? 1320 : 792) && STORE_MACROS_PER_BANK == (N_RX == 8 ? 68 : 41)) pass();
+      if (REC_W == (N_RX == 8 ? 1336 : 808) && STORE_MACROS_PER_BANK == (N_RX == 8 ? 69 : 42)) pass();
       else fail($sformatf("%0d chains: record of %0d bits in %0d macros a bank", N_RX, REC_W, STORE_MACROS_PER_BANK));
     end
 

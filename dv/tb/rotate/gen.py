@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Vectors for the rotate testbench: tone jobs and the rows and side record each one must give."""
 
+import itertools
 import sys
 from math import isqrt
 from pathlib import Path
@@ -10,12 +11,20 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
 from dv.model import rotate as reference  # noqa: E402
-from dv.model.pkg import N_LEVEL, N_OFFDIAG, N_RX, N_STREAM, N_TONE, R_W  # noqa: E402
+from dv.model.pkg import BITS_AXIS_MAX, LANE_LLR, N_LEVEL, N_OFFDIAG, N_RX, N_STREAM, N_TONE, R_W  # noqa: E402
 from dv.tb.common.gen_util import Draws, Packer, arguments, put_llr_side, rnd  # noqa: E402
 
+# a priori fields of a tone job: slot, gain_A (unsigned Q3.12), one byte per lane bit
+AP_SLOT_W = 9
+GAIN_A_W = 15
+AP_PRODUCT_W = GAIN_A_W + 16
+AP_TDATA_W = N_STREAM * LANE_LLR * 8
+
 # width of a packed tone job
-RECORD_W = 16 + 2 * N_STREAM + 32 * N_STREAM * N_RX + 2 * R_W * N_OFFDIAG + R_W * N_STREAM
-JOB_W = RECORD_W + 1 + 7 + 16 + N_STREAM + 2 + 3 * N_STREAM + 16 + 16 + 12 + 24 * N_RX
+RECORD_W = 16 + 16 + 2 * N_STREAM + 32 * N_STREAM * N_RX + 2 * R_W * N_OFFDIAG + R_W * N_STREAM
+JOB_W = AP_SLOT_W + GAIN_A_W + AP_TDATA_W + RECORD_W + 1 + 7 + 16 + N_STREAM + 2 + 3 * N_STREAM + 16 + 16 + 12 + 24 * N_RX
+ROW_W = 5 + 24 + 24 + 48 * (N_STREAM - 1) + 17 + 8 * BITS_AXIS_MAX + AP_PRODUCT_W
+SIDE_W = AP_SLOT_W + AP_PRODUCT_W + 1 + 1 + N_STREAM + 7 + 6 + 16 + 5 * N_LEVEL
 
 
 def sat(value, width):
@@ -165,6 +174,18 @@ def rotate_model(job):
             bits = 0
         cfg.append((stream, bits))
 
+    # the product is exact in 31 bits, and a tone without a channel carries none
+    product = 0 if job["no_channel"] else job["ap_gain"] * record["noise_var"]
+    assert 0 <= product < 1 << AP_PRODUCT_W
+
+    # byte k of a level is bit b_k of its axis, the imaginary axis's bits follow the real axis's n bits
+    ap_llr = []
+    for level in range(N_LEVEL):
+        stream, bits = cfg[level]
+        lane = job["ap_llr"][stream]
+        first = bits if level % 2 else 0
+        ap_llr.append([lane[first + k] if k < bits else 0 for k in range(BITS_AXIS_MAX)])
+
     rows = []
     for level in range(N_LEVEL):
         column = N_STREAM - 1 - level // 2
@@ -178,9 +199,13 @@ def rotate_model(job):
             "r_diag": reff_diag[column],
             "r_off": r_off,
             "inv_r": inv_reff[column],
+            "ap_llr": ap_llr[level],
+            "ap_product": product,
         })
 
     side = {
+        "ap_slot": job["ap_slot"],
+        "ap_product": product,
         "overflow": int(overflow),
         "no_channel": job["no_channel"],
         "lane_valid": job["lane_valid"],
@@ -194,6 +219,12 @@ def rotate_model(job):
 def pack_job(job):
     record = job["record"]
     p = Packer()
+    p.put(job["ap_slot"], AP_SLOT_W)
+    p.put(job["ap_gain"], GAIN_A_W)
+    for t in reversed(range(N_STREAM)):
+        for j in reversed(range(LANE_LLR)):
+            p.put(job["ap_llr"][t][j], 8)
+    p.put(record["noise_var"], 16)
     p.put(record["inv_noise"][1], 4)
     p.put(record["inv_noise"][0], 12)
     for j in reversed(range(N_STREAM)):
@@ -237,8 +268,13 @@ def pack_result(rows, side):
             p.put(row["r_off"][offset][0], 24)
         p.put(row["inv_r"][1], 5)
         p.put(row["inv_r"][0], 12)
+        for k in reversed(range(BITS_AXIS_MAX)):
+            p.put(row["ap_llr"][k], 8)
+        p.put(row["ap_product"], AP_PRODUCT_W)
+    p.put(side["ap_slot"], AP_SLOT_W)
+    p.put(side["ap_product"], AP_PRODUCT_W)
     put_llr_side(p, side, N_STREAM, N_LEVEL)
-    assert p.width == N_LEVEL * 214 + 75
+    assert p.width == N_LEVEL * ROW_W + SIDE_W
     return p
 
 
@@ -261,6 +297,7 @@ class Stimulus(Draws):
                 "qh": [[(0, 0)] * N_RX for _ in range(N_STREAM)],
                 "perm": [0] * N_STREAM,
                 "inv_noise": (0, 0),
+                "noise_var": 0,
             }
         if self.chance(0.9):
             perm = [int(v) for v in self.rng.permutation(N_STREAM)]
@@ -274,7 +311,26 @@ class Stimulus(Draws):
                    for _ in range(N_STREAM)],
             "perm": perm,
             "inv_noise": self.recip(),
+            "noise_var": self.noise_var(),
         }
+
+    def noise_var(self):
+        if self.chance(0.1):
+            return self.rng.choice([1, 2, 16384, 32768, 65535]).item()
+        return self.integer(1, (1 << self.integer(1, 16)) - 1)
+
+    def ap_gain(self):
+        if self.chance(0.15):
+            return self.rng.choice([0, 1, 2048, 4096, 32767]).item()
+        return self.integer(0, (1 << GAIN_A_W) - 1)
+
+    def ap_lanes(self):
+        # a beat not joined carries zero bytes, the others draw the edges often
+        if self.chance(0.2):
+            return [[0] * LANE_LLR for _ in range(N_STREAM)]
+        edges = [-128, -127, -1, 0, 1, 127]
+        return [[self.rng.choice(edges).item() if self.chance(0.3) else self.integer(-128, 127)
+                 for _ in range(LANE_LLR)] for _ in range(N_STREAM)]
 
     def sample(self):
         if self.chance(0.1):
@@ -302,6 +358,9 @@ class Stimulus(Draws):
             "phase": self.integer(0, 65535) if phase is None else phase,
             "tone": self.integer(0, N_TONE - 1) if tone is None else tone,
             "y": [self.sample() for _ in range(N_RX)],
+            "ap_slot": self.integer(0, (1 << AP_SLOT_W) - 1),
+            "ap_gain": self.ap_gain(),
+            "ap_llr": self.ap_lanes(),
         }
 
 
@@ -376,6 +435,31 @@ def build_jobs(stim, count):
         job["record"]["r_offdiag"] = [(low, -low - 1) if k % 2 else (-low - 1, low) for k in range(N_OFFDIAG)]
         jobs.append(job)
 
+    # the largest and smallest products, with and without a channel
+    for gain in (0, 1, 4096, (1 << GAIN_A_W) - 1):
+        for noise_var in (0, 1, 16384, 65535):
+            for no_channel in (0, 1):
+                job = stim.job()
+                job["no_channel"] = no_channel
+                job["record"] = stim.record()
+                job["record"]["noise_var"] = noise_var
+                job["ap_gain"] = gain
+                jobs.append(job)
+
+    # a byte of its own at every lane position, under every column order, constellation and stream count
+    pattern = [[(-1) ** j * (16 * t + j + 1) for j in range(LANE_LLR)] for t in range(N_STREAM)]
+    pattern[N_STREAM - 1][LANE_LLR - 1] = -128
+    for order in itertools.permutations(range(N_STREAM)):
+        for code in range(8):
+            job = stim.job()
+            job["modulation"] = [(code + t) % 8 for t in range(N_STREAM)]
+            job["streams_minus_one"] = (code + order[0]) % N_STREAM
+            job["no_channel"] = int(code == 7 and order[0] == 0)
+            job["record"] = stim.record()
+            job["record"]["perm"] = list(order)
+            job["ap_llr"] = pattern
+            jobs.append(job)
+
     while len(jobs) < count:
         jobs.append(stim.job())
     return jobs
@@ -393,10 +477,17 @@ def main():
     indices = set()
     exponents = set()
     worst = 0.0
+    positions = set()
+    products = 0
     with open(args.out / "jobs.hex", "w") as job_file, open(args.out / "expect.hex", "w") as expect_file:
         for job in jobs:
             rows, side = rotate_model(job)
             overflow += side["overflow"]
+            products = max(products, side["ap_product"])
+            for level, row in enumerate(rows):
+                stream, bits = row["cfg"]
+                first = bits if level % 2 else 0
+                positions.update((stream, first + k) for k in range(bits) if row["ap_llr"][k] != 0)
             for row in rows:
                 mantissa, exponent = row["inv_r"]
                 exponents.add(exponent)
@@ -414,6 +505,8 @@ def main():
     (args.out / "count.txt").write_text(f"{len(jobs)}\n")
     assert worst < 2**-11 + 2.5e-5, worst
     assert indices == set(range(64, 256)), sorted(set(range(64, 256)) - indices)
+    assert positions == {(t, j) for t in range(N_STREAM) for j in range(LANE_LLR)}, positions
+    assert products == ((1 << GAIN_A_W) - 1) * 65535, products
     print(f"{len(jobs)} jobs, {overflow} with saturation, reciprocal exponents {sorted(exponents)}, "
           f"largest relative error {worst:.3g}")
 

@@ -324,6 +324,8 @@ module tb;
     relative = recip_value(record.inv_noise) * ((nv_code[tone] > 0) ? real'(nv_code[tone]) : 1.0) - 1.0;
     check(record.inv_noise.mantissa[RECIP_MANT_W-1] && relative >= RECIP_LOW && relative <= RECIP_HIGH, $sformatf(
           "%s tone %0d: 1/nv off by %e", where, tone, relative));
+    check(record.noise_var === ((nv_code[tone] > 0) ? NV_W'(nv_code[tone]) : NV_W'(1)), $sformatf(
+          "%s tone %0d: noise variance %0d for the code %0d", where, tone, record.noise_var, nv_code[tone]));
     check(overflow === 1'b0, $sformatf("%s tone %0d: overflow", where, tone));
 
     // every bit against the bit-true model
