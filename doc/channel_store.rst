@@ -16,18 +16,20 @@ while detection reads one of them. Each bank is one RAM wrapper instance
      - macros a bank
      - macros in the store
    * - 4-chain
-     - 792 bits
-     - 1,584 bits
-     - 41
-     - 82
+     - 808 bits
+     - 1,616 bits
+     - 42
+     - 84
    * - 8-chain
-     - 1,320 bits
-     - 2,640 bits
-     - 68
-     - 136
+     - 1,336 bits
+     - 2,672 bits
+     - 69
+     - 138
 
 Elaboration fails if a pair of records no longer fits the macros that the
-package budgets for the build (``STORE_MACRO_BUDGET``). The
+package budgets for the build (``STORE_MACRO_BUDGET``, 42 and 69). The record's
+16-bit noise variance, which the a priori penalty needs, costs one macro a
+bank more than release 1.1. The
 macros have a single port, so a bank is either read or written in a cycle.
 The wrapper takes its enable, write flag and address once per group of
 adjacent macro columns (parameter ``GROUPS``, 1 by default), and the store
@@ -190,7 +192,7 @@ Macro controls
 
 Every macro input except the write data comes straight from a register. The
 macros of a bank are split into groups of at most seven adjacent macros (six
-groups of the 41 on the 4-chain build, ten of the 68 on the 8-chain build),
+groups of the 42 on the 4-chain build, ten of the 69 on the 8-chain build),
 and each group has its own copy of
 the bank's enable, write flag and address. The copies are loaded one cycle
 ahead, from the read that the data front will make in the next cycle
@@ -201,8 +203,8 @@ enabled for a write when the next head is live and belongs to the bank, and
 the address is the head's pair.
 
 The group size is set by the load. A macro is 20.3 um wide, so one net to all
-41 macros of a bank spans about 830 um and carries 41 pins (about 1,380 um
-and 68 pins on the 8-chain build), while a group of seven spans about 140 um
+42 macros of a bank spans about 850 um and carries 42 pins (about 1,400 um
+and 69 pins on the 8-chain build), while a group of seven spans about 140 um
 and carries seven at either build. The copies are marked
 ``dont_touch`` because synthesis would otherwise merge registers of equal
 value. Assertions check in every cycle after reset that each copy equals
@@ -221,6 +223,10 @@ cycle give.
    * - one copy per group of seven macros
      - +175 ps
      - +151 ps
+
+These figures were measured on the 41-macro bank of release 1.1. With 42
+macros the six groups hold seven each, so no copy drives more macros than
+before, but the store alone has not been timed again.
 
 Read path and freeze boundary
 -----------------------------

@@ -90,6 +90,9 @@ The QR writes one record per tone (``record_t``).
    * - ``inv_noise``
      - recip
      - ``1 / nv_eff``
+   * - ``noise_var``
+     - unsigned 16 bit
+     - ``nv_eff``
 
 ``R_W`` is 16 on the 4-chain build and 17 on the 8-chain build, where two
 equal full-scale columns give an off-diagonal of 32,768. Column ``i`` of
@@ -187,6 +190,56 @@ is ``p >> max(b - 16, 0)`` and the exponent is
 ``mantissa * 2^-(exponent + 20)``. A zero gain gives a zero mantissa and
 exponent 0. The scale maps a distance difference in units of LSB
 squared/65536 to ``G`` times the natural max-log LLR ``Delta / sigma^2``.
+
+A priori setup
+--------------
+
+Distances and path metrics share the unit LSB squared/65536, in which
+``sigma^2 = 16 * nv_eff`` LSB squared is ``nv_eff * 2^20``. The a priori
+gain ``gain_A`` is the unsigned Q3.12 code ``g`` of the APRIORI register
+(15 bit, at most ``8 - 2^-12``), which a tone captures at acceptance. Each
+tone forms the product
+
+``P = g * noise_var``
+
+exactly in 31 bits (``AP_PRODUCT_W``). A tone without a channel has
+``P = 0``.
+
+An a priori byte ``L`` is a signed 8-bit value with the scale and sign of an
+LLR (positive favours 0). Its magnitude is ``q = min(|L|, 127)``, so -128 is
+read as -127, and its hard bit is ``h = 1`` for ``L < 0`` and 0 otherwise.
+The weight of the bit, in metric units, is
+
+``w = q * P * 256``
+
+which is exactly ``|L| * gain_A * sigma^2``. It fits 46 bits
+(``WEIGHT_W``), and its low 8 bits are 0. A zero byte gives ``w = 0``, and a
+tone whose data beat was not joined with an a priori beat has all bytes 0.
+
+Level ``l`` with stream ``t`` and ``n`` bits takes the byte of bit ``b_k``
+from lane ``t`` of the tone's a priori beat, byte ``k`` for a real level and
+byte ``n + k`` for an imaginary level, the LLR numbering of section *Gray
+labels*. Bytes of bits that the level does not carry are ignored, so their
+weights are 0, and a level with ``n = 0`` has no weights. Every parent of a
+level sees the same weights and hard bits.
+
+The penalty of a symbol ``s`` of the level is
+
+``A(s) = sum_{k < n} w_k * (b_k(s) XOR h_k)``
+
+with ``b_k(s)`` the label bit of section *Gray labels*. It is below 2^49
+(``APEN_W``). For a symbol outside the constellation ``A(s) = 0``. Two
+neighbouring symbols ``s`` and ``s + 2`` differ in one label bit ``p``, so
+``A(s + 2) - A(s)`` is ``+w_p`` or ``-w_p``, positive when the new label
+bit differs from ``h_p``.
+
+No path metric saturates for ``nv_eff`` up to 16,384, every gain code,
+every ``|L|`` up to 127 and a Euclidean part below 2^48. The penalties of
+48 bits add at most ``48 * 127 * 32,767 * 16,384 * 256``, about
+``8.4 * 10^14``, which is below ``2^50 - 2^48``. A noise code of 16,384 is
+``sigma = 512`` LSB, at which the signal of the accuracy runs (channel
+coefficients of rms 256 LSB and four unit-energy streams) has an SNR of
+0 dB per receive antenna.
 
 Tree levels
 -----------
