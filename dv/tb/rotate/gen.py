@@ -10,7 +10,9 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
+from dv.model import detect  # noqa: E402
 from dv.model import rotate as reference  # noqa: E402
+from dv.model.record import Records  # noqa: E402
 from dv.model.pkg import BITS_AXIS_MAX, LANE_LLR, N_LEVEL, N_OFFDIAG, N_RX, N_STREAM, N_TONE, R_W  # noqa: E402
 from dv.tb.common.gen_util import Draws, Packer, arguments, put_llr_side, rnd  # noqa: E402
 
@@ -465,6 +467,63 @@ def build_jobs(stim, count):
     return jobs
 
 
+def model_front(jobs, results):
+    """Every row and side field against the reference model's detection front, all jobs at once.
+
+    The model takes a tone without a channel with the zero record that the store gives it, so for such a tone
+    only the a priori bytes (with its columns in stream order) and the zero product are compared."""
+    count = len(jobs)
+    records = Records(
+        [job["record"]["r_diag"] for job in jobs],
+        [job["record"]["r_offdiag"] for job in jobs],
+        [job["record"]["qh"] for job in jobs],
+        [job["record"]["perm"] for job in jobs],
+        [job["record"]["inv_noise"] for job in jobs],
+        [job["record"]["noise_var"] for job in jobs],
+    )
+    tone_job = detect.ToneJob(
+        records,
+        [job["y"] for job in jobs],
+        [job["phase"] for job in jobs],
+        [job["slope"] for job in jobs],
+        [job["tone"] for job in jobs],
+        [job["modulation"] for job in jobs],
+        [job["streams_minus_one"] + 1 for job in jobs],
+        [job["gain"] for job in jobs],
+        [job["clip"] for job in jobs],
+        [[bool(job["lane_valid"] >> t & 1) for t in range(N_STREAM)] for job in jobs],
+        [bool(job["no_channel"]) for job in jobs],
+        [job["ap_llr"] for job in jobs],
+        [job["ap_gain"] for job in jobs],
+    )
+    front = detect.front(tone_job)
+    columns = [[job["record"]["perm"] if not job["no_channel"] else list(range(N_STREAM))] for job in jobs]
+    bits = np.array([[row["cfg"][1] for row in rows] for rows, _ in results], dtype=np.int64)
+    ap_llr = detect.level_apriori(tone_job.ap_llr, np.array(columns, dtype=np.int64).reshape(count, N_STREAM), bits)
+    compared = 0
+    for index, (job, (rows, side)) in enumerate(zip(jobs, results)):
+        assert [row["ap_llr"] for row in rows] == ap_llr[index].tolist(), (index, job)
+        if job["no_channel"]:
+            assert side["ap_product"] == 0, (index, job)
+            continue
+        compared += 1
+        assert side["ap_product"] == int(front["ap_product"][index]), (index, job)
+        assert [row["ap_llr"] for row in rows] == front["ap_llr"][index].tolist(), (index, job)
+        assert bits[index].tolist() == front["bits"][index].tolist(), (index, job)
+        assert side["scale"] == (int(front["scale_mantissa"][index]), int(front["scale_exponent"][index])), (index, job)
+        for level, row in enumerate(rows):
+            column = N_STREAM - 1 - level // 2
+            assert row["z"] == int(front["z"][index, column, level % 2]), (index, level, job)
+            assert row["r_diag"] == int(front["r_diag"][index, column]), (index, level, job)
+            assert row["inv_r"] == (int(front["inv_mantissa"][index, column]),
+                                    int(front["inv_exponent"][index, column])), (index, level, job)
+            for offset, pair in enumerate(row["r_off"]):
+                if column + 1 + offset < N_STREAM:
+                    k = offdiag_index(column, column + 1 + offset)
+                    assert list(pair) == front["r_off"][index, k].tolist(), (index, level, job)
+    return compared
+
+
 def main():
     args = arguments(__doc__, 7000)
 
@@ -479,9 +538,10 @@ def main():
     worst = 0.0
     positions = set()
     products = 0
+    results = [rotate_model(job) for job in jobs]
+    compared = model_front(jobs, results)
     with open(args.out / "jobs.hex", "w") as job_file, open(args.out / "expect.hex", "w") as expect_file:
-        for job in jobs:
-            rows, side = rotate_model(job)
+        for job, (rows, side) in zip(jobs, results):
             overflow += side["overflow"]
             products = max(products, side["ap_product"])
             for level, row in enumerate(rows):
@@ -508,7 +568,7 @@ def main():
     assert positions == {(t, j) for t in range(N_STREAM) for j in range(LANE_LLR)}, positions
     assert products == ((1 << GAIN_A_W) - 1) * 65535, products
     print(f"{len(jobs)} jobs, {overflow} with saturation, reciprocal exponents {sorted(exponents)}, "
-          f"largest relative error {worst:.3g}")
+          f"largest relative error {worst:.3g}, {compared} with a channel matched to the model's front")
 
 
 if __name__ == "__main__":
