@@ -132,11 +132,11 @@ module hsd_sqr
 
   always_comb begin
     carry_front = '0;
-    carry_front.record.noise_var = noise_front.nv_eff;
     carry_front.record.inv_noise = inv_noise;
     for (int col = 0; col < N_STREAM; col++) begin
       carry_front.record.perm[col] = PERM_W'(col);
     end
+    carry_front.record.noise_var = noise_front.nv_eff;
   end
 
   // one sort, column and merge per stream
