@@ -456,7 +456,7 @@ module hsd_rotate
       result_nxt.rows[l].r_diag = reff_diag[N_STREAM-1-l/2];
       result_nxt.rows[l].inv_r = inv_reff[N_STREAM-1-l/2];
       result_nxt.rows[l].ap_llr = ap_llr[l];
-      result_nxt.rows[l].ap_product = ap_product;
+      result_nxt.rows[l].ap_product = '0;
       for (int o = 0; o < N_STREAM - 1; o++) begin
         if (N_STREAM - 1 - l / 2 + o + 1 < N_STREAM) begin
           result_nxt.rows[l].r_off[o] = reff_off[offdiag_index(N_STREAM-1-l/2, N_STREAM-l/2+o)];
@@ -485,7 +485,14 @@ module hsd_rotate
     end
   end
 
-  assign o_rows = result_r[OUT_PAD-1].rows;
+  // the product travels once, in the side record, and is copied into every row at the output
+  always_comb begin
+    o_rows = result_r[OUT_PAD-1].rows;
+    for (int l = 0; l < N_LEVEL; l++) begin
+      o_rows[l].ap_product = result_r[OUT_PAD-1].side.ap_product;
+    end
+  end
+
   assign o_side = result_r[OUT_PAD-1].side;
 
 `ifndef SYNTHESIS
