@@ -27,6 +27,7 @@ rtl/hsd_sincos_table.sv
 rtl/hsd_rotate_setup.sv
 rtl/hsd_rotate.sv
 rtl/hsd_list_advance.sv
+rtl/hsd_enum_list.sv
 rtl/hsd_enum.sv
 rtl/hsd_kbest_step.sv
 rtl/hsd_kbest.sv

@@ -1,6 +1,6 @@
 module hsd_enum
   import hsd_pkg::*;
-  import hsd_kbest_pkg::*;
+  import hsd_kbest_pkg::path_t;
 #(
     parameter int LEVEL    = 0,
     // verilator lint_off VARHIDDEN
@@ -21,6 +21,7 @@ module hsd_enum
     output child_list_t [K_BEST-1:0] o_lists,
     output path_t       [K_BEST-1:0] o_paths,
     output logic        [  PD_W-1:0] o_r2x8,
+    output level_apriori_t           o_apriori,
     output logic                     o_overflow
 );
 
@@ -42,22 +43,7 @@ module hsd_enum
   localparam int QUOT_W = CENTER_W - CENTER_SHIFT;
   localparam int RS_W = REFF_W + SYM_W + 1;
   localparam int ERR_W = RS_W + 1;
-  localparam int MAG_W = ERR_W - 1;
   localparam int HALF_W = PD_W / 2;
-  localparam int CLAMP_W = HALF_W + 1;
-  localparam int SQ_W = 2 * CLAMP_W;
-  localparam int CROSS_W = HALF_W + CLAMP_W;
-  localparam int WIDE_W = PD_W + 5;
-  localparam int COUNT_W = SYM_W;
-
-  // split operands of the products at stages 10 and 11
-  localparam int R_LOW_W = HALF_W / 2;
-  localparam int R_HIGH_W = HALF_W - R_LOW_W;
-  localparam int A_LOW_W = (CLAMP_W + 1) / 2;
-  localparam int A_HIGH_W = CLAMP_W - A_LOW_W;
-
-  localparam logic [CLAMP_W-1:0] MAG_LIMIT = CLAMP_W'(1) << HALF_W;
-  localparam logic signed [WIDE_W-1:0] WIDE_SAT = WIDE_W'(PD_SAT);
 
   // stage numbers, counted in registers after the pad
   localparam int ST_PROD = 1;
@@ -68,13 +54,9 @@ module hsd_enum
   localparam int ST_RS = ST_SLICE + 1;
   localparam int ST_ERR = ST_RS + 1;
   localparam int ST_CORR = ST_ERR + 1;
-  localparam int ST_ABS = ST_CORR + 1;
-  localparam int ST_SQ = ST_ABS + 1;
-  localparam int ST_FOLD = ST_SQ + 1;
-  localparam int ST_PART = ST_FOLD + 1;
-  localparam int ST_SUM = ST_PART + 1;
-  localparam int ST_LIST = ST_SUM + 1;
-  localparam int PAD = ENUM_DEPTH - ST_LIST;
+  localparam int LIST_STAGES = 9;
+  localparam int ST_LAST = ST_CORR + LIST_STAGES;
+  localparam int PAD = ENUM_DEPTH - ST_LAST;
 
   if (PAD < 1) begin : g_bad_depth
     $error("hsd_enum: pipeline does not fit ENUM_DEPTH");
@@ -88,12 +70,6 @@ module hsd_enum
   if (PD_W % 2 != 0 || REFF_W <= HALF_W) begin : g_bad_width
     $error("hsd_enum: distance width must be even and below twice the R width");
   end
-
-  function automatic logic [PD_W-1:0] usat_wide(input logic signed [WIDE_W-1:0] value);
-    if (value < 0) return '0;
-    if (value > WIDE_SAT) return PD_SAT;
-    return value[PD_W-1:0];
-  endfunction
 
   // tap k holds the tone after k registers, tap 0 is the input
   localparam int TAPS = ENUM_DEPTH + 1;
@@ -397,279 +373,28 @@ module hsd_enum
     end
   end
 
-  // bounded |e0|, direction, ray lengths and the partial products of R^2
-  logic        [         CLAMP_W-1:0] abs_mag_nxt         [K_BEST];
-  logic        [          K_BEST-1:0] abs_up_nxt;
-  logic        [          KIDX_W-1:0] abs_toward_count_nxt[K_BEST];
-  logic        [          KIDX_W-1:0] abs_away_count_nxt  [K_BEST];
-  logic        [         CLAMP_W-1:0] abs_mag_r           [K_BEST];
-  logic        [          K_BEST-1:0] abs_up_r;
-  logic        [          KIDX_W-1:0] abs_toward_count_r  [K_BEST];
-  logic        [          KIDX_W-1:0] abs_away_count_r    [K_BEST];
-  logic signed [           SYM_W-1:0] abs_symbol_r        [K_BEST];
-  logic        [        R_HIGH_W-1:0] abs_r_high;
-  logic        [         R_LOW_W-1:0] abs_r_low;
-  logic        [      2*R_HIGH_W-1:0] abs_r2_high_r;
-  logic        [R_HIGH_W+R_LOW_W-1:0] abs_r2_middle_r;
-  logic        [       2*R_LOW_W-1:0] abs_r2_low_r;
-  logic                               abs_large_r;
-
-  function automatic logic [KIDX_W-1:0] count_cap(input logic [COUNT_W-1:0] count);
-    return (count > COUNT_W'(K_BEST - 1)) ? KIDX_W'(K_BEST - 1) : KIDX_W'(count);
-  endfunction
-
-  always_comb begin
-    logic signed [SYM_W:0] top;
-    top = top_symbol(row_tap[PAD+ST_ABS-1].cfg.bits);
-    for (int parent = 0; parent < K_BEST; parent++) begin
-      logic [MAG_W-1:0] magnitude;
-      logic signed [SYM_W:0] symbol;
-      logic [COUNT_W-1:0] above;
-      logic [COUNT_W-1:0] below;
-      magnitude = corr_error_r[parent][ERR_W-1] ? MAG_W'(-corr_error_r[parent]) : MAG_W'(corr_error_r[parent]);
-      abs_mag_nxt[parent] = (magnitude >= MAG_W'(MAG_LIMIT)) ? MAG_LIMIT : CLAMP_W'(magnitude);
-      abs_up_nxt[parent] = !corr_error_r[parent][ERR_W-1];
-      symbol = (SYM_W + 1)'(corr_symbol_r[parent]);
-      above = COUNT_W'((top - symbol) >>> 1);
-      below = COUNT_W'((symbol + top) >>> 1);
-      abs_toward_count_nxt[parent] = count_cap(abs_up_nxt[parent] ? above : below);
-      abs_away_count_nxt[parent] = count_cap(abs_up_nxt[parent] ? below : above);
-    end
-  end
-
-  assign abs_r_high = row_tap[PAD+ST_ABS-1].r_diag[HALF_W-1:R_LOW_W];
-  assign abs_r_low  = row_tap[PAD+ST_ABS-1].r_diag[R_LOW_W-1:0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_freeze) begin
-      abs_mag_r <= abs_mag_nxt;
-      abs_up_r <= abs_up_nxt;
-      abs_toward_count_r <= abs_toward_count_nxt;
-      abs_away_count_r <= abs_away_count_nxt;
-      abs_symbol_r <= corr_symbol_r;
-      abs_r2_high_r <= abs_r_high * abs_r_high;
-      abs_r2_middle_r <= abs_r_high * abs_r_low;
-      abs_r2_low_r <= abs_r_low * abs_r_low;
-      abs_large_r <= |row_tap[PAD+ST_ABS-1].r_diag[REFF_W-1:HALF_W];
-    end
-  end
-
-  // partial products of a^2 and R * a, and R^2
-  logic        [      2*A_HIGH_W-1:0] sq_square_high_nxt  [K_BEST];
-  logic        [A_HIGH_W+A_LOW_W-1:0] sq_square_middle_nxt[K_BEST];
-  logic        [       2*A_LOW_W-1:0] sq_square_low_nxt   [K_BEST];
-  logic        [ HALF_W+A_HIGH_W-1:0] sq_cross_high_nxt   [K_BEST];
-  logic        [  HALF_W+A_LOW_W-1:0] sq_cross_low_nxt    [K_BEST];
-  logic        [      2*A_HIGH_W-1:0] sq_square_high_r    [K_BEST];
-  logic        [A_HIGH_W+A_LOW_W-1:0] sq_square_middle_r  [K_BEST];
-  logic        [       2*A_LOW_W-1:0] sq_square_low_r     [K_BEST];
-  logic        [ HALF_W+A_HIGH_W-1:0] sq_cross_high_r     [K_BEST];
-  logic        [  HALF_W+A_LOW_W-1:0] sq_cross_low_r      [K_BEST];
-  logic        [          K_BEST-1:0] sq_up_r;
-  logic        [          KIDX_W-1:0] sq_toward_count_r   [K_BEST];
-  logic        [          KIDX_W-1:0] sq_away_count_r     [K_BEST];
-  logic signed [           SYM_W-1:0] sq_symbol_r         [K_BEST];
-  logic        [        2*HALF_W-1:0] sq_r2_r;
-  logic                               sq_large_r;
-
-  always_comb begin
-    logic [HALF_W-1:0] r_diag;
-    r_diag = row_tap[PAD+ST_SQ-1].r_diag[HALF_W-1:0];
-    for (int parent = 0; parent < K_BEST; parent++) begin
-      logic [A_HIGH_W-1:0] high;
-      logic [ A_LOW_W-1:0] low;
-      high = abs_mag_r[parent][CLAMP_W-1:A_LOW_W];
-      low = abs_mag_r[parent][A_LOW_W-1:0];
-      sq_square_high_nxt[parent] = high * high;
-      sq_square_middle_nxt[parent] = high * low;
-      sq_square_low_nxt[parent] = low * low;
-      sq_cross_high_nxt[parent] = r_diag * high;
-      sq_cross_low_nxt[parent] = r_diag * low;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_freeze) begin
-      sq_square_high_r <= sq_square_high_nxt;
-      sq_square_middle_r <= sq_square_middle_nxt;
-      sq_square_low_r <= sq_square_low_nxt;
-      sq_cross_high_r <= sq_cross_high_nxt;
-      sq_cross_low_r <= sq_cross_low_nxt;
-      sq_up_r <= abs_up_r;
-      sq_toward_count_r <= abs_toward_count_r;
-      sq_away_count_r <= abs_away_count_r;
-      sq_symbol_r <= abs_symbol_r;
-      sq_r2_r <= ((2 * HALF_W)'(abs_r2_high_r) << (2 * R_LOW_W)) + ((2 * HALF_W)'(abs_r2_middle_r) << (R_LOW_W + 1)) +
-          (2 * HALF_W)'(abs_r2_low_r);
-      sq_large_r <= abs_large_r;
-    end
-  end
-
-  // a^2 and R * a from their parts, 4R^2 and 12R^2
-  logic        [   SQ_W-1:0] fold_square_nxt    [K_BEST];
-  logic        [CROSS_W-1:0] fold_cross_nxt     [K_BEST];
-  logic        [   SQ_W-1:0] fold_square_r      [K_BEST];
-  logic        [CROSS_W-1:0] fold_cross_r       [K_BEST];
-  logic        [ K_BEST-1:0] fold_up_r;
-  logic        [ KIDX_W-1:0] fold_toward_count_r[K_BEST];
-  logic        [ KIDX_W-1:0] fold_away_count_r  [K_BEST];
-  logic signed [  SYM_W-1:0] fold_symbol_r      [K_BEST];
-  logic        [   PD_W-1:0] fold_r2x8_r;
-  logic                      fold_large_r;
-
-  (* dont_touch = "true" *)logic signed [ WIDE_W-1:0] fold_r2x4_r        [COPIES];
-  (* dont_touch = "true" *)logic signed [ WIDE_W-1:0] fold_r2x12_r       [COPIES];
-
-  always_comb begin
-    for (int parent = 0; parent < K_BEST; parent++) begin
-      fold_square_nxt[parent] = (SQ_W'(sq_square_high_r[parent]) << (2 * A_LOW_W)) +
-          (SQ_W'(sq_square_middle_r[parent]) << (A_LOW_W + 1)) + SQ_W'(sq_square_low_r[parent]);
-      fold_cross_nxt[parent] = (CROSS_W'(sq_cross_high_r[parent]) << A_LOW_W) + CROSS_W'(sq_cross_low_r[parent]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_freeze) begin
-      fold_square_r <= fold_square_nxt;
-      fold_cross_r <= fold_cross_nxt;
-      fold_up_r <= sq_up_r;
-      fold_toward_count_r <= sq_toward_count_r;
-      fold_away_count_r <= sq_away_count_r;
-      fold_symbol_r <= sq_symbol_r;
-      for (int copy = 0; copy < COPIES; copy++) begin
-        fold_r2x4_r[copy]  <= WIDE_W'(sq_r2_r) << 2;
-        fold_r2x12_r[copy] <= (WIDE_W'(sq_r2_r) << 3) + (WIDE_W'(sq_r2_r) << 2);
-      end
-      fold_r2x8_r  <= (sq_large_r || sq_r2_r[2*HALF_W-1-:3] != '0) ? PD_SAT : {sq_r2_r[PD_W-4:0], 3'b000};
-      fold_large_r <= sq_large_r;
-    end
-  end
-
-  // first sums, D + a^2 and the ray terms
-  logic signed [WIDE_W-1:0] part_base_nxt        [K_BEST];
-  logic signed [WIDE_W-1:0] part_toward_nxt      [K_BEST];
-  logic signed [WIDE_W-1:0] part_away_nxt        [K_BEST];
-  logic signed [WIDE_W-1:0] part_toward_delta_nxt[K_BEST];
-  logic signed [WIDE_W-1:0] part_away_delta_nxt  [K_BEST];
-  logic signed [WIDE_W-1:0] part_base_r          [K_BEST];
-  logic signed [WIDE_W-1:0] part_toward_r        [K_BEST];
-  logic signed [WIDE_W-1:0] part_away_r          [K_BEST];
-  logic signed [WIDE_W-1:0] part_toward_delta_r  [K_BEST];
-  logic signed [WIDE_W-1:0] part_away_delta_r    [K_BEST];
-  logic        [K_BEST-1:0] part_up_r;
-  logic        [KIDX_W-1:0] part_toward_count_r  [K_BEST];
-  logic        [KIDX_W-1:0] part_away_count_r    [K_BEST];
-  logic signed [ SYM_W-1:0] part_symbol_r        [K_BEST];
-  logic        [  PD_W-1:0] part_r2x8_r;
-  logic                     part_large_r;
-
-  always_comb begin
-    survivor_t [K_BEST-1:0] parents;
-    parents = parents_tap[PAD+ST_PART-1];
-    for (int parent = 0; parent < K_BEST; parent++) begin
-      logic signed [WIDE_W-1:0] cross4;
-      cross4 = WIDE_W'(fold_cross_r[parent]) << 2;
-      part_base_nxt[parent] = WIDE_W'(parents[parent].pd) + WIDE_W'(fold_square_r[parent]);
-      part_toward_nxt[parent] = fold_r2x4_r[parent/PARENTS_PER_COPY] - cross4;
-      part_away_nxt[parent] = fold_r2x4_r[parent/PARENTS_PER_COPY] + cross4;
-      part_toward_delta_nxt[parent] = fold_r2x12_r[parent/PARENTS_PER_COPY] - cross4;
-      part_away_delta_nxt[parent] = fold_r2x12_r[parent/PARENTS_PER_COPY] + cross4;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_freeze) begin
-      part_base_r <= part_base_nxt;
-      part_toward_r <= part_toward_nxt;
-      part_away_r <= part_away_nxt;
-      part_toward_delta_r <= part_toward_delta_nxt;
-      part_away_delta_r <= part_away_delta_nxt;
-      part_up_r <= fold_up_r;
-      part_toward_count_r <= fold_toward_count_r;
-      part_away_count_r <= fold_away_count_r;
-      part_symbol_r <= fold_symbol_r;
-      part_r2x8_r <= fold_r2x8_r;
-      part_large_r <= fold_large_r;
-    end
-  end
-
-  // first distances
-  logic signed [WIDE_W-1:0] sum_toward_nxt    [K_BEST];
-  logic signed [WIDE_W-1:0] sum_away_nxt      [K_BEST];
-  logic signed [WIDE_W-1:0] sum_toward_r      [K_BEST];
-  logic signed [WIDE_W-1:0] sum_away_r        [K_BEST];
-  logic        [  PD_W-1:0] sum_base_r        [K_BEST];
-  logic        [  PD_W-1:0] sum_toward_delta_r[K_BEST];
-  logic        [  PD_W-1:0] sum_away_delta_r  [K_BEST];
-  logic        [K_BEST-1:0] sum_up_r;
-  logic        [KIDX_W-1:0] sum_toward_count_r[K_BEST];
-  logic        [KIDX_W-1:0] sum_away_count_r  [K_BEST];
-  logic signed [ SYM_W-1:0] sum_symbol_r      [K_BEST];
-  logic        [  PD_W-1:0] sum_r2x8_r;
-  logic                     sum_large_r;
-
-  always_comb begin
-    for (int parent = 0; parent < K_BEST; parent++) begin
-      sum_toward_nxt[parent] = part_base_r[parent] + part_toward_r[parent];
-      sum_away_nxt[parent]   = part_base_r[parent] + part_away_r[parent];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_freeze) begin
-      sum_toward_r <= sum_toward_nxt;
-      sum_away_r   <= sum_away_nxt;
-      for (int parent = 0; parent < K_BEST; parent++) begin
-        sum_base_r[parent] <= usat_wide(part_base_r[parent]);
-        sum_toward_delta_r[parent] <= usat_wide(part_toward_delta_r[parent]);
-        sum_away_delta_r[parent] <= usat_wide(part_away_delta_r[parent]);
-      end
-      sum_up_r <= part_up_r;
-      sum_toward_count_r <= part_toward_count_r;
-      sum_away_count_r <= part_away_count_r;
-      sum_symbol_r <= part_symbol_r;
-      sum_r2x8_r <= part_r2x8_r;
-      sum_large_r <= part_large_r;
-    end
-  end
-
-  // compact child list. The products above use the low half of R. This is exact, because with
-  // R >= 2^HALF_W and |e0| bounded to 2^HALF_W every ray term saturates.
-  child_list_t [K_BEST-1:0] list_nxt;
-  child_list_t [K_BEST-1:0] list_r;
-  logic        [  PD_W-1:0] list_r2x8_r;
-
-  always_comb begin
-    survivor_t [K_BEST-1:0] parents;
-    parents = parents_tap[PAD+ST_LIST-1];
-    for (int parent = 0; parent < K_BEST; parent++) begin
-      logic signed [SYM_W-1:0] step;
-      step = sum_up_r[parent] ? SYM_W'(2) : -SYM_W'(2);
-      list_nxt[parent].valid = parents[parent].valid;
-      list_nxt[parent].distance = sum_base_r[parent];
-      list_nxt[parent].symbol = sum_symbol_r[parent];
-      list_nxt[parent].up = sum_up_r[parent];
-      list_nxt[parent].toward.distance = sum_large_r ? PD_SAT : usat_wide(sum_toward_r[parent]);
-      list_nxt[parent].toward.delta = sum_large_r ? PD_SAT : sum_toward_delta_r[parent];
-      list_nxt[parent].toward.symbol = sum_symbol_r[parent] + step;
-      list_nxt[parent].toward.count = sum_toward_count_r[parent];
-      list_nxt[parent].away.distance = sum_large_r ? PD_SAT : usat_wide(sum_away_r[parent]);
-      list_nxt[parent].away.delta = sum_large_r ? PD_SAT : sum_away_delta_r[parent];
-      list_nxt[parent].away.symbol = sum_symbol_r[parent] - step;
-      list_nxt[parent].away.count = sum_away_count_r[parent];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_freeze) begin
-      list_r <= list_nxt;
-      list_r2x8_r <= sum_r2x8_r;
-    end
-  end
+  hsd_enum_list #(
+      .K_BEST  (K_BEST),
+      .PAM_MAX (PAM_MAX),
+      .PAD     (PAD),
+      .ST_ENTRY(ST_CORR),
+      .STAGES  (LIST_STAGES),
+      .ERR_W   (ERR_W)
+  ) u_list (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_freeze     (i_freeze),
+      .valid_tap    (valid_tap),
+      .row_tap      (row_tap),
+      .parents_tap  (parents_tap),
+      .corr_error_r (corr_error_r),
+      .corr_symbol_r(corr_symbol_r),
+      .o_lists      (o_lists),
+      .o_apriori    (o_apriori),
+      .o_r2x8       (o_r2x8)
+  );
 
   assign o_valid = valid_r[ENUM_DEPTH-1];
-  assign o_lists = list_r;
-  assign o_r2x8 = list_r2x8_r;
   assign o_overflow = overflow_r[ENUM_DEPTH-1];
 
   always_comb begin
@@ -682,59 +407,31 @@ module hsd_enum
   end
 
 `ifndef SYNTHESIS
-  logic lists_in_constellation;
-  logic lists_ordered;
+  logic corrected_inside;
 
-  // every symbol a list can emit is odd and inside the constellation
+  // the corrected symbol is odd and inside the constellation, 0 on a level without bits
   always_comb begin
-    logic signed [SYM_W:0] top;
     logic [2:0] bits;
-    top = top_symbol(row_r[ENUM_DEPTH-1].cfg.bits);
-    bits = axis_bits(row_r[ENUM_DEPTH-1].cfg.bits);
-    lists_in_constellation = 1'b1;
+    logic signed [SYM_W:0] top;
+    bits = axis_bits(row_tap[PAD+ST_CORR].cfg.bits);
+    top = top_symbol(bits);
+    corrected_inside = 1'b1;
     for (int parent = 0; parent < K_BEST; parent++) begin
       logic signed [SYM_W:0] symbol;
-      logic signed [SYM_W:0] span_toward;
-      logic signed [SYM_W:0] span_away;
-      logic signed [SYM_W:0] toward_last;
-      logic signed [SYM_W:0] away_last;
-      symbol = (SYM_W + 1)'(list_r[parent].symbol);
-      span_toward = (SYM_W + 1)'({list_r[parent].toward.count, 1'b0});
-      span_away = (SYM_W + 1)'({list_r[parent].away.count, 1'b0});
-      toward_last = list_r[parent].up ? symbol + span_toward : symbol - span_toward;
-      away_last = list_r[parent].up ? symbol - span_away : symbol + span_away;
-      if (list_r[parent].valid) begin
-        if (bits == 0 && (list_r[parent].symbol != '0 || list_r[parent].toward.count != '0 ||
-                          list_r[parent].away.count != '0))
-          lists_in_constellation = 1'b0;
-        if (bits != 0 && (!list_r[parent].symbol[0] || symbol > top || symbol < -top)) lists_in_constellation = 1'b0;
-        if (toward_last > top || toward_last < -top || away_last > top || away_last < -top)
-          lists_in_constellation = 1'b0;
+      symbol = (SYM_W + 1)'(corr_symbol_r[parent]);
+      if (parents_tap[PAD+ST_CORR][parent].valid) begin
+        if (bits == 0 && symbol != '0) corrected_inside = 1'b0;
+        if (bits != 0 && (!symbol[0] || symbol > top || symbol < -top)) corrected_inside = 1'b0;
       end
     end
   end
 
-  // expansion never decreases: the first child is the smallest
-  always_comb begin
-    lists_ordered = 1'b1;
-    for (int parent = 0; parent < K_BEST; parent++) begin
-      if (list_r[parent].valid && list_r[parent].toward.count != '0 &&
-          list_r[parent].toward.distance < list_r[parent].distance)
-        lists_ordered = 1'b0;
-      if (list_r[parent].valid && list_r[parent].away.count != '0 &&
-          list_r[parent].away.distance < list_r[parent].distance)
-        lists_ordered = 1'b0;
-    end
-  end
-
 `ifndef FORMAL
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> lists_in_constellation);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> lists_ordered);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_tap[PAD+ST_CORR] |-> corrected_inside);
 `endif
 
-  // one-expression forms
-  assert property (@(posedge i_clk) !i_rst_n || !o_valid || lists_in_constellation);
-  assert property (@(posedge i_clk) !i_rst_n || !o_valid || lists_ordered);
+  // one-expression form
+  assert property (@(posedge i_clk) !i_rst_n || !valid_tap[PAD+ST_CORR] || corrected_inside);
 `endif
 
 endmodule

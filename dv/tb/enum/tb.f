@@ -1,6 +1,7 @@
 +incdir+dv/tb/common
 rtl/hsd_pkg.sv
 rtl/hsd_kbest_pkg.sv
+rtl/hsd_enum_list.sv
 rtl/hsd_enum.sv
 rtl/hsd_list_advance.sv
 dv/formal/hsd_enum_check.sv
