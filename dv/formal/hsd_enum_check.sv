@@ -1,64 +1,134 @@
 module hsd_enum_check
   import hsd_pkg::*;
-  import hsd_kbest_pkg::*;
 #(
     // verilator lint_off VARHIDDEN
     parameter int K_BEST = hsd_pkg::K_BEST
     // verilator lint_on VARHIDDEN
 ) (
-    input logic                     i_clk,
-    input logic                     i_rst_n,
-    input logic                     o_valid,
-    input child_list_t [K_BEST-1:0] o_lists,
-    input logic        [  PD_W-1:0] o_r2x8
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        o_valid,
+    input child_list_t    [K_BEST-1:0] o_lists,
+    input logic           [  PD_W-1:0] o_r2x8,
+    input level_apriori_t              o_apriori
 );
 
-  // the first child and up to K_BEST - 1 on each ray
+  // the nearest symbol and up to K_BEST - 1 on each ray
   localparam int CHILDREN = 2 * K_BEST - 1;
-  localparam int COUNT_W = $clog2(CHILDREN + 1);
+  localparam int COUNT_W = $clog2(CHILDREN + 2);
+
+  // a list past its head and next, as the package expands it
+  typedef struct packed {
+    logic   up;
+    child_t nearest;
+    ray_t   toward;
+    ray_t   away;
+  } walk_t;
+
+  function automatic walk_t walk_step(input walk_t list, input logic [PD_W-1:0] r2x8, input level_apriori_t setup);
+    walk_t after;
+    after = list;
+    case (front_pick(list.nearest, list.toward, list.away))
+      PICK_NEAR: after.nearest.valid = 1'b0;
+      PICK_TOWARD: after.toward = ray_step(list.toward, list.up, r2x8, setup);
+      PICK_AWAY: after.away = ray_step(list.away, !list.up, r2x8, setup);
+      default: ;
+    endcase
+    return after;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic child_t walk_child(input walk_t list);
+    case (front_pick(list.nearest, list.toward, list.away))
+      PICK_NEAR: return list.nearest;
+      PICK_TOWARD: return '{valid: 1'b1, metric: list.toward.metric, symbol: list.toward.symbol};
+      PICK_AWAY: return '{valid: 1'b1, metric: list.away.metric, symbol: list.away.symbol};
+      default: return '0;
+    endcase
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   logic [K_BEST-1:0] list_ordered;
   logic [K_BEST-1:0] list_complete;
+  logic              apriori_zero;
 
-  // walk every list with the merge's own list advance
+  assign apriori_zero = o_apriori.weight == '0;
+
   for (genvar list = 0; list < K_BEST; list++) begin : g_list
-    list_state_t               state          [CHILDREN+2];
-    child_t                    emitted        [CHILDREN+1];
-    child_t                    first;
-    logic        [COUNT_W-1:0] expected_count;
+    child_t                    emitted[CHILDREN+1];
     logic        [COUNT_W-1:0] emitted_count;
+    logic        [COUNT_W-1:0] expected_count;
+    logic                      distinct;
+    logic                      in_range;
 
-    assign first = '{valid: o_lists[list].valid, distance: o_lists[list].distance, symbol: o_lists[list].symbol};
-    assign state[0] = '{
-            index: KIDX_W'(list),
+    // head and next first, then one emission per step, the last step must find the list empty
+    assign emitted[0] = o_lists[list].head;
+    assign emitted[1] = o_lists[list].next;
+    walk_t first;
+
+    assign first = '{
             up: o_lists[list].up,
-            head: first,
-            next: first,
+            nearest: o_lists[list].nearest,
             toward: o_lists[list].toward,
             away: o_lists[list].away
         };
 
-    for (genvar step = 0; step <= CHILDREN; step++) begin : g_step
-      hsd_list_advance u_advance (
-          .i_state(state[step]),
-          .i_r2x8 (o_r2x8),
-          .o_head (emitted[step]),
-          .o_state(state[step+1])
-      );
+    for (genvar step = 0; step < CHILDREN - 1; step++) begin : g_step
+      walk_t state;
+      if (step == 0) begin : g_first
+        assign state = first;
+      end else begin : g_more
+        assign state = walk_step(g_step[step-1].state, o_r2x8, o_apriori);
+      end
+      assign emitted[step+2] = walk_child(state);
     end
 
-    // the seed repeats the first child, so the list starts at emitted[1]
     always_comb begin
+      logic signed [SYM_W+1:0] top;
+      logic signed [SYM_W+1:0] nearest;
+      logic [COUNT_W-1:0] above;
+      logic [COUNT_W-1:0] below;
+      logic [COUNT_W-1:0] size;
+      top = (SYM_W + 2)'((1 << o_apriori.bits) - 1);
+      size = (o_apriori.bits == 0) ? COUNT_W'(1) : COUNT_W'((1 << o_apriori.bits) > CHILDREN ? CHILDREN :
+                                                           (1 << o_apriori.bits));
       list_ordered[list] = 1'b1;
-      emitted_count = COUNT_W'(emitted[1].valid);
-      for (int child = 2; child <= CHILDREN; child++) begin
-        if (emitted[child].valid && (!emitted[child-1].valid || emitted[child].distance < emitted[child-1].distance))
+      emitted_count = '0;
+      distinct = 1'b1;
+      in_range = 1'b1;
+      for (int child = 0; child <= CHILDREN; child++) begin
+        logic signed [SYM_W+1:0] symbol;
+        symbol = (SYM_W + 2)'(emitted[child].symbol);
+        if (child > 0 && emitted[child].valid &&
+            (!emitted[child-1].valid || emitted[child].metric < emitted[child-1].metric))
           list_ordered[list] = 1'b0;
         emitted_count += COUNT_W'(emitted[child].valid);
+        if (emitted[child].valid) begin
+          if (o_apriori.bits == 0 ? symbol != '0 : (!symbol[0] || symbol > top || symbol < -top)) in_range = 1'b0;
+          for (int other = 0; other < child; other++) begin
+            if (emitted[other].valid && emitted[other].symbol == emitted[child].symbol) distinct = 1'b0;
+          end
+        end
       end
-      expected_count = o_lists[list].valid ?
-          COUNT_W'(1) + COUNT_W'(o_lists[list].toward.count) + COUNT_W'(o_lists[list].away.count) : '0;
-      list_complete[list] = emitted_count == expected_count;
+
+      // without a priori information the head is the nearest symbol, and the list holds it and every
+      // symbol on either side up to K_BEST - 1
+      nearest = (SYM_W + 2)'(o_lists[list].head.symbol);
+      above = COUNT_W'((top - nearest) >>> 1);
+      below = COUNT_W'((nearest + top) >>> 1);
+      if (above > COUNT_W'(K_BEST - 1)) above = COUNT_W'(K_BEST - 1);
+      if (below > COUNT_W'(K_BEST - 1)) below = COUNT_W'(K_BEST - 1);
+      expected_count = (o_apriori.bits == 0) ? COUNT_W'(1) : COUNT_W'(1) + above + below;
+
+      if (!o_lists[list].valid) begin
+        list_complete[list] = 1'b1;
+        list_ordered[list]  = 1'b1;
+      end else begin
+        list_complete[list] = distinct && in_range && !emitted[CHILDREN].valid &&
+            emitted_count >= ((size < COUNT_W'(K_BEST)) ? size : COUNT_W'(K_BEST)) &&
+            (!apriori_zero || emitted_count == expected_count);
+        if (!apriori_zero) list_ordered[list] = 1'b1;
+      end
     end
   end
 

@@ -29,6 +29,9 @@ Z_W = package_value("Z_W")
 REFF_W = package_value("REFF_W")
 N_STREAM = package_value("N_STREAM")
 PD_SAT = (1 << PD_W) - 1
+PM_W = package_value("PM_W")
+PM_SAT = (1 << PM_W) - 1
+AP_PRODUCT_W = package_value("GAIN_A_W") + package_value("NV_W")
 N_LEVEL = 2 * N_STREAM
 PAM_BITS_MAX = 6
 # bound on |e0|, 2^20 at 40-bit distances
@@ -59,8 +62,10 @@ def recip_of(value):
 
 
 class Row:
-    def __init__(self, bits, z, r_diag, r_off, inv_r, stream=0):
+    def __init__(self, bits, z, r_diag, r_off, inv_r, stream=0, ap_llr=None, ap_product=0):
         self.bits = bits
+        self.ap_llr = list(ap_llr) if ap_llr else [0] * PAM_BITS_MAX
+        self.ap_product = ap_product
         self.stream = stream
         self.z = z
         self.r_diag = r_diag
@@ -72,7 +77,7 @@ class Row:
         for re, im in self.r_off:
             out += [re, im]
         out += [self.inv_r[1], self.inv_r[0]]
-        return out
+        return out + self.ap_llr + [self.ap_product]
 
 
 def residual(row, level, path, n_stream=N_STREAM):
@@ -93,100 +98,222 @@ def residual(row, level, path, n_stream=N_STREAM):
     return b, b != exact
 
 
-def child_list(row, level, distance, path, k_best, bounded=True, n_stream=N_STREAM):
-    """Compact child list of one parent: dict of D0, s0, up and the two rays."""
-    b, saturated = residual(row, level, path, n_stream)
+def gray_label(symbol, bits):
+    """Bits b_0 .. b_(n-1) of the per-axis Gray label of a symbol, b_0 the msb."""
+    index = (symbol + (1 << bits) - 1) // 2
+    gray = index ^ (index >> 1)
+    return [(gray >> (bits - 1 - k)) & 1 for k in range(bits)]
+
+
+def apriori_setup(row):
+    """Bits, hard bits and weights of a level, from its bytes and the tone's product."""
+    bits = min(row.bits, PAM_BITS_MAX)
+    hard = [0] * PAM_BITS_MAX
+    weight = [0] * PAM_BITS_MAX
+    for k in range(bits):
+        byte = row.ap_llr[k]
+        hard[k] = 1 if byte < 0 else 0
+        weight[k] = min(abs(byte), 127) * row.ap_product * 256
+    return bits, hard, weight
+
+
+def penalty(symbol, setup):
+    bits, hard, weight = setup
+    top = (1 << bits) - 1
+    if bits == 0 or symbol % 2 == 0 or abs(symbol) > top:
+        return 0
+    label = gray_label(symbol, bits)
+    return sum(weight[k] for k in range(bits) if label[k] != hard[k])
+
+
+def madd(metric, term):
+    if metric == PM_SAT:
+        return PM_SAT
+    return usat(metric + term, PM_W)
+
+
+def slice_level(row, b):
     bits = min(row.bits, PAM_BITS_MAX)
     r = row.r_diag
     mantissa, exponent = row.inv_r
-    if bits > 0:
-        top = (1 << bits) - 1
-        s0 = 2 * ((b * mantissa) >> (exponent + 13)) + 1
-        s0 = max(-top, min(top, s0))
-        e0 = b - r * s0
-        if abs(e0) > r:
-            sign = 1 if e0 > 0 else -1
-            if -top <= s0 + 2 * sign <= top:
-                s0 += 2 * sign
-                e0 -= 2 * sign * r
-    else:
-        top = 0
-        s0 = 0
-        e0 = b
+    if bits == 0:
+        return 0, 0, b
+    top = (1 << bits) - 1
+    s0 = 2 * ((b * mantissa) >> (exponent + 13)) + 1
+    s0 = max(-top, min(top, s0))
+    e0 = b - r * s0
+    if abs(e0) > r:
+        sign = 1 if e0 > 0 else -1
+        if -top <= s0 + 2 * sign <= top:
+            s0 += 2 * sign
+            e0 -= 2 * sign * r
+    return top, s0, e0
+
+
+def child_list(row, level, distance, path, k_best, n_stream=N_STREAM):
+    """Fronts of one parent's list before any emission: nearest, toward and away as dicts."""
+    b, saturated = residual(row, level, path, n_stream)
+    setup = apriori_setup(row)
+    top, s0, e0 = slice_level(row, b)
+    r = row.r_diag
     up = 1 if e0 >= 0 else -1
-    a = abs(e0)
-    if bounded:
-        a = min(a, MAG_LIMIT)
+    a = min(abs(e0), MAG_LIMIT)
+    clamp = abs(e0) >= MAG_LIMIT
+    large = r >= MAG_LIMIT
+    full = distance == PM_SAT
+    cap = k_best - 1
     above = (top - s0) // 2
     below = (s0 + top) // 2
-    cap = k_best - 1
-    toward_count = min(above if up > 0 else below, cap)
-    away_count = min(below if up > 0 else above, cap)
-    toward = [usat(distance + a * a - 4 * r * a + 4 * r * r), usat(12 * r * r - 4 * r * a), s0 + 2 * up, toward_count]
-    away = [usat(distance + a * a + 4 * r * a + 4 * r * r), usat(12 * r * r + 4 * r * a), s0 - 2 * up, away_count]
-    return {
-        "b": b,
-        "saturated": saturated,
-        "distance": usat(distance + a * a),
-        "symbol": s0,
-        "up": 1 if up > 0 else 0,
-        "toward": toward,
-        "away": away,
+    e_near = PM_SAT if full or clamp else usat(distance + a * a, PM_W)
+    e_toward = PM_SAT if full or large or clamp else usat(distance + a * a - 4 * r * a + 4 * r * r, PM_W)
+    e_away = PM_SAT if full or large or clamp else usat(distance + a * a + 4 * r * a + 4 * r * r, PM_W)
+    near = {"pending": 1, "metric": madd(e_near, penalty(s0, setup)), "symbol": s0}
+    toward = {
+        "metric": madd(e_toward, penalty(s0 + 2 * up, setup)),
+        "delta": PD_SAT if large else usat(12 * r * r - 4 * r * a),
+        "symbol": s0 + 2 * up,
+        "count": min(above if up > 0 else below, cap),
+        "step": 2 * up,
     }
+    away = {
+        "metric": madd(e_away, penalty(s0 - 2 * up, setup)),
+        "delta": PD_SAT if large else usat(12 * r * r + 4 * r * a),
+        "symbol": s0 - 2 * up,
+        "count": min(below if up > 0 else above, cap),
+        "step": -2 * up,
+    }
+    return {"b": b, "saturated": saturated, "up": 1 if up > 0 else 0, "near": near, "toward": toward,
+            "away": away, "setup": setup, "e0": e0}
 
 
 def r2x8(row):
+    if row.r_diag >= MAG_LIMIT:
+        return PD_SAT
     return usat(8 * row.r_diag * row.r_diag)
 
 
-def list_tokens(lst):
-    return [lst["distance"], lst["symbol"], lst["up"]] + lst["toward"] + lst["away"]
+def step_ray(ray, r2x8_value, setup):
+    if ray["delta"] == PD_SAT:
+        metric = PM_SAT
+    else:
+        after = ray["symbol"] + ray["step"]
+        metric = madd(ray["metric"], ray["delta"] + penalty(after, setup) - penalty(ray["symbol"], setup))
+    ray["metric"] = metric
+    ray["delta"] = usat(ray["delta"] + r2x8_value)
+    ray["symbol"] += ray["step"]
+    ray["count"] -= 1
+
+
+def emit(lst, r2x8_value):
+    """One emission by the list order: least front, ties near, toward, away. None when empty."""
+    near, toward, away = lst["near"], lst["toward"], lst["away"]
+    fronts = []
+    if near["pending"]:
+        fronts.append((near["metric"], 0))
+    if toward["count"] > 0:
+        fronts.append((toward["metric"], 1))
+    if away["count"] > 0:
+        fronts.append((away["metric"], 2))
+    if not fronts:
+        return None
+    _, pick = min(fronts)
+    if pick == 0:
+        near["pending"] = 0
+        return (near["metric"], near["symbol"])
+    ray = toward if pick == 1 else away
+    child = (ray["metric"], ray["symbol"])
+    step_ray(ray, r2x8_value, lst["setup"])
+    return child
+
+
+def list_tokens(valid, lst, r2x8_value):
+    """Expected fields after the first two emissions and a mask of the specified ones."""
+    head = emit(lst, r2x8_value)
+    following = emit(lst, r2x8_value)
+    near, toward, away = lst["near"], lst["toward"], lst["away"]
+    values = [valid, lst["up"], head[0], head[1]]
+    values += [1, following[0], following[1]] if following else [0, 0, 0]
+    values += [near["pending"], near["metric"], near["symbol"]]
+    for ray in (toward, away):
+        values += [ray["metric"], ray["delta"], ray["symbol"], ray["count"]]
+    mask = [1] * 4 + [1, int(bool(following)), int(bool(following))]
+    mask += [1, near["pending"], near["pending"]]
+    for ray in (toward, away):
+        used = int(ray["count"] > 0)
+        mask += [used, used, used, 1]
+    if not valid:
+        mask = [1] + [0] * (len(values) - 1)
+    return values, mask
 
 
 def expand(lst, r2x8_value):
-    """Children of a compact list in list order, as (distance, symbol)."""
-    children = [(lst["distance"], lst["symbol"])]
-    step = 2 if lst["up"] else -2
-    rays = [list(lst["toward"]) + [step], list(lst["away"]) + [-step]]
+    children = []
     while True:
-        toward_ok = rays[0][3] > 0
-        away_ok = rays[1][3] > 0
-        if not toward_ok and not away_ok:
+        child = emit(lst, r2x8_value)
+        if child is None:
             return children
-        ray = rays[0] if toward_ok and (not away_ok or rays[0][0] <= rays[1][0]) else rays[1]
-        children.append((ray[0], ray[2]))
-        ray[0] = usat(ray[0] + ray[1])
-        ray[1] = usat(ray[1] + r2x8_value)
-        ray[2] += ray[4]
-        ray[3] -= 1
+        children.append(child)
 
 
-def kbest(lists, paths, level, k_best, r2x8_value):
-    """K least children over all lists by (distance, list rank, position)."""
-    pool = []
-    for rank, lst in enumerate(lists):
-        if lst is None:
-            continue
-        for position, (distance, symbol) in enumerate(expand(lst, r2x8_value)):
-            pool.append((distance, rank, position, symbol))
-    pool.sort()
-    survivors = []
-    for distance, rank, _, symbol in pool[:k_best]:
-        path = list(paths[rank])
-        path[level] = symbol
-        survivors.append((distance, path))
-    return survivors
+def self_check(row, level, distance, path, k_best):
+    """The generator's own list against direct metrics, where nothing saturates."""
+    spec = child_list(row, level, distance, path, k_best)
+    length = 1 + spec["toward"]["count"] + spec["away"]["count"]
+    children = expand(spec, r2x8(row))
+    setup = spec["setup"]
+    bits = setup[0]
+    top = (1 << bits) - 1
+    symbols = [symbol for _, symbol in children]
+    assert len(set(symbols)) == len(symbols)
+    if bits == 0:
+        assert symbols == [0]
+        return
+    size = 1 << bits
+    assert len(children) == length and length >= min(size, k_best)
+    assert all(symbol % 2 and abs(symbol) <= top for symbol in symbols)
+    b = spec["b"]
+    for metric, symbol in children:
+        error = b - row.r_diag * symbol
+        direct = distance + error * error + penalty(symbol, setup)
+        if direct < PD_SAT and abs(spec["e0"]) < MAG_LIMIT and row.r_diag < MAG_LIMIT:
+            assert metric == direct, (metric, direct, symbol)
+    if all(w == 0 for w in setup[2]):
+        metrics = [metric for metric, _ in children]
+        assert metrics == sorted(metrics)
+
+
+def tone_line(row, level, k_best, parents, overflow_in):
+    tokens = row.tokens() + [overflow_in]
+    expected = []
+    masks = []
+    overflow = overflow_in
+    for valid, distance, path in parents:
+        tokens += [valid, distance] + path
+        spec = child_list(row, level, distance, path, k_best)
+        if valid and spec["saturated"]:
+            overflow = 1
+        values, mask = list_tokens(valid, spec, r2x8(row))
+        expected += values
+        masks += mask
+        self_check(row, level, distance, path, k_best)
+    bits, hard, weight = apriori_setup(row)
+    tokens += expected + masks + [r2x8(row), overflow, bits] + hard + weight
+    return " ".join(str(token) for token in tokens)
 
 
 def random_distance(rng):
     pick = rng.random()
-    if pick < 0.2:
+    if pick < 0.15:
         return 0
-    if pick < 0.5:
+    if pick < 0.4:
         return rng.randrange(1 << (PD_W // 2))
-    if pick < 0.85:
+    if pick < 0.7:
         return rng.randrange(1 << (PD_W - 1))
-    return PD_SAT - rng.randrange(1 << (PD_W - 12))
+    if pick < 0.85:
+        return rng.randrange(1 << (PM_W - 1))
+    if pick < 0.93:
+        return PM_SAT - rng.randrange(1 << (PM_W - 12))
+    return PM_SAT
 
 
 def random_r(rng):
@@ -211,19 +338,32 @@ def reciprocal(rng, r, perturb):
     return mantissa, exponent
 
 
-def tone_line(row, level, k_best, parents, overflow_in):
-    tokens = row.tokens() + [overflow_in]
-    expected = []
-    overflow = overflow_in
-    for valid, distance, path in parents:
-        tokens += [valid, distance] + path
-        spec = child_list(row, level, distance, path, k_best)
-        unbounded = child_list(row, level, distance, path, k_best, bounded=False)
-        if valid and spec["saturated"]:
-            overflow = 1
-        expected += [spec["b"]] + list_tokens(spec) + list_tokens(unbounded)
-    tokens += expected + [r2x8(row), overflow]
-    return " ".join(str(token) for token in tokens)
+def random_product(rng):
+    pick = rng.random()
+    if pick < 0.1:
+        return 0
+    if pick < 0.2:
+        return (1 << AP_PRODUCT_W) - 1 - rng.randrange(1 << 16)
+    gain = rng.choice([1, 4096, rng.randrange(1 << 15), (1 << 15) - 1])
+    noise = rng.choice([1, 16, rng.randrange(1, 1 << 14), rng.randrange(1, 1 << 16), (1 << 16) - 1])
+    return gain * noise
+
+
+def random_bytes(rng, bits):
+    """A priori bytes of a level: every value up to the extremes, bytes past the level's bits may hold anything."""
+    out = []
+    for k in range(PAM_BITS_MAX):
+        if k >= bits and rng.random() < 0.7:
+            out.append(0)
+            continue
+        pick = rng.random()
+        if pick < 0.15:
+            out.append(rng.choice([-128, -127, 127, 0, 1, -1]))
+        elif pick < 0.5:
+            out.append(rng.randrange(-8, 9))
+        else:
+            out.append(rng.randrange(-128, 128))
+    return out
 
 
 def parents_for(rng, level, k_best, bits_of_level):
@@ -241,30 +381,35 @@ def random_off(rng, level, scale):
     return [(rng.randrange(-scale, scale + 1), rng.randrange(-scale, scale + 1)) for _ in range(level // 2)]
 
 
-def tones_for(rng, level, k_best):
+def tones_for(rng, level, k_best, apriori):
+    """Phase without a priori bytes, or with random bytes and products."""
     lines = []
 
-    def bits_of(_):
-        return rng.randrange(1, PAM_BITS_MAX + 1)
+    def bytes_for(bits):
+        return random_bytes(rng, bits) if apriori else [0] * PAM_BITS_MAX
+
+    def product():
+        return random_product(rng)
 
     # sweep of the center over and beyond every constellation
-    half = 1 << (PD_W // 2)
-    r_set = [0, 1, 3, 7, 40, 300, 5000, 40000, half - 1, half, (1 << REFF_W) - 1]
+    r_set = [0, 1, 3, 7, 40, 300, 5000, 40000, MAG_LIMIT - 1, MAG_LIMIT, (1 << REFF_W) - 1]
     sweep_bits = range(PAM_BITS_MAX + 1) if level == 0 else [0, 1, 3, 6]
     for bits in sweep_bits:
         top = (1 << bits) - 1 if bits else 1
         for r in r_set:
-            if level != 0 and rng.random() < 0.5:
+            if rng.random() < (0.5 if level == 0 else 0.75):
                 continue
-            centers = [x / 2 for x in range(-2 * (top + 5), 2 * (top + 5) + 1)]
+            step = 1 if bits < 5 else 3
+            centers = [x / 2 for x in range(-2 * (top + 5), 2 * (top + 5) + 1, step)]
             for center in centers:
                 z = sat(round(center * max(r, 1)) + rng.randrange(-2, 3), Z_W)
                 parents = parents_for(rng, level, k_best, lambda _: rng.randrange(0, PAM_BITS_MAX + 1))
-                row = Row(bits, z, r, random_off(rng, level, rng.choice([0, 3, 300])), reciprocal(rng, r, False))
+                row = Row(bits, z, r, random_off(rng, level, rng.choice([0, 3, 300])), reciprocal(rng, r, False),
+                          ap_llr=bytes_for(bits), ap_product=product())
                 lines.append(tone_line(row, level, k_best, parents, rng.randrange(2)))
 
     # far outside, saturated residuals and random tones
-    for _ in range(400 if level == 0 else 1200):
+    for _ in range(300 if level == 0 else 600):
         bits = rng.randrange(PAM_BITS_MAX + 1)
         r = random_r(rng)
         pick = rng.random()
@@ -274,26 +419,26 @@ def tones_for(rng, level, k_best):
             z = rng.randrange(-(1 << (Z_W - 1)), 1 << (Z_W - 1))
         scale = rng.choice([0, 50, 5000, 1 << (REFF_W // 2 + 2), (1 << (REFF_W - 1)) - 1])
         parents = parents_for(rng, level, k_best, lambda _: rng.randrange(0, PAM_BITS_MAX + 1))
-        row = Row(bits, z, r, random_off(rng, level, scale), reciprocal(rng, r, rng.random() < 0.3))
+        row = Row(bits, z, r, random_off(rng, level, scale), reciprocal(rng, r, rng.random() < 0.3),
+                  ap_llr=bytes_for(bits), ap_product=product())
         lines.append(tone_line(row, level, k_best, parents, rng.randrange(2)))
     return lines
 
 
 def clamp_tones(rng, level, k_best):
-    """Tones whose distances leave the 40-bit range at both ends, on an axis without symbols (s0 = 0, e0 = b)."""
+    """Metrics at both ends of their range and |e0| at the bound, on an axis without symbols (s0 = 0, e0 = b)."""
     lines = []
-    for distance, z, r in ((PD_SAT - 1, 1 << 20, 1), (PD_SAT, -(1 << 22), 5), (0, 1000, 1), (1 << 30, -7000, 40)):
-        a = min(abs(z), MAG_LIMIT)
-        high = distance + a * a > PD_SAT
-        low = 12 * r * r - 4 * r * a < 0
-        assert high or low, (distance, z, r)
+    cases = ((PM_SAT - 1, 1 << 20, 1), (PM_SAT, -(1 << 22), 5), (0, 1000, 1), (1 << 30, -7000, 40),
+             (PM_SAT - 5, (1 << 20) - 1, 3), (0, -(1 << 20), 2), (0, (1 << 20) - 1, 1))
+    for distance, z, r in cases:
         parents = []
         for _ in range(k_best):
             path = [0] * N_LEVEL
             for earlier in range(level):
                 path[earlier] = random_symbol(rng, rng.randrange(PAM_BITS_MAX + 1))
             parents.append((1, distance, path))
-        row = Row(0, z, r, [(0, 0)] * (level // 2), reciprocal(rng, r, False))
+        row = Row(0, z, r, [(0, 0)] * (level // 2), reciprocal(rng, r, False),
+                  ap_llr=random_bytes(rng, 0), ap_product=random_product(rng))
         lines.append(tone_line(row, level, k_best, parents, 0))
     return lines
 
@@ -309,7 +454,8 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     for level, k_best in BENCHES:
         rng = random.Random(args.seed * 1000 + level * 17 + k_best)
-        lines = tones_for(rng, level, k_best) + clamp_tones(rng, level, k_best)
+        lines = tones_for(rng, level, k_best, False) + tones_for(rng, level, k_best, True)
+        lines += clamp_tones(rng, level, k_best)
         with open(os.path.join(args.out, f"enum_l{level}_k{k_best}.txt"), "w") as handle:
             handle.write(f"{len(lines)}\n")
             handle.write("\n".join(lines) + "\n")

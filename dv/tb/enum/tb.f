@@ -3,7 +3,6 @@ rtl/hsd_pkg.sv
 rtl/hsd_kbest_pkg.sv
 rtl/hsd_enum_list.sv
 rtl/hsd_enum.sv
-rtl/hsd_list_advance.sv
 dv/formal/hsd_enum_check.sv
 dv/formal/hsd_enum_bind.sv
 dv/tb/common/tb_util_pkg.sv
