@@ -196,7 +196,7 @@ part for even ``l`` and imaginary part for odd ``l``. The path of a survivor
 holds one symbol per level. A complex symbol of column ``j`` has
 ``s_j = path[2(3-j)] + j * path[2(3-j)+1]``.
 
-For a parent with path ``P`` and distance ``D``, level ``l`` first forms the
+For a parent with path ``P`` and path metric ``D``, level ``l`` first forms the
 residual
 
 ``b = sat(z_i.part - I, 26)``, where ``I = sum_{j>i} (Reff_ij.re * s_j.re - Reff_ij.im * s_j.im)``
@@ -214,39 +214,109 @@ Center and slice, for a level with ``n > 0``, ``R = Reff_ii`` and
 
 For a level with ``n = 0``, ``s0 = 0`` and ``e0 = b``.
 
-The child list of the parent is kept in compact form. Its first child is
-``s0`` with distance ``D0 = usat(D + a^2, 40)``. The remaining children lie
-on two rays. The toward ray steps by ``2 * u`` and the away ray by ``-2 * u``,
-where ``u = +1`` if ``e0 >= 0`` and ``u = -1`` otherwise. With
-``a = min(|e0|, 2^20)``, all arithmetic exact before each saturation. The
-limit on ``a`` changes no distance below the saturation value, because
-``a^2`` saturates there anyway.
+A priori penalty
+~~~~~~~~~~~~~~~~
+
+Path metrics (parent ``D``, children, ray fronts, survivors) are
+``PM_W`` = 50 bits wide, with ``PM_SAT = 2^50 - 1``. Euclidean increments
+keep their 40-bit format (``PD_W``, ``PD_SAT = 2^40 - 1``), and an increment
+equal to ``PD_SAT`` stands for an infinite one. Metrics add with
+
+``madd(m, x) = PM_SAT`` if ``m = PM_SAT``, else ``usat(m + x, 50)``, for a
+signed ``x``.
+
+With ``sigma^2 = 16 * nv_eff`` LSB squared, which is ``nv_eff * 2^20``
+metric units, the tone's product ``P = gain_A * nv_eff`` (31 bits, gain code
+times noise code, exact) turns an a priori byte ``L`` of bit ``b_k`` into
+the weight
+
+``w_k = min(|L|, 127) * P * 256`` (46 bits, the low 8 bits zero),
+
+which is ``|L_A| * gain_A * sigma^2`` in metric units. The hard bit is
+``h_k = 1`` when ``L < 0``. A bit ``k >= n`` of the level has ``w_k = 0``
+and ``h_k = 0``, whatever its byte. The byte of ``b_k`` is byte ``k`` of
+the stream's lane on the real axis and byte ``n + k`` on the imaginary
+axis. The penalty of a symbol ``s`` inside the constellation is
+
+``A(s) = sum_{k < n} w_k * (b_k(s) XOR h_k)``,
+
+below ``2^49``, and 0 outside the constellation.
+
+No path metric saturates for ``nv_eff <= 16,384`` (``sigma`` = 512 LSB),
+every gain code, every ``|L_A| <= 127`` and a Euclidean part below
+``2^48``, because ``48 * 127 * 32,767 * 16,384 * 256`` (about ``8.4e14``)
+stays below ``2^50 - 2^48``. At ``sigma`` = 512 LSB, with channel
+coefficients of rms 256 LSB and four unit-energy streams, the SNR per
+receive antenna is 0 dB.
+
+Child lists
+~~~~~~~~~~~
+
+With ``a = min(|e0|, 2^20)``, ``clamp = |e0| >= 2^20`` and
+``large = R >= 2^20``, and all arithmetic exact before each saturation,
+the list of a parent starts from three fronts.
 
 .. list-table::
    :header-rows: 1
 
-   * - ray
-     - first symbol
-     - first distance
-     - first increment
+   * - front
+     - symbol
+     - Euclidean metric ``E``
+     - front metric
+     - increment
      - children
+   * - nearest
+     - ``s0``
+     - ``E0 = usat(D + a^2, 50)``, ``PM_SAT`` if ``D = PM_SAT`` or clamp
+     - ``madd(E0, A(s0))``
+     -
+     - one
    * - toward
      - ``s0 + 2u``
-     - ``usat(D + a^2 - 4Ra + 4R^2, 40)``
-     - ``usat(12R^2 - 4Ra, 40)``
-     - symbols of the constellation beyond ``s0`` in direction ``u``
+     - ``Et = usat(D + a^2 - 4Ra + 4R^2, 50)``, ``PM_SAT`` if
+       ``D = PM_SAT``, large or clamp
+     - ``madd(Et, A(s0 + 2u))``
+     - ``usat(12R^2 - 4Ra, 40)``, ``PD_SAT`` if large
+     - symbols beyond ``s0`` in direction ``u``
    * - away
      - ``s0 - 2u``
-     - ``usat(D + a^2 + 4Ra + 4R^2, 40)``
-     - ``usat(12R^2 + 4Ra, 40)``
+     - ``Ea = usat(D + a^2 + 4Ra + 4R^2, 50)``, ``PM_SAT`` if
+       ``D = PM_SAT``, large or clamp
+     - ``madd(Ea, A(s0 - 2u))``
+     - ``usat(12R^2 + 4Ra, 40)``, ``PD_SAT`` if large
      - symbols beyond ``s0`` in direction ``-u``
 
-Each ray count is capped at ``K - 1``. A level with ``n = 0`` has two empty
-rays. A ray advances by ``dist = usat(dist + delta, 40)``,
-``delta = usat(delta + 8R^2, 40)`` and ``sym = sym + step``. Distances along
-a ray never decrease, and the list's next child is the ray with the smaller
-next distance, the toward ray on a tie. The saturation of distances and
-increments is not an overflow event.
+Here ``u = +1`` if ``e0 >= 0`` and ``u = -1`` otherwise, and each ray count
+is capped at ``K - 1``. A level with ``n = 0`` has ``s0 = 0``, ``e0 = b``,
+the nearest metric ``E0`` and two empty rays.
+
+A ray with front ``s``, metric ``m``, increment ``x``, count ``c > 0`` and
+step ``d`` (``2u`` toward, ``-2u`` away) steps to
+
+``m' = PM_SAT`` if ``x = PD_SAT``, else ``madd(m, x + A(s + d) - A(s))``,
+``x' = usat(x + 8R^2, 40)``, ``s' = s + d`` and ``c' = c - 1``,
+
+where ``8R^2`` is ``PD_SAT`` when large. Inside the constellation
+``A(s + d) - A(s)`` is ``+w_p`` or ``-w_p`` for the one bit ``p`` whose
+label differs between ``s`` and ``s + d``, positive when the new label bit
+differs from ``h_p``.
+
+A list emits at each step the least metric among the available fronts (the
+nearest symbol while pending, a ray while its count is above 0), ties in
+the order nearest, toward, away. The emitted front leaves the list and its
+ray steps. Without a priori information the nearest symbol comes first and
+the list is non-decreasing, exactly the order of release 1.1. With a priori
+information a list need not be non-decreasing. The saturation of metrics
+and increments is not an overflow event.
+
+The enumerator delivers each list after its first two emissions. The head
+is the first emission and the next child the second, which is valid when
+the list has a second child. The nearest symbol is still pending when both
+emissions came from rays, and the rays hold their state past both
+emissions. Tests leave every field of an invalid list except its valid bit
+unspecified, as well as the next child's metric and symbol when it is
+invalid, the nearest symbol's metric and symbol when it is not pending, and
+the metric, increment and symbol of an empty ray.
 
 K-best selection
 ----------------

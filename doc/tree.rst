@@ -75,65 +75,142 @@ level reads: the configuration, ``z``, ``r_diag``, ``inv_r`` and the first
 Enumerator
 ----------
 
-``hsd_enum`` turns every parent into a compact child list
-(``child_list_t``). Each parent has its own datapath and the level's row
-values are shared. One register stage sits at the input, and the work
-below fills the remaining 15 stages.
+``hsd_enum`` turns every parent into a child list (``child_list_t``) and
+makes the list's first two emissions, so the merge receives each list with
+its head and next child known. Each parent has its own datapath and the
+level's row values are shared. One register stage sits at the input, and
+the work below fills the remaining 18 stages. ``hsd_enum`` holds stages 1
+to 9 and instantiates ``hsd_enum_list`` for stages 10 to 18.
 
 .. list-table::
    :header-rows: 1
 
    * - stage
-     - work
+     - per parent
+     - level setup and penalties
    * - 1
      - interference products ``Reff_ij`` times a decided symbol
        (``REFF_W`` x 8 bits, the sign folded into the symbol), ``z`` as the
        first operand
+     -
    * - 2
      - the seven operands in two sums of up to four
+     -
    * - 3
      - the total of both sums
+     -
    * - 4
      - ``b`` saturated to ``B_W`` bits, overflow of valid parents
+     -
    * - 5
      - center product ``b * m`` (``B_W`` x 12 bits)
+     -
    * - 6
      - arithmetic shift by ``e + 13``, clamp to the constellation, ``s0``
+     -
    * - 7
      - ``R * s0``
+     -
    * - 8
      - ``e0 = b - R * s0``
+     -
    * - 9
      - one-step correction toward the center, only to a symbol inside the
        constellation
+     -
    * - 10
-     - ``a = min(|e0|, 2^H)`` with ``H = PD_W / 2``, direction ``u``, ray
-       counts capped at ``K_BEST - 1``, and the three partial products of
-       ``R^2`` (``R`` split into two halves of ``H / 2`` bits)
+     - ``a = min(|e0|, 2^H)`` with ``H = PD_W / 2``, ``clamp``, direction
+       ``u``, ray counts capped at ``K_BEST - 1``, and the three partial
+       products of ``R^2`` (``R`` split into two halves of ``H / 2`` bits)
+     - magnitudes ``q_k = min(|L_k|, 127)`` and hard bits, zero past the
+       level's ``n`` bits
    * - 11
      - partial products of ``a^2`` and ``R * a`` (``a`` split into a low part
        of 11 bits and a high part of 10 bits), and ``R^2`` from its parts
+     - weights ``w_k = q_k * P * 256`` (one 7 x 31 product per bit)
    * - 12
      - ``a^2`` and ``R * a`` from their parts, ``4R^2``, ``12R^2`` and
        ``8R^2``
+     - penalty masks of ``s0``, ``s0 + 2u`` and ``s0 - 2u``, and the flipped
+       bit of the first two steps of each ray
    * - 13
      - ``D + a^2`` and the four ray terms ``4R^2 -/+ 4Ra`` and
        ``12R^2 -/+ 4Ra``
+     - masked weights added in three pairs
    * - 14
-     - first distances of both rays, saturation of ``D0`` and both
-       increments
+     - ``D + a^2 -/+ 4Ra + 4R^2``, saturated increments
+     - sum of the first two pairs
    * - 15
-     - saturation of the first distances, list register
+     - ``E0``, ``Et`` and ``Ea`` with their saturation rules
+     - ``A(s)`` of the three symbols
+   * - 16
+     - front metrics ``madd(E, A(s))``
+     -
+   * - 17
+     - first emission (head), its ray steps
+     -
+   * - 18
+     - second emission (next), its ray steps, list register
+     -
 
 The products take ``H + 1`` bits of ``a`` and the low ``H`` bits of ``R``.
 Each is split so that no multiplier in one stage is wider than 20 x 11 bits,
-and the parts are added in the next stage. The sums of stages 13 and 14 are
-``PD_W + 5`` bits wide, one add per stage. When ``R >= 2^H`` every ray term
-saturates, because ``a`` is at most ``2^H``, so the level sets the first
-distances and increments of both rays and ``8R^2`` to the saturated value
-directly and the products never need the high bits of ``R``. The level also outputs ``8R^2`` for the
-merge, the parents' paths for the gather, and the overflow flag ORed into
-the one carried from the previous levels.
+and the parts are added in the next stage. The metric sums of stages 13 and
+14 are ``PM_W + 2`` bits wide and the increment sums ``PD_W + 5`` bits, one
+add per stage. When ``R >= 2^H`` the ray fronts are saturated by rule and
+the increments and ``8R^2`` are set to ``PD_SAT`` directly, so the products
+never need the high bits of ``R``.
+
+A penalty ``A(s)`` is the sum of the weights whose bit disagrees with the
+hard bit. The level adds the masked weights in three stages of one add each
+(47, 48 and 49 bits). A ray step changes the penalty by the weight of the
+one label bit that flips, so the level finds that bit for the first two
+steps of each ray at stage 12 and an emission adds ``+w_p`` or ``-w_p`` with
+the increment, without a second penalty sum.
+
+An emission picks the least front among the nearest symbol while it is
+pending and the rays with children left, ties in the order nearest, toward,
+away (``front_pick``). Both rays are stepped in parallel with the
+comparison and the picked one is kept, so an emission costs one 50-bit
+compare and one three-input add in its stage. The list register holds the
+head, the next child, the nearest symbol if still pending, and both rays
+past the two emissions. The fields that section *Child lists* of the
+numerics chapter leaves unspecified carry whatever the datapath gives.
+
+The products, the center estimate, the correction, the ray terms, the
+weights and ``8R^2`` of the emission stages are read by every parent. Each
+group of four parents reads its own register copy of them, which synthesis
+keeps apart (``dont_touch``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - width
+     - content
+   * - ``o_valid``
+     - 1
+     - the tone's lists are at the outputs
+   * - ``o_lists``
+     - ``K_BEST`` x ``child_list_t``
+     - one list per parent, in parent order
+   * - ``o_apriori``
+     - ``level_apriori_t``
+     - ``n`` of the level, hard bits and weights ``w_k`` (zero past ``n``)
+   * - ``o_r2x8``
+     - ``PD_W``
+     - ``8R^2``, ``PD_SAT`` when ``R >= 2^H``
+   * - ``o_paths``
+     - ``K_BEST`` x ``path_t``
+     - the parents' paths, the current and later levels zero
+   * - ``o_overflow``
+     - 1
+     - the residual saturation of a valid parent ORed into the flag carried
+       from the previous levels
+
+Every output is registered and belongs to the tone of ``o_valid``, in the
+same cycle, ``ENUM_DEPTH`` = 19 unfrozen cycles after the tone's
+``i_valid``.
 
 Merge
 -----

@@ -3,20 +3,20 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 19
-bmc: skip 18
+bmc: depth 22
+bmc: skip 21
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL hsd_pkg.sv hsd_kbest_pkg.sv hsd_list_advance.sv hsd_enum.sv hsd_enum_check.sv enum.sv --top formal_enum
+read_slang -DFORMAL hsd_pkg.sv hsd_kbest_pkg.sv hsd_enum_list.sv hsd_enum.sv hsd_enum_check.sv enum.sv --top formal_enum
 prep -top formal_enum
 
 [files]
 ../../rtl/hsd_pkg.sv
 ../../rtl/hsd_kbest_pkg.sv
-../../rtl/hsd_list_advance.sv
+../../rtl/hsd_enum_list.sv
 ../../rtl/hsd_enum.sv
 hsd_enum_check.sv
 enum.sv

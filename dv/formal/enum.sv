@@ -1,6 +1,6 @@
 module formal_enum
   import hsd_pkg::*;
-  import hsd_kbest_pkg::*;
+  import hsd_kbest_pkg::path_t;
 #(
     parameter int LEVEL    = 0,
     // verilator lint_off VARHIDDEN
@@ -34,7 +34,9 @@ module formal_enum
   child_list_t [K_BEST-1:0] o_lists;
   path_t       [K_BEST-1:0] o_paths;
   logic        [  PD_W-1:0] o_r2x8;
+  level_apriori_t           o_apriori;
   logic                     o_overflow;
+  level_row_t               row_tied;
   logic                     started = 1'b0;
   logic                     row_consistent;
 
@@ -49,24 +51,32 @@ module formal_enum
       .i_freeze  (i_freeze),
       .i_valid   (i_valid),
       .i_parents (i_parents),
-      .i_row     (i_row),
+      .i_row     (row_tied),
       .i_overflow(i_overflow),
       .o_valid   (o_valid),
       .o_lists   (o_lists),
       .o_paths   (o_paths),
       .o_r2x8    (o_r2x8),
+      .o_apriori (o_apriori),
       .o_overflow(o_overflow)
   );
 
   hsd_enum_check #(
       .K_BEST(K_BEST)
   ) check (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .o_valid(o_valid),
-      .o_lists(o_lists),
-      .o_r2x8 (o_r2x8)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .o_valid  (o_valid),
+      .o_lists  (o_lists),
+      .o_r2x8   (o_r2x8),
+      .o_apriori(o_apriori)
   );
+
+  // every a priori byte is 0, so the lists must come out sorted
+  always_comb begin
+    row_tied = i_row;
+    row_tied.ap_llr = '0;
+  end
 
   // inv_r as the rotate stage delivers it: mantissa * 2^-(exponent + 12) within 2^-10 of 1 / r_diag,
   // or the no-channel code for a zero diagonal

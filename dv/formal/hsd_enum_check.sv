@@ -86,8 +86,8 @@ module hsd_enum_check
     always_comb begin
       logic signed [SYM_W+1:0] top;
       logic signed [SYM_W+1:0] nearest;
-      logic [COUNT_W-1:0] above;
-      logic [COUNT_W-1:0] below;
+      logic signed [SYM_W+1:0] above;
+      logic signed [SYM_W+1:0] below;
       logic [COUNT_W-1:0] size;
       top = (SYM_W + 2)'((1 << o_apriori.bits) - 1);
       size = (o_apriori.bits == 0) ? COUNT_W'(1) : COUNT_W'((1 << o_apriori.bits) > CHILDREN ? CHILDREN :
@@ -114,11 +114,11 @@ module hsd_enum_check
       // without a priori information the head is the nearest symbol, and the list holds it and every
       // symbol on either side up to K_BEST - 1
       nearest = (SYM_W + 2)'(o_lists[list].head.symbol);
-      above = COUNT_W'((top - nearest) >>> 1);
-      below = COUNT_W'((nearest + top) >>> 1);
-      if (above > COUNT_W'(K_BEST - 1)) above = COUNT_W'(K_BEST - 1);
-      if (below > COUNT_W'(K_BEST - 1)) below = COUNT_W'(K_BEST - 1);
-      expected_count = (o_apriori.bits == 0) ? COUNT_W'(1) : COUNT_W'(1) + above + below;
+      above = (top - nearest) >>> 1;
+      below = (nearest + top) >>> 1;
+      if (above > (SYM_W + 2)'(K_BEST - 1)) above = (SYM_W + 2)'(K_BEST - 1);
+      if (below > (SYM_W + 2)'(K_BEST - 1)) below = (SYM_W + 2)'(K_BEST - 1);
+      expected_count = (o_apriori.bits == 0) ? COUNT_W'(1) : COUNT_W'(1) + COUNT_W'(above) + COUNT_W'(below);
 
       if (!o_lists[list].valid) begin
         list_complete[list] = 1'b1;
