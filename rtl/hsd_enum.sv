@@ -43,7 +43,18 @@ module hsd_enum
   localparam int QUOT_W = CENTER_W - CENTER_SHIFT;
   localparam int RS_W = REFF_W + SYM_W + 1;
   localparam int ERR_W = RS_W + 1;
+  localparam int MAG_W = ERR_W - 1;
   localparam int HALF_W = PD_W / 2;
+  localparam int CLAMP_W = HALF_W + 1;
+  localparam int COUNT_W = SYM_W;
+
+  // split operands of the products at stages 10 and 11
+  localparam int R_LOW_W = HALF_W / 2;
+  localparam int R_HIGH_W = HALF_W - R_LOW_W;
+  localparam int A_LOW_W = (CLAMP_W + 1) / 2;
+  localparam int A_HIGH_W = CLAMP_W - A_LOW_W;
+
+  localparam logic [CLAMP_W-1:0] MAG_LIMIT = CLAMP_W'(1) << HALF_W;
 
   // stage numbers, counted in registers after the pad
   localparam int ST_PROD = 1;
@@ -54,8 +65,10 @@ module hsd_enum
   localparam int ST_RS = ST_SLICE + 1;
   localparam int ST_ERR = ST_RS + 1;
   localparam int ST_CORR = ST_ERR + 1;
-  localparam int LIST_STAGES = 9;
-  localparam int ST_LAST = ST_CORR + LIST_STAGES;
+  localparam int ST_ABS = ST_CORR + 1;
+  localparam int ST_SQ = ST_ABS + 1;
+  localparam int LIST_STAGES = 7;
+  localparam int ST_LAST = ST_SQ + LIST_STAGES;
   localparam int PAD = ENUM_DEPTH - ST_LAST;
 
   if (PAD < 1) begin : g_bad_depth
@@ -373,25 +386,149 @@ module hsd_enum
     end
   end
 
+  // bounded |e0|, direction, ray lengths and the partial products of R^2
+  logic        [         CLAMP_W-1:0] abs_mag_nxt         [K_BEST];
+  logic        [          K_BEST-1:0] abs_up_nxt;
+  logic        [          KIDX_W-1:0] abs_toward_count_nxt[K_BEST];
+  logic        [          KIDX_W-1:0] abs_away_count_nxt  [K_BEST];
+  logic        [          K_BEST-1:0] abs_clamp_nxt;
+  logic        [         CLAMP_W-1:0] abs_mag_r           [K_BEST];
+  logic        [          K_BEST-1:0] abs_up_r;
+  logic        [          KIDX_W-1:0] abs_toward_count_r  [K_BEST];
+  logic        [          KIDX_W-1:0] abs_away_count_r    [K_BEST];
+  logic        [          K_BEST-1:0] abs_clamp_r;
+  logic signed [           SYM_W-1:0] abs_symbol_r        [K_BEST];
+  logic        [        R_HIGH_W-1:0] abs_r_high;
+  logic        [         R_LOW_W-1:0] abs_r_low;
+  logic        [      2*R_HIGH_W-1:0] abs_r2_high_r;
+  logic        [R_HIGH_W+R_LOW_W-1:0] abs_r2_middle_r;
+  logic        [       2*R_LOW_W-1:0] abs_r2_low_r;
+  logic                               abs_large_r;
+
+  function automatic logic [KIDX_W-1:0] count_cap(input logic [COUNT_W-1:0] count);
+    return (count > COUNT_W'(K_BEST - 1)) ? KIDX_W'(K_BEST - 1) : KIDX_W'(count);
+  endfunction
+
+  always_comb begin
+    logic signed [SYM_W:0] top;
+    top = top_symbol(row_tap[PAD+ST_ABS-1].cfg.bits);
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      logic [MAG_W-1:0] magnitude;
+      logic signed [SYM_W:0] symbol;
+      logic [COUNT_W-1:0] above;
+      logic [COUNT_W-1:0] below;
+      magnitude = corr_error_r[parent][ERR_W-1] ? MAG_W'(-corr_error_r[parent]) : MAG_W'(corr_error_r[parent]);
+      abs_clamp_nxt[parent] = magnitude >= MAG_W'(MAG_LIMIT);
+      abs_mag_nxt[parent] = abs_clamp_nxt[parent] ? MAG_LIMIT : CLAMP_W'(magnitude);
+      abs_up_nxt[parent] = !corr_error_r[parent][ERR_W-1];
+      symbol = (SYM_W + 1)'(corr_symbol_r[parent]);
+      above = COUNT_W'((top - symbol) >>> 1);
+      below = COUNT_W'((symbol + top) >>> 1);
+      abs_toward_count_nxt[parent] = count_cap(abs_up_nxt[parent] ? above : below);
+      abs_away_count_nxt[parent] = count_cap(abs_up_nxt[parent] ? below : above);
+    end
+  end
+
+  assign abs_r_high = row_tap[PAD+ST_ABS-1].r_diag[HALF_W-1:R_LOW_W];
+  assign abs_r_low  = row_tap[PAD+ST_ABS-1].r_diag[R_LOW_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      abs_mag_r <= abs_mag_nxt;
+      abs_up_r <= abs_up_nxt;
+      abs_toward_count_r <= abs_toward_count_nxt;
+      abs_away_count_r <= abs_away_count_nxt;
+      abs_clamp_r <= abs_clamp_nxt;
+      abs_symbol_r <= corr_symbol_r;
+      abs_r2_high_r <= abs_r_high * abs_r_high;
+      abs_r2_middle_r <= abs_r_high * abs_r_low;
+      abs_r2_low_r <= abs_r_low * abs_r_low;
+      abs_large_r <= |row_tap[PAD+ST_ABS-1].r_diag[REFF_W-1:HALF_W];
+    end
+  end
+
+  // partial products of a^2 and R * a, and R^2
+  logic        [      2*A_HIGH_W-1:0] sq_square_high_nxt  [K_BEST];
+  logic        [A_HIGH_W+A_LOW_W-1:0] sq_square_middle_nxt[K_BEST];
+  logic        [       2*A_LOW_W-1:0] sq_square_low_nxt   [K_BEST];
+  logic        [ HALF_W+A_HIGH_W-1:0] sq_cross_high_nxt   [K_BEST];
+  logic        [  HALF_W+A_LOW_W-1:0] sq_cross_low_nxt    [K_BEST];
+  logic        [      2*A_HIGH_W-1:0] sq_square_high_r    [K_BEST];
+  logic        [A_HIGH_W+A_LOW_W-1:0] sq_square_middle_r  [K_BEST];
+  logic        [       2*A_LOW_W-1:0] sq_square_low_r     [K_BEST];
+  logic        [ HALF_W+A_HIGH_W-1:0] sq_cross_high_r     [K_BEST];
+  logic        [  HALF_W+A_LOW_W-1:0] sq_cross_low_r      [K_BEST];
+  logic        [          K_BEST-1:0] sq_up_r;
+  logic        [          KIDX_W-1:0] sq_toward_count_r   [K_BEST];
+  logic        [          KIDX_W-1:0] sq_away_count_r     [K_BEST];
+  logic        [          K_BEST-1:0] sq_clamp_r;
+  logic signed [           SYM_W-1:0] sq_symbol_r         [K_BEST];
+  logic        [        2*HALF_W-1:0] sq_r2_r;
+  logic                               sq_large_r;
+
+  always_comb begin
+    logic [HALF_W-1:0] r_diag;
+    r_diag = row_tap[PAD+ST_SQ-1].r_diag[HALF_W-1:0];
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      logic [A_HIGH_W-1:0] high;
+      logic [ A_LOW_W-1:0] low;
+      high = abs_mag_r[parent][CLAMP_W-1:A_LOW_W];
+      low = abs_mag_r[parent][A_LOW_W-1:0];
+      sq_square_high_nxt[parent] = high * high;
+      sq_square_middle_nxt[parent] = high * low;
+      sq_square_low_nxt[parent] = low * low;
+      sq_cross_high_nxt[parent] = r_diag * high;
+      sq_cross_low_nxt[parent] = r_diag * low;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) begin
+      sq_square_high_r <= sq_square_high_nxt;
+      sq_square_middle_r <= sq_square_middle_nxt;
+      sq_square_low_r <= sq_square_low_nxt;
+      sq_cross_high_r <= sq_cross_high_nxt;
+      sq_cross_low_r <= sq_cross_low_nxt;
+      sq_up_r <= abs_up_r;
+      sq_toward_count_r <= abs_toward_count_r;
+      sq_away_count_r <= abs_away_count_r;
+      sq_clamp_r <= abs_clamp_r;
+      sq_symbol_r <= abs_symbol_r;
+      sq_r2_r <= ((2 * HALF_W)'(abs_r2_high_r) << (2 * R_LOW_W)) + ((2 * HALF_W)'(abs_r2_middle_r) << (R_LOW_W + 1)) +
+          (2 * HALF_W)'(abs_r2_low_r);
+      sq_large_r <= abs_large_r;
+    end
+  end
+
   hsd_enum_list #(
       .K_BEST  (K_BEST),
       .PAM_MAX (PAM_MAX),
       .PAD     (PAD),
-      .ST_ENTRY(ST_CORR),
+      .ST_ENTRY(ST_SQ),
       .STAGES  (LIST_STAGES),
-      .ERR_W   (ERR_W)
+      .A_LOW_W (A_LOW_W)
   ) u_list (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_freeze     (i_freeze),
-      .valid_tap    (valid_tap),
-      .row_tap      (row_tap),
-      .parents_tap  (parents_tap),
-      .corr_error_r (corr_error_r),
-      .corr_symbol_r(corr_symbol_r),
-      .o_lists      (o_lists),
-      .o_apriori    (o_apriori),
-      .o_r2x8       (o_r2x8)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_freeze          (i_freeze),
+      .valid_tap         (valid_tap),
+      .row_tap           (row_tap),
+      .parents_tap       (parents_tap),
+      .sq_square_high_r  (sq_square_high_r),
+      .sq_square_middle_r(sq_square_middle_r),
+      .sq_square_low_r   (sq_square_low_r),
+      .sq_cross_high_r   (sq_cross_high_r),
+      .sq_cross_low_r    (sq_cross_low_r),
+      .sq_up_r           (sq_up_r),
+      .sq_toward_count_r (sq_toward_count_r),
+      .sq_away_count_r   (sq_away_count_r),
+      .sq_symbol_r       (sq_symbol_r),
+      .sq_clamp_r        (sq_clamp_r),
+      .sq_r2_r           (sq_r2_r),
+      .sq_large_r        (sq_large_r),
+      .o_lists           (o_lists),
+      .o_apriori         (o_apriori),
+      .o_r2x8            (o_r2x8)
   );
 
   assign o_valid = valid_r[ENUM_DEPTH-1];

@@ -8,16 +8,26 @@ module hsd_enum_list
     parameter int PAD      = 1,
     parameter int ST_ENTRY = 9,
     parameter int STAGES   = 9,
-    parameter int ERR_W    = REFF_W + SYM_W + 2
+    parameter int A_LOW_W  = 11
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
     input  logic                                  i_freeze,
     input  logic           [    ENUM_DEPTH:0]     valid_tap,
-    input  level_row_t                            row_tap      [ENUM_DEPTH+1],
-    input  survivor_t      [      K_BEST-1:0]     parents_tap  [ENUM_DEPTH+1],
-    input  logic signed    [       ERR_W-1:0]     corr_error_r [K_BEST],
-    input  logic signed    [       SYM_W-1:0]     corr_symbol_r[K_BEST],
+    input  level_row_t                            row_tap           [ENUM_DEPTH+1],
+    input  survivor_t      [      K_BEST-1:0]     parents_tap       [ENUM_DEPTH+1],
+    input  logic [2*(PD_W/2+1-A_LOW_W)-1:0]       sq_square_high_r  [K_BEST],
+    input  logic [PD_W/2+1-1:0]                   sq_square_middle_r[K_BEST],
+    input  logic [2*A_LOW_W-1:0]                  sq_square_low_r   [K_BEST],
+    input  logic [PD_W/2+(PD_W/2+1-A_LOW_W)-1:0]  sq_cross_high_r   [K_BEST],
+    input  logic [PD_W/2+A_LOW_W-1:0]             sq_cross_low_r    [K_BEST],
+    input  logic           [      K_BEST-1:0]     sq_up_r,
+    input  logic           [      KIDX_W-1:0]     sq_toward_count_r [K_BEST],
+    input  logic           [      KIDX_W-1:0]     sq_away_count_r   [K_BEST],
+    input  logic signed    [       SYM_W-1:0]     sq_symbol_r       [K_BEST],
+    input  logic           [      K_BEST-1:0]     sq_clamp_r,
+    input  logic           [        PD_W-1:0]     sq_r2_r,
+    input  logic                                  sq_large_r,
     output child_list_t    [      K_BEST-1:0]     o_lists,
     output level_apriori_t                        o_apriori,
     output logic           [        PD_W-1:0]     o_r2x8
@@ -27,39 +37,28 @@ module hsd_enum_list
   localparam int BITS = BITS_AXIS_MAX;
 
   // widths
-  localparam int MAG_W = ERR_W - 1;
   localparam int HALF_W = PD_W / 2;
   localparam int CLAMP_W = HALF_W + 1;
   localparam int SQ_W = 2 * CLAMP_W;
   localparam int CROSS_W = HALF_W + CLAMP_W;
   localparam int WIDE_W = PD_W + 5;
   localparam int METRIC_W = PM_W + 2;
-  localparam int COUNT_W = SYM_W;
   localparam int PAIR_W = WEIGHT_W + 1;
   localparam int QUAD_W = WEIGHT_W + 2;
 
-  // split operands of the products at the square stages
-  localparam int R_LOW_W = HALF_W / 2;
-  localparam int R_HIGH_W = HALF_W - R_LOW_W;
-  localparam int A_LOW_W = (CLAMP_W + 1) / 2;
-  localparam int A_HIGH_W = CLAMP_W - A_LOW_W;
-
-  localparam logic [CLAMP_W-1:0] MAG_LIMIT = CLAMP_W'(1) << HALF_W;
   localparam logic signed [WIDE_W-1:0] WIDE_SAT = WIDE_W'(PD_SAT);
   localparam logic signed [METRIC_W-1:0] METRIC_SAT = METRIC_W'(PM_SAT);
 
   // stage numbers, the penalty and weight stages run beside the distance stages
-  localparam int ST_ABS = ST_ENTRY + 1;
-  localparam int ST_SQ = ST_ABS + 1;
-  localparam int ST_FOLD = ST_SQ + 1;
+  localparam int ST_FOLD = ST_ENTRY + 1;
   localparam int ST_PART = ST_FOLD + 1;
   localparam int ST_SUM = ST_PART + 1;
   localparam int ST_CLIP = ST_SUM + 1;
   localparam int ST_FRONT = ST_CLIP + 1;
   localparam int ST_FIRST = ST_FRONT + 1;
   localparam int ST_SECOND = ST_FIRST + 1;
-  localparam int ST_MAGNITUDE = ST_ABS;
-  localparam int ST_WEIGHT = ST_SQ;
+  localparam int ST_MAGNITUDE = ST_ENTRY - 1;
+  localparam int ST_WEIGHT = ST_ENTRY;
 
   if (ST_SECOND != ST_ENTRY + STAGES || PAD + ST_SECOND != ENUM_DEPTH) begin : g_bad_stages
     $error("hsd_enum_list: stage count differs from the enumerator's");
@@ -147,10 +146,6 @@ module hsd_enum_list
     return step;
   endfunction
 
-  function automatic logic [KIDX_W-1:0] count_cap(input logic [COUNT_W-1:0] count);
-    return (count > COUNT_W'(K_BEST - 1)) ? KIDX_W'(K_BEST - 1) : KIDX_W'(count);
-  endfunction
-
   // a ray moves to its next symbol, the penalty changes by the weight of the one flipped bit
   function automatic ray_t advance(input ray_t ray, input logic increasing, input step_t step, input weights_t weight,
                                    input logic [PD_W-1:0] r2x8);
@@ -199,60 +194,6 @@ module hsd_enum_list
     endcase
   endfunction
 
-  // bounded |e0|, direction, ray lengths and the partial products of R^2
-  logic        [         CLAMP_W-1:0] abs_mag_nxt  [K_BEST];
-  carry_t                             abs_carry_nxt[K_BEST];
-  logic        [          K_BEST-1:0] abs_clamp_nxt;
-  logic        [         CLAMP_W-1:0] abs_mag_r    [K_BEST];
-  carry_t                             abs_carry_r  [K_BEST];
-  logic        [          K_BEST-1:0] abs_clamp_r;
-  logic        [        R_HIGH_W-1:0] abs_r_high;
-  logic        [         R_LOW_W-1:0] abs_r_low;
-  logic        [      2*R_HIGH_W-1:0] abs_r2_high_r;
-  logic        [R_HIGH_W+R_LOW_W-1:0] abs_r2_middle_r;
-  logic        [       2*R_LOW_W-1:0] abs_r2_low_r;
-  logic                               abs_large_r;
-
-  always_comb begin
-    logic signed [SYM_W:0] top;
-    top = top_symbol(row_tap[PAD+ST_ABS-1].cfg.bits);
-    for (int parent = 0; parent < K_BEST; parent++) begin
-      logic [MAG_W-1:0] magnitude;
-      logic signed [SYM_W:0] symbol;
-      logic [COUNT_W-1:0] above;
-      logic [COUNT_W-1:0] below;
-      logic up;
-      magnitude = corr_error_r[parent][ERR_W-1] ? MAG_W'(-corr_error_r[parent]) : MAG_W'(corr_error_r[parent]);
-      abs_clamp_nxt[parent] = magnitude >= MAG_W'(MAG_LIMIT);
-      abs_mag_nxt[parent] = abs_clamp_nxt[parent] ? MAG_LIMIT : CLAMP_W'(magnitude);
-      up = !corr_error_r[parent][ERR_W-1];
-      symbol = (SYM_W + 1)'(corr_symbol_r[parent]);
-      above = COUNT_W'((top - symbol) >>> 1);
-      below = COUNT_W'((symbol + top) >>> 1);
-      abs_carry_nxt[parent] = '{
-          up: up,
-          toward_count: count_cap(up ? above : below),
-          away_count: count_cap(up ? below : above),
-          symbol: corr_symbol_r[parent]
-      };
-    end
-  end
-
-  assign abs_r_high = row_tap[PAD+ST_ABS-1].r_diag[HALF_W-1:R_LOW_W];
-  assign abs_r_low  = row_tap[PAD+ST_ABS-1].r_diag[R_LOW_W-1:0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_freeze) begin
-      abs_mag_r <= abs_mag_nxt;
-      abs_carry_r <= abs_carry_nxt;
-      abs_clamp_r <= abs_clamp_nxt;
-      abs_r2_high_r <= abs_r_high * abs_r_high;
-      abs_r2_middle_r <= abs_r_high * abs_r_low;
-      abs_r2_low_r <= abs_r_low * abs_r_low;
-      abs_large_r <= |row_tap[PAD+ST_ABS-1].r_diag[REFF_W-1:HALF_W];
-    end
-  end
-
   // a priori magnitudes and hard bits, the byte -128 reads as -127
   logic [BITS-1:0][6:0] magnitude_q_r;
   logic [BITS-1:0]      magnitude_hard_r;
@@ -296,53 +237,6 @@ module hsd_enum_list
     end
   end
 
-  // partial products of a^2 and R * a, and R^2
-  logic [      2*A_HIGH_W-1:0] sq_square_high_nxt  [K_BEST];
-  logic [A_HIGH_W+A_LOW_W-1:0] sq_square_middle_nxt[K_BEST];
-  logic [       2*A_LOW_W-1:0] sq_square_low_nxt   [K_BEST];
-  logic [ HALF_W+A_HIGH_W-1:0] sq_cross_high_nxt   [K_BEST];
-  logic [  HALF_W+A_LOW_W-1:0] sq_cross_low_nxt    [K_BEST];
-  logic [      2*A_HIGH_W-1:0] sq_square_high_r    [K_BEST];
-  logic [A_HIGH_W+A_LOW_W-1:0] sq_square_middle_r  [K_BEST];
-  logic [       2*A_LOW_W-1:0] sq_square_low_r     [K_BEST];
-  logic [ HALF_W+A_HIGH_W-1:0] sq_cross_high_r     [K_BEST];
-  logic [  HALF_W+A_LOW_W-1:0] sq_cross_low_r      [K_BEST];
-  carry_t                      sq_carry_r          [K_BEST];
-  logic [          K_BEST-1:0] sq_clamp_r;
-  logic [        2*HALF_W-1:0] sq_r2_r;
-  logic                        sq_large_r;
-
-  always_comb begin
-    logic [HALF_W-1:0] r_diag;
-    r_diag = row_tap[PAD+ST_SQ-1].r_diag[HALF_W-1:0];
-    for (int parent = 0; parent < K_BEST; parent++) begin
-      logic [A_HIGH_W-1:0] high;
-      logic [ A_LOW_W-1:0] low;
-      high = abs_mag_r[parent][CLAMP_W-1:A_LOW_W];
-      low = abs_mag_r[parent][A_LOW_W-1:0];
-      sq_square_high_nxt[parent] = high * high;
-      sq_square_middle_nxt[parent] = high * low;
-      sq_square_low_nxt[parent] = low * low;
-      sq_cross_high_nxt[parent] = r_diag * high;
-      sq_cross_low_nxt[parent] = r_diag * low;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_freeze) begin
-      sq_square_high_r <= sq_square_high_nxt;
-      sq_square_middle_r <= sq_square_middle_nxt;
-      sq_square_low_r <= sq_square_low_nxt;
-      sq_cross_high_r <= sq_cross_high_nxt;
-      sq_cross_low_r <= sq_cross_low_nxt;
-      sq_carry_r <= abs_carry_r;
-      sq_clamp_r <= abs_clamp_r;
-      sq_r2_r <= ((2 * HALF_W)'(abs_r2_high_r) << (2 * R_LOW_W)) + ((2 * HALF_W)'(abs_r2_middle_r) << (R_LOW_W + 1)) +
-          (2 * HALF_W)'(abs_r2_low_r);
-      sq_large_r <= abs_large_r;
-    end
-  end
-
   // a^2 and R * a from their parts, 4R^2 and 12R^2
   logic        [   SQ_W-1:0] fold_square_nxt[K_BEST];
   logic        [CROSS_W-1:0] fold_cross_nxt [K_BEST];
@@ -368,7 +262,14 @@ module hsd_enum_list
     if (!i_freeze) begin
       fold_square_r <= fold_square_nxt;
       fold_cross_r <= fold_cross_nxt;
-      fold_carry_r <= sq_carry_r;
+      for (int parent = 0; parent < K_BEST; parent++) begin
+        fold_carry_r[parent] <= '{
+            up: sq_up_r[parent],
+            toward_count: sq_toward_count_r[parent],
+            away_count: sq_away_count_r[parent],
+            symbol: sq_symbol_r[parent]
+        };
+      end
       fold_clamp_r <= sq_clamp_r;
       for (int copy = 0; copy < COPIES; copy++) begin
         fold_r2x4_r[copy]  <= WIDE_W'(sq_r2_r) << 2;
@@ -396,8 +297,8 @@ module hsd_enum_list
         logic signed [SYM_W-1:0] step;
         logic signed [SYM_W-1:0] toward[3];
         logic signed [SYM_W-1:0] away[3];
-        symbol = sq_carry_r[parent].symbol;
-        step = sq_carry_r[parent].up ? SYM_W'(2) : -SYM_W'(2);
+        symbol = sq_symbol_r[parent];
+        step = sq_up_r[parent] ? SYM_W'(2) : -SYM_W'(2);
         for (int point = 0; point < 3; point++) begin
           toward[point] = symbol + SYM_W'(point + 1) * step;
           away[point] = symbol - SYM_W'(point + 1) * step;
