@@ -79,8 +79,9 @@ Enumerator
 makes the list's first two emissions, so the merge receives each list with
 its head and next child known. Each parent has its own datapath and the
 level's row values are shared. One register stage sits at the input, and
-the work below fills the remaining 18 stages. ``hsd_enum`` holds stages 1
-to 9 and instantiates ``hsd_enum_list`` for stages 10 to 18.
+the work below fills the remaining 18 stages. ``hsd_enum`` holds the
+per-parent stages 1 to 11 and instantiates ``hsd_enum_list``, which holds
+the level setup, the penalties and stages 12 to 18.
 
 .. list-table::
    :header-rows: 1

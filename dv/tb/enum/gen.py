@@ -4,6 +4,11 @@ import argparse
 import os
 import random
 import re
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
+from dv.model import search  # noqa: E402
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 PACKAGE = os.environ.get("HSD_PKG", os.path.join(HERE, "..", "..", "..", "rtl", "hsd_pkg.sv"))
@@ -282,23 +287,55 @@ def self_check(row, level, distance, path, k_best):
         assert metrics == sorted(metrics)
 
 
+MODEL_FIELDS = ["valid", "up", "head_metric", "head_symbol", "next_valid", "next_metric", "next_symbol",
+                "nearest_valid", "nearest_metric", "nearest_symbol", "toward_metric", "toward_delta",
+                "toward_symbol", "toward_count", "away_metric", "away_delta", "away_symbol", "away_count"]
+
+
+def model_level(row, level, k_best, parents):
+    """The model's lists, setup and 8R^2 for one tone of one level."""
+    fields = {
+        "bits": row.bits,
+        "z": row.z,
+        "r_diag": row.r_diag,
+        "r_off": row.r_off,
+        "inv_mantissa": row.inv_r[0],
+        "inv_exponent": row.inv_r[1],
+        "ap_llr": row.ap_llr,
+        "ap_product": row.ap_product,
+    }
+    return search.enum_tone(level, fields, parents, k_best)
+
+
 def tone_line(row, level, k_best, parents, overflow_in):
+    """Expected values from the model, held against the generator's own reading of the rules."""
     tokens = row.tokens() + [overflow_in]
     expected = []
     masks = []
     overflow = overflow_in
-    for valid, distance, path in parents:
+    reference = model_level(row, level, k_best, parents)
+    for rank, (valid, distance, path) in enumerate(parents):
         tokens += [valid, distance] + path
         spec = child_list(row, level, distance, path, k_best)
-        if valid and spec["saturated"]:
+        if valid and reference["b_saturated"][rank]:
             overflow = 1
-        values, mask = list_tokens(valid, spec, r2x8(row))
+        assert bool(reference["b_saturated"][rank]) == bool(spec["saturated"])
+        own, mask = list_tokens(valid, spec, r2x8(row))
+        values = [int(reference["lists"][rank][field]) for field in MODEL_FIELDS]
+        differ = [field for field, a, b, m in zip(MODEL_FIELDS, values, own, mask) if m and a != b]
+        if differ:
+            raise SystemExit(f"model and generator differ at level {level} parent {rank}: {differ}")
         expected += values
         masks += mask
         self_check(row, level, distance, path, k_best)
+    setup = reference["setup"]
     bits, hard, weight = apriori_setup(row)
-    tokens += expected + masks + [r2x8(row), overflow, bits] + hard + weight
-    return " ".join(str(token) for token in tokens)
+    assert setup["bits"] == bits and list(setup["weight"]) == weight
+    assert list(setup["hard"])[:bits] == hard[:bits]
+    assert reference["r2x8"] == r2x8(row)
+    tokens += expected + masks + [reference["r2x8"], overflow, setup["bits"]] + list(setup["hard"])
+    tokens += list(setup["weight"])
+    return " ".join(str(int(token)) for token in tokens)
 
 
 def random_distance(rng):
