@@ -506,7 +506,8 @@ module hsd_enum
       .PAD     (PAD),
       .ST_ENTRY(ST_SQ),
       .STAGES  (LIST_STAGES),
-      .A_LOW_W (A_LOW_W)
+      .A_LOW_W (A_LOW_W),
+      .A_HIGH_W(A_HIGH_W)
   ) u_list (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),

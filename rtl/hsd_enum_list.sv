@@ -8,7 +8,8 @@ module hsd_enum_list
     parameter int PAD      = 1,
     parameter int ST_ENTRY = 9,
     parameter int STAGES   = 9,
-    parameter int A_LOW_W  = 11
+    parameter int A_LOW_W  = 11,
+    parameter int A_HIGH_W = PD_W / 2 + 1 - A_LOW_W
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
@@ -16,11 +17,11 @@ module hsd_enum_list
     input  logic           [    ENUM_DEPTH:0]     valid_tap,
     input  level_row_t                            row_tap           [ENUM_DEPTH+1],
     input  survivor_t      [      K_BEST-1:0]     parents_tap       [ENUM_DEPTH+1],
-    input  logic [2*(PD_W/2+1-A_LOW_W)-1:0]       sq_square_high_r  [K_BEST],
-    input  logic [PD_W/2+1-1:0]                   sq_square_middle_r[K_BEST],
-    input  logic [2*A_LOW_W-1:0]                  sq_square_low_r   [K_BEST],
-    input  logic [PD_W/2+(PD_W/2+1-A_LOW_W)-1:0]  sq_cross_high_r   [K_BEST],
-    input  logic [PD_W/2+A_LOW_W-1:0]             sq_cross_low_r    [K_BEST],
+    input  logic           [  2*A_HIGH_W-1:0]     sq_square_high_r  [K_BEST],
+    input  logic           [A_HIGH_W+A_LOW_W-1:0] sq_square_middle_r[K_BEST],
+    input  logic           [   2*A_LOW_W-1:0]     sq_square_low_r   [K_BEST],
+    input  logic           [PD_W/2+A_HIGH_W-1:0]  sq_cross_high_r   [K_BEST],
+    input  logic           [ PD_W/2+A_LOW_W-1:0]  sq_cross_low_r    [K_BEST],
     input  logic           [      K_BEST-1:0]     sq_up_r,
     input  logic           [      KIDX_W-1:0]     sq_toward_count_r [K_BEST],
     input  logic           [      KIDX_W-1:0]     sq_away_count_r   [K_BEST],
