@@ -18,6 +18,7 @@ module hsd_kbest
     input  path_t       [K_BEST-1:0] i_paths,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [  PD_W-1:0] i_r2x8,
+    input  level_apriori_t           i_apriori,
     input  logic                     i_overflow,
     output logic                     o_valid,
     output survivor_t   [K_BEST-1:0] o_survivors,
@@ -48,10 +49,11 @@ module hsd_kbest
     return low * K_BEST - (low * (low + 1)) / 2 + (high - low - 1);
   endfunction
 
-  // tone valid and sidebands, 8R^2 up to the last step
-  logic [KBEST_DEPTH-1:0] valid_r;
-  logic [KBEST_DEPTH-1:0] overflow_r;
-  logic [       PD_W-1:0] r2x8_r     [ST_GATHER-2];
+  // tone valid and sidebands, 8R^2 and the a priori setup up to the last step
+  logic           [KBEST_DEPTH-1:0] valid_r;
+  logic           [KBEST_DEPTH-1:0] overflow_r;
+  logic           [       PD_W-1:0] r2x8_r     [ST_GATHER-2];
+  level_apriori_t                   apriori_r  [ST_GATHER-2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) valid_r <= '0;
@@ -61,8 +63,12 @@ module hsd_kbest
   always_ff @(posedge i_clk) begin
     if (!i_freeze) begin
       overflow_r <= {overflow_r[KBEST_DEPTH-2:0], i_overflow};
-      r2x8_r[0]  <= i_r2x8;
-      for (int stage = 1; stage < ST_GATHER - 2; stage++) r2x8_r[stage] <= r2x8_r[stage-1];
+      r2x8_r[0] <= i_r2x8;
+      apriori_r[0] <= i_apriori;
+      for (int stage = 1; stage < ST_GATHER - 2; stage++) begin
+        r2x8_r[stage] <= r2x8_r[stage-1];
+        apriori_r[stage] <= apriori_r[stage-1];
+      end
     end
   end
 
@@ -87,44 +93,21 @@ module hsd_kbest
     end
   end
 
-  // entry: first child as head, second child found, pairwise order of heads
-  list_state_t             seed     [K_BEST];
+  // entry: merge form of every list, pairwise order of heads
   list_state_t             prep_nxt [K_BEST];
-  child_t                  first    [K_BEST];
   list_state_t             prep_r   [K_BEST];
   logic        [PAIRS-1:0] less_nxt;
   logic        [PAIRS-1:0] less_r;
 
-  for (genvar list = 0; list < K_BEST; list++) begin : g_prep
-    child_t initial_child;
-
-    assign initial_child = '{
-            valid: i_lists[list].valid,
-            distance: i_lists[list].distance,
-            symbol: i_lists[list].symbol
-        };
-    assign seed[list] = '{
-            index: KIDX_W'(list),
-            up: i_lists[list].up,
-            head: initial_child,
-            next: initial_child,
-            toward: i_lists[list].toward,
-            away: i_lists[list].away
-        };
-
-    hsd_list_advance u_advance (
-        .i_state(seed[list]),
-        .i_r2x8 (i_r2x8),
-        .o_head (first[list]),
-        .o_state(prep_nxt[list])
-    );
+  always_comb begin
+    for (int list = 0; list < K_BEST; list++) prep_nxt[list] = list_entry(i_lists[list], KIDX_W'(list), i_r2x8, i_apriori);
   end
 
   always_comb begin
     for (int low = 0; low < K_BEST; low++) begin
       for (int high = low + 1; high < K_BEST; high++) begin
-        less_nxt[pair_index(low, high)] = order_key(first[low].valid, first[low].distance, KIDX_W'(low)) <
-            order_key(first[high].valid, first[high].distance, KIDX_W'(high));
+        less_nxt[pair_index(low, high)] = order_key(i_lists[low].valid, i_lists[low].head.metric, KIDX_W'(low)) <
+            order_key(i_lists[high].valid, i_lists[high].head.metric, KIDX_W'(high));
       end
     end
   end
@@ -164,10 +147,10 @@ module hsd_kbest
   always_comb begin
     lead_next_key = '0;
     for (int list = 0; list < K_BEST; list++) begin
-      if (leads[list]) lead_next_key |= order_key(prep_r[list].next.valid, prep_r[list].next.distance, KIDX_W'(list));
+      if (leads[list]) lead_next_key |= order_key(prep_r[list].next.valid, prep_r[list].next.metric, KIDX_W'(list));
     end
     for (int list = 0; list < K_BEST; list++) begin
-      before_lead_nxt[list] = order_key(prep_r[list].head.valid, prep_r[list].head.distance, KIDX_W'(list)) <
+      before_lead_nxt[list] = order_key(prep_r[list].head.valid, prep_r[list].head.metric, KIDX_W'(list)) <
           lead_next_key;
     end
   end
@@ -247,6 +230,7 @@ module hsd_kbest
         .i_entries(entries_in),
         .i_ahead  (ahead_in),
         .i_r2x8   (r2x8_r[TAP-1]),
+        .i_apriori(apriori_r[TAP-1]),
         .o_pick   (pick),
         .o_entries(entries),
         .o_ahead  (ahead)
@@ -264,7 +248,7 @@ module hsd_kbest
   always_comb begin
     for (int rank = 0; rank < K_BEST; rank++) begin
       gather_nxt[rank].valid = picks_all[rank].child.valid;
-      gather_nxt[rank].pd = picks_all[rank].child.distance;
+      gather_nxt[rank].pd = picks_all[rank].child.metric;
       gather_nxt[rank].path = '0;
       for (int level = 0; level < LEVEL; level++) begin
         gather_nxt[rank].path[level] = gather_paths[picks_all[rank].index][level];
@@ -296,21 +280,39 @@ module hsd_kbest
   assign o_overflow = overflow_r[KBEST_DEPTH-1];
 
 `ifndef SYNTHESIS
-  logic lists_ordered;
-  logic ranks_unique;
-  logic order_sorted;
-  logic picks_sorted;
-  logic survivors_sorted;
+  logic                   plain;
+  logic [KBEST_DEPTH-1:0] plain_r;
+  logic                   lists_ordered;
+  logic                   ranks_unique;
+  logic                   order_sorted;
+  logic                   picks_sorted;
+  logic                   survivors_sorted;
 
-  // every valid list starts no later than its second child
+  // lists are sorted only when the level has no a priori weight
+  always_comb begin
+    plain = 1'b1;
+    for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+      if (i_apriori.weight[k] != '0) plain = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_freeze) plain_r <= {plain_r[KBEST_DEPTH-2:0], plain};
+  end
+
+  // every valid list starts no later than its second child, and that one is no later than any front
   always_comb begin
     lists_ordered = 1'b1;
     for (int list = 0; list < K_BEST; list++) begin
-      if (i_lists[list].valid && i_lists[list].toward.count != '0 &&
-          i_lists[list].toward.distance < i_lists[list].distance)
-        lists_ordered = 1'b0;
-      if (i_lists[list].valid && i_lists[list].away.count != '0 && i_lists[list].away.distance < i_lists[list].distance)
-        lists_ordered = 1'b0;
+      if (i_lists[list].valid && i_lists[list].next.valid) begin
+        if (i_lists[list].next.metric < i_lists[list].head.metric) lists_ordered = 1'b0;
+        if (i_lists[list].nearest.valid && i_lists[list].nearest.metric < i_lists[list].next.metric)
+          lists_ordered = 1'b0;
+        if (i_lists[list].toward.count != '0 && i_lists[list].toward.metric < i_lists[list].next.metric)
+          lists_ordered = 1'b0;
+        if (i_lists[list].away.count != '0 && i_lists[list].away.metric < i_lists[list].next.metric)
+          lists_ordered = 1'b0;
+      end
     end
   end
 
@@ -327,9 +329,9 @@ module hsd_kbest
     order_sorted = 1'b1;
     for (int slot = 1; slot < K_BEST; slot++) begin
       if (order_key(
-              order_r[slot-1].head.valid, order_r[slot-1].head.distance, order_r[slot-1].index
+              order_r[slot-1].head.valid, order_r[slot-1].head.metric, order_r[slot-1].index
           ) >= order_key(
-              order_r[slot].head.valid, order_r[slot].head.distance, order_r[slot].index
+              order_r[slot].head.valid, order_r[slot].head.metric, order_r[slot].index
           ))
         order_sorted = 1'b0;
     end
@@ -340,33 +342,34 @@ module hsd_kbest
     picks_sorted = 1'b1;
     for (int rank = 1; rank < K_BEST; rank++) begin
       if (picks_all[rank].child.valid &&
-          (!picks_all[rank-1].child.valid || picks_all[rank].child.distance < picks_all[rank-1].child.distance))
+          (!picks_all[rank-1].child.valid || picks_all[rank].child.metric < picks_all[rank-1].child.metric))
         picks_sorted = 1'b0;
     end
   end
 
+  // invalid survivors are always last
   always_comb begin
     survivors_sorted = 1'b1;
     for (int rank = 1; rank < K_BEST; rank++) begin
-      if (o_survivors[rank].valid && (!o_survivors[rank-1].valid || o_survivors[rank].pd < o_survivors[rank-1].pd))
+      if (o_survivors[rank].valid && !o_survivors[rank-1].valid) survivors_sorted = 1'b0;
+      if (plain_r[KBEST_DEPTH-1] && o_survivors[rank].valid && o_survivors[rank].pd < o_survivors[rank-1].pd)
         survivors_sorted = 1'b0;
     end
   end
 
-  // a proof takes the order of the incoming lists as given
-`ifdef FORMAL
-  assume property (@(posedge i_clk) !i_rst_n || !i_valid || lists_ordered);
-`else
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> lists_ordered);
+`ifndef FORMAL
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && plain |-> lists_ordered);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[ST_RANK-1] |-> ranks_unique);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[ST_ORDER-1] |-> order_sorted);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[ST_GATHER-2] |-> picks_sorted);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[ST_GATHER-2] && plain_r[ST_GATHER-2] |-> picks_sorted);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> survivors_sorted);
 `endif
 
   // one-expression forms
+  assert property (@(posedge i_clk) !i_rst_n || !i_valid || !plain || lists_ordered);
   assert property (@(posedge i_clk) !i_rst_n || !valid_r[ST_RANK-1] || ranks_unique);
-  assert property (@(posedge i_clk) !i_rst_n || !valid_r[ST_GATHER-2] || picks_sorted);
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r[ST_ORDER-1] || order_sorted);
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r[ST_GATHER-2] || !plain_r[ST_GATHER-2] || picks_sorted);
   assert property (@(posedge i_clk) !i_rst_n || !o_valid || survivors_sorted);
 `endif
 

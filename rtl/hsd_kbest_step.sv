@@ -11,6 +11,7 @@ module hsd_kbest_step
     input  list_state_t             i_entries[  SLOTS],
     input  logic        [SLOTS-1:0] i_ahead,
     input  logic        [ PD_W-1:0] i_r2x8,
+    input  level_apriori_t          i_apriori,
     output pick_t                   o_pick,
     output list_state_t             o_entries[SLOTS-1],
     output logic        [SLOTS-2:0] o_ahead
@@ -18,16 +19,22 @@ module hsd_kbest_step
 
   list_state_t             advanced;
   child_t                  head;
+  // a step of two lists has no selects to make
+  /* verilator lint_off UNUSEDSIGNAL */
+  pick_e                   front;
+  /* verilator lint_on UNUSEDSIGNAL */
   list_state_t             entries_nxt[SLOTS-1];
   logic        [SLOTS-2:0] ahead_nxt;
   pick_t                   pick_nxt;
 
   // pop entry 0, its successor is already known as its next child
   hsd_list_advance u_advance (
-      .i_state(i_entries[0]),
-      .i_r2x8 (i_r2x8),
-      .o_head (head),
-      .o_state(advanced)
+      .i_state  (i_entries[0]),
+      .i_r2x8   (i_r2x8),
+      .i_apriori(i_apriori),
+      .o_head   (head),
+      .o_front  (front),
+      .o_state  (advanced)
   );
 
   assign pick_nxt = '{index: i_entries[0].index, child: head};
@@ -47,31 +54,53 @@ module hsd_kbest_step
     key_t             head_key             [1:SLOTS-1];
     key_t             second_key;
     key_t             popped_key;
-    key_t             advanced_key;
+    key_t             near_key;
+    key_t             toward_key;
+    key_t             away_key;
+    key_t             none_key;
     logic             popped_before_second;
     logic [SLOTS-1:2] before_second;
+    logic [SLOTS-2:1] before_near;
+    logic [SLOTS-2:1] before_toward;
+    logic [SLOTS-2:1] before_away;
+    logic [SLOTS-2:1] before_none;
     logic [SLOTS-2:1] before_popped;
 
     for (genvar slot = 1; slot < SLOTS; slot++) begin : g_head
       assign head_key[slot] = order_key(
-          i_entries[slot].head.valid, i_entries[slot].head.distance, i_entries[slot].index
+          i_entries[slot].head.valid, i_entries[slot].head.metric, i_entries[slot].index
       );
     end
 
     // slot 1 leads next
-    assign second_key = order_key(i_entries[1].next.valid, i_entries[1].next.distance, i_entries[1].index);
-    assign popped_key = order_key(i_entries[0].next.valid, i_entries[0].next.distance, i_entries[0].index);
+    assign second_key = order_key(i_entries[1].next.valid, i_entries[1].next.metric, i_entries[1].index);
+    assign popped_key = order_key(i_entries[0].next.valid, i_entries[0].next.metric, i_entries[0].index);
     assign popped_before_second = popped_key < second_key;
 
     for (genvar slot = 2; slot < SLOTS; slot++) begin : g_second
       assign before_second[slot] = head_key[slot] < second_key;
     end
 
-    // the popped list leads next
-    assign advanced_key = order_key(advanced.next.valid, advanced.next.distance, advanced.index);
+    // The popped list leads next. Every head is compared with each front that can become its next
+    // child, and the list advance's choice only selects, so no comparison waits for another.
+    assign near_key = order_key(i_entries[0].next.valid, i_entries[0].nearest.metric, i_entries[0].index);
+    assign toward_key = order_key(i_entries[0].next.valid, i_entries[0].toward.metric, i_entries[0].index);
+    assign away_key = order_key(i_entries[0].next.valid, i_entries[0].away.metric, i_entries[0].index);
+    assign none_key = order_key(1'b0, '0, i_entries[0].index);
 
     for (genvar slot = 1; slot < SLOTS - 1; slot++) begin : g_popped
-      assign before_popped[slot] = head_key[slot] < advanced_key;
+      assign before_near[slot] = head_key[slot] < near_key;
+      assign before_toward[slot] = head_key[slot] < toward_key;
+      assign before_away[slot] = head_key[slot] < away_key;
+      assign before_none[slot] = head_key[slot] < none_key;
+      always_comb begin
+        case (front)
+          PICK_NEAR: before_popped[slot] = before_near[slot];
+          PICK_TOWARD: before_popped[slot] = before_toward[slot];
+          PICK_AWAY: before_popped[slot] = before_away[slot];
+          default: before_popped[slot] = before_none[slot];
+        endcase
+      end
     end
 
     // pick by where the advanced list goes
@@ -103,6 +132,7 @@ module hsd_kbest_step
   logic entries_sorted;
   logic slots_monotone;
   logic ahead_exact;
+  logic plain;
   logic pop_ordered;
 
   always_comb begin
@@ -110,9 +140,9 @@ module hsd_kbest_step
     slots_monotone = 1'b1;
     for (int slot = 1; slot < SLOTS; slot++) begin
       if (order_key(
-              i_entries[slot-1].head.valid, i_entries[slot-1].head.distance, i_entries[slot-1].index
+              i_entries[slot-1].head.valid, i_entries[slot-1].head.metric, i_entries[slot-1].index
           ) >= order_key(
-              i_entries[slot].head.valid, i_entries[slot].head.distance, i_entries[slot].index
+              i_entries[slot].head.valid, i_entries[slot].head.metric, i_entries[slot].index
           ))
         entries_sorted = 1'b0;
       if (i_ahead[slot] && !i_ahead[slot-1]) slots_monotone = 1'b0;
@@ -124,17 +154,24 @@ module hsd_kbest_step
     ahead_exact = i_ahead[0];
     for (int slot = 1; slot < SLOTS; slot++) begin
       if (i_ahead[slot] != (order_key(
-              i_entries[slot].head.valid, i_entries[slot].head.distance, i_entries[slot].index
+              i_entries[slot].head.valid, i_entries[slot].head.metric, i_entries[slot].index
           ) < order_key(
-              i_entries[0].next.valid, i_entries[0].next.distance, i_entries[0].index
+              i_entries[0].next.valid, i_entries[0].next.metric, i_entries[0].index
           )))
         ahead_exact = 1'b0;
     end
   end
 
-  // the successor never sorts ahead of the popped head
-  assign pop_ordered = !i_entries[0].next.valid ||
-      (i_entries[0].head.valid && i_entries[0].next.distance >= i_entries[0].head.distance);
+  // only lists without a priori weights are sorted, and then the successor never sorts ahead of the popped head
+  always_comb begin
+    plain = 1'b1;
+    for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+      if (i_apriori.weight[k] != '0) plain = 1'b0;
+    end
+  end
+
+  assign pop_ordered = !plain || !i_entries[0].next.valid ||
+      (i_entries[0].head.valid && i_entries[0].next.metric >= i_entries[0].head.metric);
 
 `ifndef FORMAL
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> entries_sorted);
