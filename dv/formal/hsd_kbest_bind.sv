@@ -9,7 +9,9 @@ bind hsd_kbest hsd_kbest_check #(
     .i_lists    (i_lists),
     .i_paths    (i_paths),
     .i_r2x8     (i_r2x8),
+    .i_apriori  (i_apriori),
     .o_valid    (o_valid),
     .o_survivors(o_survivors),
-    .i_track    (8'd0)
+    .i_track    (8'd0),
+    .o_sorted   ()
 );

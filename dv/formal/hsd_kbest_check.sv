@@ -7,98 +7,116 @@ module hsd_kbest_check
     parameter int K_BEST = hsd_pkg::K_BEST
     // verilator lint_on VARHIDDEN
 ) (
-    input logic                     i_clk,
-    input logic                     i_rst_n,
-    input logic                     i_freeze,
-    input logic                     i_valid,
-    input child_list_t [K_BEST-1:0] i_lists,
-    input path_t       [K_BEST-1:0] i_paths,
-    input logic        [  PD_W-1:0] i_r2x8,
-    input logic                     o_valid,
-    input survivor_t   [K_BEST-1:0] o_survivors,
-    input logic        [       7:0] i_track
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_freeze,
+    input  logic                        i_valid,
+    input  child_list_t    [K_BEST-1:0] i_lists,
+    input  path_t          [K_BEST-1:0] i_paths,
+    input  logic           [  PD_W-1:0] i_r2x8,
+    input  level_apriori_t              i_apriori,
+    input  logic                        o_valid,
+    input  survivor_t      [K_BEST-1:0] o_survivors,
+    input  logic           [       7:0] i_track,
+    output logic                        o_sorted
 );
 
   // a list can give at most K_BEST children to the result, so later ones are left out
-  localparam int STEPS = K_BEST - 1;
-  localparam int SLOTS = 1 + 2 * STEPS;
+  localparam int SLOTS = K_BEST;
   localparam int CHILDREN = K_BEST * SLOTS;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int LIST_W = $clog2(K_BEST);
-  localparam int KEY_W = 1 + PD_W + LIST_W + SLOT_W;
+  localparam int KEY_W = 1 + PM_W + LIST_W + SLOT_W;
 
   typedef struct packed {
     logic                    valid;
-    logic [PD_W-1:0]         distance;
+    logic [PM_W-1:0]         metric;
     logic signed [SYM_W-1:0] symbol;
     logic [LIST_W-1:0]       list;
   } child_t;
 
-  function automatic logic [PD_W-1:0] add_usat(input logic [PD_W-1:0] a, input logic [PD_W-1:0] b);
-    logic [PD_W:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[PD_W] ? PD_SAT : sum[PD_W-1:0];
-  endfunction
-
-  // every child of every list, head first, then each ray in step order
+  // the first K_BEST children of every list in list order, by the package's front choice and ray step
   child_t             children[CHILDREN];
   logic   [KEY_W-1:0] keys    [CHILDREN];
+  logic               lists_sorted;
 
   always_comb begin
+    lists_sorted = 1'b1;
     for (int list = 0; list < K_BEST; list++) begin
-      logic [PD_W-1:0] toward_distance;
-      logic [PD_W-1:0] toward_delta;
-      logic [PD_W-1:0] away_distance;
-      logic [PD_W-1:0] away_delta;
-      logic signed [SYM_W-1:0] step;
+      hsd_pkg::child_t nearest;
+      ray_t toward;
+      ray_t away;
+      pick_e front;
       int base;
 
       base = list * SLOTS;
-      step = i_lists[list].up ? SYM_W'(2) : -SYM_W'(2);
+      nearest = i_lists[list].nearest;
+      nearest.valid = i_lists[list].valid && i_lists[list].next.valid && nearest.valid;
+      toward = i_lists[list].toward;
+      away = i_lists[list].away;
+      if (!i_lists[list].valid || !i_lists[list].next.valid) begin
+        toward.count = '0;
+        away.count = '0;
+      end
       children[base] = '{
           valid: i_lists[list].valid,
-          distance: i_lists[list].distance,
-          symbol: i_lists[list].symbol,
+          metric: i_lists[list].head.metric,
+          symbol: i_lists[list].head.symbol,
           list: LIST_W'(list)
       };
-
-      toward_distance = i_lists[list].toward.distance;
-      toward_delta = i_lists[list].toward.delta;
-      away_distance = i_lists[list].away.distance;
-      away_delta = i_lists[list].away.delta;
-      for (int index = 0; index < STEPS; index++) begin
-        children[base+1+index] = '{
-            valid: i_lists[list].valid && i_lists[list].toward.count > KIDX_W'(index),
-            distance: toward_distance,
-            symbol: i_lists[list].toward.symbol + SYM_W'(index) * step,
-            list: LIST_W'(list)
-        };
-        children[base+1+STEPS+index] = '{
-            valid: i_lists[list].valid && i_lists[list].away.count > KIDX_W'(index),
-            distance: away_distance,
-            symbol: i_lists[list].away.symbol - SYM_W'(index) * step,
-            list: LIST_W'(list)
-        };
-        toward_distance = add_usat(toward_distance, toward_delta);
-        toward_delta = add_usat(toward_delta, i_r2x8);
-        away_distance = add_usat(away_distance, away_delta);
-        away_delta = add_usat(away_delta, i_r2x8);
+      children[base+1] = '{
+          valid: i_lists[list].valid && i_lists[list].next.valid,
+          metric: i_lists[list].next.metric,
+          symbol: i_lists[list].next.symbol,
+          list: LIST_W'(list)
+      };
+      for (int position = 2; position < SLOTS; position++) begin
+        front = front_pick(nearest, toward, away);
+        children[base+position].valid = front != PICK_NONE;
+        children[base+position].list = LIST_W'(list);
+        case (front)
+          PICK_NEAR: begin
+            children[base+position].metric = nearest.metric;
+            children[base+position].symbol = nearest.symbol;
+            nearest.valid = 1'b0;
+          end
+          PICK_TOWARD: begin
+            children[base+position].metric = toward.metric;
+            children[base+position].symbol = toward.symbol;
+            toward = ray_step(toward, i_lists[list].up, i_r2x8, i_apriori);
+          end
+          PICK_AWAY: begin
+            children[base+position].metric = away.metric;
+            children[base+position].symbol = away.symbol;
+            away = ray_step(away, !i_lists[list].up, i_r2x8, i_apriori);
+          end
+          default: begin
+            children[base+position].metric = '0;
+            children[base+position].symbol = '0;
+          end
+        endcase
+      end
+      for (int position = 1; position < SLOTS; position++) begin
+        if (children[base+position].valid &&
+            (!children[base+position-1].valid || children[base+position].metric < children[base+position-1].metric))
+          lists_sorted = 1'b0;
       end
     end
 
     for (int child = 0; child < CHILDREN; child++) begin
       keys[child] = {
         !children[child].valid,
-        children[child].valid ? children[child].distance : PD_W'(0),
+        children[child].valid ? children[child].metric : PM_W'(0),
         LIST_W'(child / SLOTS),
         SLOT_W'(child % SLOTS)
       };
     end
   end
 
+  assign o_sorted = lists_sorted;
+
   // rank of a child: the number of valid children ahead of it
   localparam int RANK_W = $clog2(CHILDREN + 1);
-  localparam int CHILD_W = $clog2(CHILDREN);
 
   function automatic logic [RANK_W-1:0] rank_of(input int child);
     logic [RANK_W-1:0] rank;
@@ -112,7 +130,7 @@ module hsd_kbest_check
   function automatic survivor_t survivor_of(input int child);
     survivor_t survivor;
     survivor.valid = 1'b1;
-    survivor.pd = children[child].distance;
+    survivor.pd = children[child].metric;
     survivor.path = '0;
     for (int level = 0; level < LEVEL; level++) survivor.path[level] = i_paths[children[child].list][level];
     survivor.path[LEVEL] = children[child].symbol;
@@ -149,6 +167,7 @@ module hsd_kbest_check
 
   // the tone leaves KBEST_DEPTH unfrozen cycles later
   logic      [KBEST_DEPTH-1:0] line_valid_r;
+  logic      [KBEST_DEPTH-1:0] line_sorted_r;
   survivor_t [     K_BEST-1:0] line_r       [KBEST_DEPTH];
   logic      [     K_BEST-1:0] line_known_r [KBEST_DEPTH];
 
@@ -161,6 +180,7 @@ module hsd_kbest_check
     if (!i_freeze) begin
       line_r[0] <= expected;
       line_known_r[0] <= expected_known;
+      line_sorted_r <= {line_sorted_r[KBEST_DEPTH-2:0], lists_sorted};
       for (int stage = 1; stage < KBEST_DEPTH; stage++) begin
         line_r[stage] <= line_r[stage-1];
         line_known_r[stage] <= line_known_r[stage-1];
@@ -168,6 +188,7 @@ module hsd_kbest_check
     end
   end
 
+  // the k least children, in order, whenever every list is sorted
   logic survivors_match;
 
   always_comb begin
@@ -178,6 +199,7 @@ module hsd_kbest_check
                                                 o_survivors[rank].path != line_r[KBEST_DEPTH-1][rank].path))
         survivors_match = 1'b0;
     end
+    if (!line_sorted_r[KBEST_DEPTH-1]) survivors_match = 1'b1;
   end
 
 `ifndef FORMAL

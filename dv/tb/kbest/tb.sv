@@ -17,9 +17,10 @@ module kbest_bench
     output logic   done
 );
 
-  localparam int LIST_TOKENS = 12;
+  localparam int LIST_TOKENS = 19;
   localparam int SURVIVOR_TOKENS = 2 + N_LEVEL;
-  localparam int LIST_BASE = 2;
+  localparam int APRIORI_BASE = 2;
+  localparam int LIST_BASE = APRIORI_BASE + APRIORI_TOKENS;
   localparam int PATH_BASE = LIST_BASE + K * LIST_TOKENS;
   localparam int EXPECT_BASE = PATH_BASE + K * N_LEVEL;
   localparam int TAIL_BASE = EXPECT_BASE + K * SURVIVOR_TOKENS;
@@ -35,6 +36,7 @@ module kbest_bench
   child_list_t [   K-1:0] dut_lists;
   path_t       [   K-1:0] dut_paths;
   logic        [PD_W-1:0] dut_r2x8;
+  level_apriori_t         dut_apriori;
   logic                   dut_overflow;
   logic                   out_valid;
   survivor_t   [   K-1:0] out_survivors;
@@ -51,6 +53,7 @@ module kbest_bench
       .i_lists    (dut_lists),
       .i_paths    (dut_paths),
       .i_r2x8     (dut_r2x8),
+      .i_apriori  (dut_apriori),
       .i_overflow (dut_overflow),
       .o_valid    (out_valid),
       .o_survivors(out_survivors),
@@ -64,22 +67,30 @@ module kbest_bench
     tone_count = tones.size();
   end
 
+  function automatic child_t child_of(int tone, int base);
+    return '{valid: tones[tone][base] != 0, metric: PM_W'(tones[tone][base+1]), symbol: SYM_W'(tones[tone][base+2])};
+  endfunction
+
+  function automatic ray_t ray_of(int tone, int base);
+    return '{
+        metric: PM_W'(tones[tone][base]),
+        delta: PD_W'(tones[tone][base+1]),
+        symbol: SYM_W'(tones[tone][base+2]),
+        count: KIDX_W'(tones[tone][base+3])
+    };
+  endfunction
+
   function automatic child_list_t list_of(int tone, int list);
     child_list_t value;
     int base;
     base = LIST_BASE + list * LIST_TOKENS;
     value.valid = tones[tone][base] != 0;
-    value.distance = PD_W'(tones[tone][base+1]);
-    value.symbol = SYM_W'(tones[tone][base+2]);
-    value.up = tones[tone][base+3][0];
-    value.toward.distance = PD_W'(tones[tone][base+4]);
-    value.toward.delta = PD_W'(tones[tone][base+5]);
-    value.toward.symbol = SYM_W'(tones[tone][base+6]);
-    value.toward.count = KIDX_W'(tones[tone][base+7]);
-    value.away.distance = PD_W'(tones[tone][base+8]);
-    value.away.delta = PD_W'(tones[tone][base+9]);
-    value.away.symbol = SYM_W'(tones[tone][base+10]);
-    value.away.count = KIDX_W'(tones[tone][base+11]);
+    value.up = tones[tone][base+1][0];
+    value.head = child_of(tone, base + 2);
+    value.next = child_of(tone, base + 5);
+    value.nearest = child_of(tone, base + 8);
+    value.toward = ray_of(tone, base + 11);
+    value.away = ray_of(tone, base + 15);
     return value;
   endfunction
 
@@ -91,7 +102,11 @@ module kbest_bench
 
   task automatic check_tone(int tone);
     tally(out_overflow == tones[tone][TAIL_BASE][0], "overflow", tone, -1);
-    check_survivors(tone, EXPECT_BASE);
+    for (int rank = 0; rank < K; rank++) begin
+      string mismatch;
+      mismatch = survivor_mismatch(out_survivors[rank], tones[tone], EXPECT_BASE + rank * SURVIVOR_TOKENS);
+      tally(mismatch == "", mismatch, tone, rank);
+    end
   endtask
 
   task automatic present(int tone);
@@ -100,10 +115,10 @@ module kbest_bench
       dut_paths[list] <= path_of(tone, list);
     end
     dut_r2x8 <= PD_W'(tones[tone][0]);
+    dut_apriori <= apriori_from_tokens(tones[tone], APRIORI_BASE);
     dut_overflow <= tones[tone][1][0];
   endtask
 
-  `include "tb_survivor_check.svh"
   `include "tb_tone_flow.svh"
 
 endmodule
