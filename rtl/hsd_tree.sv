@@ -42,6 +42,7 @@ module hsd_tree
     child_list_t [K_BEST-1:0] enum_lists;
     path_t       [K_BEST-1:0] enum_paths;
     logic        [  PD_W-1:0] enum_r2x8;
+    level_apriori_t           enum_apriori;
     logic                     enum_overflow;
     logic                     valid;
     survivor_t   [K_BEST-1:0] survivors;
@@ -49,14 +50,15 @@ module hsd_tree
 
     assign freeze = i_freeze[level];
 
-    // row delay, only the columns this level reads
+    // row delay, only the columns this level reads; the product comes from the shared line
     if (DELAY == 0) begin : g_now
       assign row = i_rows[level];
     end else begin : g_delay
-      level_cfg_t               cfg_r [DELAY];
-      logic signed [   Z_W-1:0] z_r   [DELAY];
-      logic        [REFF_W-1:0] diag_r[DELAY];
-      inv_reff_t                inv_r [DELAY];
+      level_cfg_t                               cfg_r [DELAY];
+      logic signed [   Z_W-1:0]                 z_r   [DELAY];
+      logic        [REFF_W-1:0]                 diag_r[DELAY];
+      inv_reff_t                                inv_r [DELAY];
+      logic        [BITS_AXIS_MAX-1:0][LLR_W-1:0] ap_r  [DELAY];
 
       always_ff @(posedge i_clk) begin
         if (!freeze) begin
@@ -64,11 +66,13 @@ module hsd_tree
           z_r[0]    <= i_rows[level].z;
           diag_r[0] <= i_rows[level].r_diag;
           inv_r[0]  <= i_rows[level].inv_r;
+          ap_r[0]   <= i_rows[level].ap_llr;
           for (int stage = 1; stage < DELAY; stage++) begin
             cfg_r[stage]  <= cfg_r[stage-1];
             z_r[stage]    <= z_r[stage-1];
             diag_r[stage] <= diag_r[stage-1];
             inv_r[stage]  <= inv_r[stage-1];
+            ap_r[stage]   <= ap_r[stage-1];
           end
         end
       end
@@ -80,6 +84,8 @@ module hsd_tree
           row.z = z_r[DELAY-1];
           row.r_diag = diag_r[DELAY-1];
           row.inv_r = inv_r[DELAY-1];
+          row.ap_llr = ap_r[DELAY-1];
+          row.ap_product = g_product[level-1].product_r[LEVEL_DEPTH-1];
         end
       end else begin : g_off
         reff_cplx_t [USED_OFF-1:0] off_r[DELAY];
@@ -97,6 +103,8 @@ module hsd_tree
           row.z = z_r[DELAY-1];
           row.r_diag = diag_r[DELAY-1];
           row.inv_r = inv_r[DELAY-1];
+          row.ap_llr = ap_r[DELAY-1];
+          row.ap_product = g_product[level-1].product_r[LEVEL_DEPTH-1];
           row.r_off[USED_OFF-1:0] = off_r[DELAY-1];
         end
       end
@@ -120,6 +128,7 @@ module hsd_tree
           .o_lists   (enum_lists),
           .o_paths   (enum_paths),
           .o_r2x8    (enum_r2x8),
+          .o_apriori (enum_apriori),
           .o_overflow(enum_overflow)
       );
     end else begin : g_inner
@@ -140,6 +149,7 @@ module hsd_tree
           .o_lists   (enum_lists),
           .o_paths   (enum_paths),
           .o_r2x8    (enum_r2x8),
+          .o_apriori (enum_apriori),
           .o_overflow(enum_overflow)
       );
     end
@@ -155,11 +165,31 @@ module hsd_tree
         .i_lists    (enum_lists),
         .i_paths    (enum_paths),
         .i_r2x8     (enum_r2x8),
+        .i_apriori  (enum_apriori),
         .i_overflow (enum_overflow),
         .o_valid    (valid),
         .o_survivors(survivors),
         .o_overflow (overflow)
     );
+  end
+
+  // the a priori product is the same in every row, so one line carries row 0's copy and level l taps it after l segments
+  for (genvar level = 0; level < LEVELS - 1; level++) begin : g_product
+    logic [AP_PRODUCT_W-1:0] product_in;
+    logic [AP_PRODUCT_W-1:0] product_r [LEVEL_DEPTH];
+
+    if (level == 0) begin : g_first
+      assign product_in = i_rows[0].ap_product;
+    end else begin : g_next
+      assign product_in = g_product[level-1].product_r[LEVEL_DEPTH-1];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_freeze[level]) begin
+        product_r[0] <= product_in;
+        for (int stage = 1; stage < LEVEL_DEPTH; stage++) product_r[stage] <= product_r[stage-1];
+      end
+    end
   end
 
   // sideband, one segment per level under that level's freeze copy
@@ -194,12 +224,41 @@ module hsd_tree
   assign o_overflow = g_level[LEVELS-1].overflow && g_level[LEVELS-1].valid;
 
 `ifndef SYNTHESIS
+  logic plain;
   logic survivors_sorted;
+
+  // a tone without a priori information, which alone gives sorted survivors
+  always_comb begin
+    plain = 1'b1;
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+        if (k < int'(i_rows[level].cfg.bits) && i_rows[level].ap_llr[k] != '0 && i_rows[0].ap_product != '0)
+          plain = 1'b0;
+      end
+    end
+  end
+
+  for (genvar level = 0; level < LEVELS; level++) begin : g_plain
+    logic plain_in;
+    logic [LEVEL_DEPTH-1:0] plain_r;
+
+    if (level == 0) begin : g_first
+      assign plain_in = plain;
+    end else begin : g_next
+      assign plain_in = g_plain[level-1].plain_r[LEVEL_DEPTH-1];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_freeze[level]) plain_r <= {plain_r[LEVEL_DEPTH-2:0], plain_in};
+    end
+  end
 
   always_comb begin
     survivors_sorted = 1'b1;
     for (int rank = 1; rank < K_BEST; rank++) begin
-      if (o_survivors[rank].valid && (!o_survivors[rank-1].valid || o_survivors[rank].pd < o_survivors[rank-1].pd))
+      if (o_survivors[rank].valid && !o_survivors[rank-1].valid) survivors_sorted = 1'b0;
+      if (g_plain[LEVELS-1].plain_r[LEVEL_DEPTH-1] && o_survivors[rank].valid &&
+          o_survivors[rank].pd < o_survivors[rank-1].pd)
         survivors_sorted = 1'b0;
     end
   end
@@ -207,7 +266,7 @@ module hsd_tree
   // the freeze copies always agree
   assert property (@(posedge i_clk) !i_rst_n || i_freeze == '0 || i_freeze == '1);
 
-  // every tone keeps at least one candidate, the best first
+  // every tone keeps at least one candidate, valid ones first, sorted without a priori information
 `ifndef FORMAL
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_survivors[0].valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> survivors_sorted);

@@ -6,8 +6,7 @@ module tb;
   import tb_tree_pkg::*;
 
   localparam int K = K_BEST;
-  localparam int ROW_TOKENS = 12;
-  localparam int SENT_BASE = N_LEVEL * ROW_TOKENS;
+  localparam int SENT_BASE = N_LEVEL * APRIORI_ROW_TOKENS;
   localparam int SURVIVOR_TOKENS = 2 + N_LEVEL;
   localparam int EXPECT_BASE = SENT_BASE + 1 + N_LEVEL;
   localparam int TAIL_BASE = EXPECT_BASE + K * SURVIVOR_TOKENS;
@@ -62,8 +61,12 @@ module tb;
     bit sent_ok;
     tally(out_side == SIDE_W'(tone), "sideband", tone, -1);
     tally(out_overflow == tones[tone][TAIL_BASE][0], "overflow", tone, -1);
-    check_survivors(tone, EXPECT_BASE);
-    // without noise the sent symbols come first at distance 0
+    for (int rank = 0; rank < K; rank++) begin
+      string mismatch;
+      mismatch = survivor_mismatch(out_survivors[rank], tones[tone], EXPECT_BASE + rank * SURVIVOR_TOKENS);
+      tally(mismatch == "", mismatch, tone, rank);
+    end
+    // without noise or a priori information the sent symbols come first at metric 0
     if (tones[tone][SENT_BASE] != 0) begin
       sent_ok = out_survivors[0].valid && out_survivors[0].pd == '0;
       if (!path_matches(out_survivors[0].path, tones[tone], SENT_BASE + 1)) sent_ok = 0;
@@ -72,11 +75,10 @@ module tb;
   endtask
 
   task automatic present(int tone);
-    for (int level = 0; level < N_LEVEL; level++) dut_rows[level] <= row_from_tokens(tones[tone], level * ROW_TOKENS);
+    for (int level = 0; level < N_LEVEL; level++) dut_rows[level] <= apriori_row_from_tokens(tones[tone], level * APRIORI_ROW_TOKENS);
     dut_side <= SIDE_W'(tone);
   endtask
 
-  `include "tb_survivor_check.svh"
   `include "tb_tone_flow.svh"
 
 tb_harness #(
