@@ -4,7 +4,7 @@ bmc
 [options]
 bmc: mode bmc
 bmc: depth 23
-bmc: skip 21
+bmc: skip 22
 
 [engines]
 smtbmc bitwuzla

@@ -5,7 +5,8 @@ module formal_kbest
     parameter int LEVEL   = 1,
     // verilator lint_off VARHIDDEN
     parameter int K_BEST  = 4,
-    parameter int SMALL_W = 3
+    parameter int SMALL_W = 3,
+    parameter int BITS_MAX = 2
     // verilator lint_on VARHIDDEN
 ) (
     input logic i_clk,
@@ -18,13 +19,15 @@ module formal_kbest
   logic                     i_valid;
   child_list_t [K_BEST-1:0] i_lists;
   logic        [  PD_W-1:0] i_r2x8;
+  level_apriori_t           i_apriori;
 
   assign i_freeze = 1'b0;
   assign i_valid  = 1'b1;
 
   always_ff @(posedge i_clk) begin
-    i_lists <= i_lists;
-    i_r2x8  <= i_r2x8;
+    i_lists   <= i_lists;
+    i_r2x8    <= i_r2x8;
+    i_apriori <= i_apriori;
   end
 
   logic                   o_valid;
@@ -54,6 +57,7 @@ module formal_kbest
       .i_lists    (i_lists),
       .i_paths    (paths),
       .i_r2x8     (i_r2x8),
+      .i_apriori  (i_apriori),
       .i_overflow (i_overflow),
       .o_valid    (o_valid),
       .o_survivors(o_survivors),
@@ -71,33 +75,47 @@ module formal_kbest
       .i_lists    (i_lists),
       .i_paths    (paths),
       .i_r2x8     (i_r2x8),
+      .i_apriori  (i_apriori),
       .o_valid    (o_valid),
       .o_survivors(o_survivors),
-      .i_track    (track_r)
+      .i_track    (track_r),
+      .o_sorted   (lists_sorted)
   );
 
-  // a sorted child list starts at or below the front of each ray
-  always_comb begin
-    lists_sorted = 1'b1;
-    for (int list = 0; list < K_BEST; list++) begin
-      if (i_lists[list].toward.count != '0 && i_lists[list].toward.distance < i_lists[list].distance)
-        lists_sorted = 1'b0;
-      if (i_lists[list].away.count != '0 && i_lists[list].away.distance < i_lists[list].distance) lists_sorted = 1'b0;
-    end
-  end
+  // metrics, increments, weights and 8R^2 stay below 2^SMALL_W or sit at the saturation value
+  function automatic logic narrow(input logic [PM_W-1:0] value, input logic [PM_W-1:0] saturated);
+    return value < PM_W'(1 << SMALL_W) || value == saturated;
+  endfunction
 
-  // distances, increments and 8R^2 stay below 2^SMALL_W or sit at the saturation value
-  function automatic logic narrow(input logic [PD_W-1:0] value);
-    return value < PD_W'(1 << SMALL_W) || value == PD_SAT;
+  function automatic logic narrow_list(input child_list_t list);
+    return narrow(list.head.metric, PM_SAT) && narrow(list.next.metric, PM_SAT) &&
+        narrow(list.nearest.metric, PM_SAT) && narrow(list.toward.metric, PM_SAT) &&
+        narrow(PM_W'(list.toward.delta), PM_W'(PD_SAT)) && narrow(list.away.metric, PM_SAT) &&
+        narrow(PM_W'(list.away.delta), PM_W'(PD_SAT));
   endfunction
 
   logic values_narrow;
 
   always_comb begin
-    values_narrow = narrow(i_r2x8);
+    values_narrow = narrow(PM_W'(i_r2x8), PM_W'(PD_SAT)) && i_apriori.bits <= 3'(BITS_MAX);
+    for (int k = 0; k < BITS_AXIS_MAX; k++) values_narrow &= i_apriori.weight[k] < WEIGHT_W'(1 << SMALL_W);
+    for (int list = 0; list < K_BEST; list++) values_narrow &= narrow_list(i_lists[list]);
+  end
+
+  // every symbol a ray can still emit is a symbol of the level
+  function automatic logic ray_inside(input ray_t ray, input logic increasing, input logic [2:0] bits);
+    logic signed [SYM_W-1:0] last;
+    last = increasing ? ray.symbol + SYM_W'(2 * (int'(ray.count) - 1)) : ray.symbol - SYM_W'(2 * (int'(ray.count) - 1));
+    return ray.count == '0 || (symbol_inside(ray.symbol, bits) && symbol_inside(last, bits));
+  endfunction
+
+  logic lists_inside;
+
+  always_comb begin
+    lists_inside = 1'b1;
     for (int list = 0; list < K_BEST; list++) begin
-      values_narrow &= narrow(i_lists[list].distance) && narrow(i_lists[list].toward.distance) &&
-          narrow(i_lists[list].toward.delta) && narrow(i_lists[list].away.distance) && narrow(i_lists[list].away.delta);
+      if (!ray_inside(i_lists[list].toward, i_lists[list].up, i_apriori.bits)) lists_inside = 1'b0;
+      if (!ray_inside(i_lists[list].away, !i_lists[list].up, i_apriori.bits)) lists_inside = 1'b0;
     end
   end
 
@@ -111,7 +129,8 @@ module formal_kbest
     if (!started) assume (!i_rst_n);
     assume (!i_valid || lists_sorted);
     assume (values_narrow);
-    assume (track_r < 8'(K_BEST * (2 * K_BEST - 1)));
+    assume (lists_inside);
+    assume (track_r < 8'(K_BEST * K_BEST));
   end
 
 endmodule
