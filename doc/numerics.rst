@@ -252,11 +252,21 @@ K-best selection
 ----------------
 
 A level holds one list per parent, indexed by the parent's rank (the root
-level has one parent with distance 0 and an empty path). It emits ``K``
-survivors in ascending distance. A tie goes to the lower list index, then to
-the earlier position in the list. A missing parent or an exhausted list
-gives nothing, and survivors past the last available child are invalid. A
-survivor's path is its parent's path with ``path[l] = s``.
+level has one parent with metric 0 and an empty path). It takes ``K``
+steps. Each step emits the least current head of all lists, comparing valid
+before invalid, then the path metric, then the list index, and advances
+that list by its list order. A missing parent or an exhausted list gives
+nothing. The survivors are the ``K`` emitted children in emission order,
+survivor 0 first, and survivors past the last available child are invalid.
+A survivor's path is its parent's path with ``path[l] = s``, and its metric
+is the child's path metric (``PM_W`` bits).
+
+When every list is non-decreasing, in particular when the level has no a
+priori weight, the survivors are the ``K`` least children of all lists in
+ascending metric, ties to the lower list index, then to the earlier position
+in the list. With a priori information a list need not be non-decreasing,
+so the survivors need not be sorted and need not be the ``K`` least. BPSK
+and QPSK lists, with at most two children, are always sorted.
 
 LLRs
 ----

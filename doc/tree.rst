@@ -138,8 +138,10 @@ the one carried from the previous levels.
 Merge
 -----
 
-``hsd_kbest`` merges the ``K_BEST`` child lists into the ``K_BEST`` least
-children, one survivor per stage.
+``hsd_kbest`` merges the ``K_BEST`` child lists of a level into
+``K_BEST`` survivors, one survivor per stage. A list arrives with its head
+and its next child already emitted by the enumerator, so the entry only
+puts the lists into merge form and orders their heads.
 
 .. list-table::
    :header-rows: 1
@@ -147,9 +149,9 @@ children, one survivor per stage.
    * - stage
      - work
    * - 1
-     - entry: the list's first child becomes its head, its second child is
-       chosen from the two rays by a list advance, and every pair of heads
-       is compared (120 comparators at ``K_BEST`` = 16)
+     - entry: every list in merge form (the gap, next increment and next
+       label flip of both rays), and every pair of heads compared (120
+       comparators at ``K_BEST`` = 16)
    * - 2
      - rank of each head, the number of heads ahead of it, and for every
        head whether it sorts ahead of the next child of the leading list
@@ -160,31 +162,39 @@ children, one survivor per stage.
    * - 19
      - gather: survivor 15 is the head of the last list, and every survivor
        takes its parent's path with its own symbol at the level
-   * - 20
+   * - 20, 21
      - pad
 
-The order of two heads is their distance, then their list index (the
+The order of two heads is their path metric, then their list index (the
 parent's rank). Invalid heads (a missing parent or an exhausted list) sort
-after every valid head, among themselves by list index. A merge step
-(``hsd_kbest_step``) holds the lists in head order, and with them a select
-bit for each position after the first, set where the head sorts ahead of
-the next child of the first list. It emits the head of the first list as
-its survivor and moves that list forward by one child. The next child
-becomes the list's head, and the list is placed behind the lists whose
-select bit is set, which move up by one position. In the same cycle the
-list advance (``hsd_list_advance``) finds the child after the new head and
-steps one ray.
+after every valid head, among themselves by list index. The level's ``8R^2``
+and a priori setup (``level_apriori_t``) travel beside the lists to every
+step.
+
+A merge step (``hsd_kbest_step``) holds the lists in head order, and with
+them a select bit for each position after the first, set where the head
+sorts ahead of the next child of the first list. It emits the head of the
+first list as its survivor and moves that list forward by one child. The
+next child becomes the list's head, and the list is placed behind the lists
+whose select bit is set, which move up by one position. In the same cycle
+the list advance (``hsd_list_advance``) chooses the list's new next child
+from its three fronts (the nearest symbol while it is pending, the toward
+ray and the away ray, least metric, ties in that order) and steps the ray
+it came from.
 
 The select bits are made one step early, so the placement multiplexers are
 driven from a register. The next step is led by the list at position 1
 when its head sorts ahead of the moved list's new head, and by the moved
 list otherwise. A step therefore compares every head, and the moved list's
 new head, with the next child of the list at position 1. It also compares
-every head with the moved list's new next child, as the list advance finds
-it. The step's own select bits then pick, for each position, the result
-that belongs to the list landing there. A step of ``n > 2`` lists holds
-``2n - 3`` comparators of ``PD_W + 5`` bits (valid, distance and list
-index).
+every head with each of the three fronts of the moved list and with an
+exhausted list's key, and the list advance's choice only selects among
+these results. The step's select path is therefore one comparison and
+multiplexing, and the ray's additions run beside it from registered values
+into the placement multiplexers. A step of ``n > 2`` lists holds
+``4n - 7`` comparators of ``PM_W + KIDX_W + 1`` bits (valid, metric and list
+index), ``n - 2`` comparators against the exhausted key, and the three
+``PM_W``-bit comparators of the front choice.
 
 Stage 2 makes the select bits of the first step. The leading list is the
 one whose head no other head sorts ahead of, and every head is compared
@@ -192,15 +202,17 @@ with its next child. Stage 3 moves these bits with the lists. The parents'
 paths wait for the gather in a delay line that holds only the levels above
 the merge's own level.
 
-After step ``s`` only ``K_BEST - s - 1`` survivors remain to be taken, so a
-list at position ``K_BEST - s - 1`` or later can never be emitted and is
-dropped. The step arrays shrink from 16 lists to one.
+After step ``s`` only ``K_BEST - s - 1`` survivors remain to be taken, and a
+list rises by at most one position per step, so a list at position
+``K_BEST - s - 1`` or later can never be emitted and is dropped. The step
+arrays shrink from 16 lists to one.
 
-Within a list, a child is emitted after every child ahead of it in list
-order, so the result equals the least ``K_BEST`` children of all lists,
-sorted by distance, then list index, then position in the list, as long
-as every list is non-decreasing. Fewer valid children than ``K_BEST`` give
-invalid survivors at the end.
+The survivors are the emitted children in emission order, and invalid
+survivors come last. When every list is non-decreasing, which holds for
+every list without a priori information, the result equals the least
+``K_BEST`` children of all lists, sorted by metric, then list index, then
+position in the list. With a priori information a list can fall along a
+ray, and the survivors are then not sorted by metric.
 
 .. list-table:: State per list
    :header-rows: 1
@@ -215,21 +227,59 @@ invalid survivors at the end.
      - 1
      - direction ``u`` of the toward ray
    * - ``head``
-     - ``PD_W + 8``
-     - valid, distance and symbol of the child emitted next
+     - ``PM_W + 8``
+     - valid, metric and symbol of the child emitted next
    * - ``next``
-     - ``PD_W + 8``
-     - valid, distance and symbol of the child after it
+     - ``PM_W + 8``
+     - valid, metric and symbol of the child after it
+   * - ``nearest``
+     - ``PM_W + 8``
+     - the nearest symbol and its metric, valid while it is pending
    * - ``toward``, ``away``
-     - ``2 x (2 PD_W + 11)``
-     - per ray: distance of its front, increment, symbol and number of
-       children left, counting only children past ``head`` and ``next``
+     - ``2 x 154``
+     - per ray, as below, counting only children past ``head`` and
+       ``next``
 
-A ray steps by ``dist = usat(dist + delta, PD_W)``,
-``delta = usat(delta + 8R^2, PD_W)``, the symbol by ``+/-2`` and the count
-by one. The symbol field of an empty ray may have wrapped, since it is
-never read. The ray with the smaller front gives the next child, the toward ray on
-a tie.
+.. list-table:: State per ray
+   :header-rows: 1
+
+   * - field
+     - bits
+     - content
+   * - ``metric``
+     - ``PM_W``
+     - metric of the front
+   * - ``infinite``
+     - 1
+     - the Euclidean increment of the front's step is ``PD_SAT``
+   * - ``gap``
+     - ``WEIGHT_W + 2``, signed
+     - Euclidean increment plus penalty change of the front's step
+   * - ``delta_next``
+     - ``PD_W``
+     - Euclidean increment of the step after it
+   * - ``flip_next``
+     - 4
+     - the label bit that the step after it flips, and whether the penalty
+       rises
+   * - ``symbol``, ``count``
+     - 7, 4
+     - front symbol and number of children left
+
+A ray step sets the front metric to ``PM_SAT`` when ``infinite`` is set and
+to ``madd(metric, gap)`` otherwise, the new gap to ``delta_next`` plus or
+minus the weight that ``flip_next`` names, ``delta_next`` to
+``usat(delta_next + 8R^2, PD_W)``, and ``flip_next`` to the flip of the step
+two symbols further on. The symbol moves by ``+/-2`` and the count by one.
+This gives exactly the ray step of the *Tree levels* section of the
+numerics chapter for every front that is still emitted. The penalty change
+of a step is ``+/-w_p`` of the one label bit ``p`` it flips. With ``i`` the
+PAM index of the step's first symbol (bits ``n:1`` of the symbol with bit
+``n - 1`` inverted), a step up flips label bit ``j``, the number of
+trailing ones of ``i``, and a step down the number of trailing zeros. The
+new value of that bit is ``i[j+1]``, inverted for a step up, the bit is
+``b_(n-1-j)``, and the penalty rises when the new value differs from its
+hard bit. The fields of an empty ray and of an invalid list are never read.
 
 Freeze and reset
 ----------------
