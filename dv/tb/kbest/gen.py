@@ -8,7 +8,7 @@ import sys
 ROOT = os.path.abspath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", ".."))
 sys.path.insert(0, ROOT)
 
-from dv.model import pkg  # noqa: E402
+from dv.model import pkg, search  # noqa: E402
 
 PARAMS, _ = pkg.read_package(os.path.join(ROOT, "rtl", "hsd_pkg.sv"))
 
@@ -126,6 +126,16 @@ def copy_list(lst):
 
 def garbage_child(rng):
     return [rng.randrange(1 << PM_W), 2 * rng.randrange(64) - 63]
+
+
+FIELDS = ["valid", "up", "head_valid", "head_metric", "head_symbol", "next_valid", "next_metric", "next_symbol",
+          "nearest_valid", "nearest_metric", "nearest_symbol"]
+FIELDS += [f"{ray}_{field}" for ray in ("toward", "away") for field in ("metric", "delta", "symbol", "count")]
+
+
+def list_dict(tokens):
+    """child_list_t of the model from a list's tokens."""
+    return dict(zip(FIELDS, tokens))
 
 
 def list_tokens(rng, lst, r2x8, setup):
@@ -327,12 +337,25 @@ def tone(rng, level, k_best, pam_bits, kind):
 
     overflow = rng.randrange(2)
     tokens = [r2x8, overflow, setup[0], setup[1]] + setup[2]
+    dicts = []
     for lst in lists:
-        tokens += invalid_tokens(rng, k_best) if lst is None else list_tokens(rng, lst, r2x8, setup)
+        list_part = invalid_tokens(rng, k_best) if lst is None else list_tokens(rng, lst, r2x8, setup)
+        dicts.append(list_dict(list_part))
+        tokens += list_part
     for path in paths:
         tokens += path
 
-    survivors, sequences = merge(lists, paths, level, k_best, r2x8, setup)
+    # the model gives the expected survivors, the merge above must agree with it
+    model_setup = {"bits": setup[0], "hard": [(setup[1] >> k) & 1 for k in range(BITS_AXIS_MAX)],
+                   "weight": list(setup[2])}
+    survivors = []
+    for valid, index, metric, symbol in search.kbest_tone(dicts, model_setup, r2x8, k_best):
+        if valid:
+            path = list(paths[index])
+            path[level] = symbol
+            survivors.append((metric, path))
+    reference, sequences = merge(lists, paths, level, k_best, r2x8, setup)
+    assert survivors == reference, "the model and the independent merge differ"
     sorted_lists = all(all(a[0] <= b[0] for a, b in zip(s, s[1:])) for s in sequences)
     if sorted_lists:
         assert survivors == least(sequences, paths, level, k_best), "sorted lists must give the K least"

@@ -130,6 +130,30 @@ def child_list(row, level, parent, path, setup):
     return List(1 if u > 0 else 0, nearest, rays[0], rays[1]), saturated
 
 
+def model_search(rows):
+    """The model's enumerator and merge, level by level."""
+    search_model = merge_model.search
+    parents = [(0, [0] * N_LEVEL)]
+    overflow = 0
+    for level, row in enumerate(rows):
+        row_dict = {"bits": row.bits, "z": row.z, "r_diag": row.r_diag, "r_off": row.r_off,
+                    "inv_mantissa": row.inv_r[0], "inv_exponent": row.inv_r[1], "ap_llr": row.ap_llr,
+                    "ap_product": row.ap_product}
+        padded = [(1, metric, path) for metric, path in parents]
+        padded += [(0, 0, [0] * N_LEVEL)] * (K_BEST - len(parents))
+        level_out = search_model.enum_tone(level, row_dict, padded, K_BEST)
+        overflow |= int(any(saturated for (valid, _, _), saturated in zip(padded, level_out["b_saturated"]) if valid))
+        chosen = []
+        for valid, index, metric, symbol in search_model.kbest_tone(level_out["lists"], level_out["setup"],
+                                                                    level_out["r2x8"], K_BEST):
+            if valid:
+                path = list(padded[index][2])
+                path[level] = symbol
+                chosen.append((metric, path))
+        parents = chosen
+    return parents, overflow
+
+
 def search(rows):
     """Survivors after the last level and whether any residual of a valid parent saturated."""
     parents = [(0, [0] * N_LEVEL)]
@@ -261,7 +285,8 @@ def main():
     with open(os.path.join(args.out, "tree.txt"), "w") as handle:
         handle.write(f"{len(lines)}\n")
         for rows, sent, noise_free in lines:
-            survivors, overflow = search(rows)
+            survivors, overflow = model_search(rows)
+            assert (survivors, overflow) == search(rows), "the model and the independent search differ"
             tokens = []
             for row in rows:
                 tokens += row.tokens()
