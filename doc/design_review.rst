@@ -443,3 +443,160 @@ RX8-3. RX8-4 was found while the change was built.
      - The record rounding saturates each field at its own width (R_W for
        R, 16 bits for Q^H) at both ends.
      - sqr_rx8 testbench (every record bit against the model), top_rx8
+
+A priori LLR input
+------------------
+
+The plan's section on the a priori input was reviewed in the same way before
+its RTL, with the requirements, the whole plan and the specification of
+release 1.1, by a reviewer who had no part in it. The reviewer recomputed
+the latency (about 345 cycles), the record (one more macro a bank for a
+noise-variance field) and the path metric (about 50 bits), and found the
+five faults AP-1 to AP-5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - AP-1
+     - Noise code 16,384, LLR gain 1, gain_A 1 and L_A = +127 on a bit with
+       channel evidence +3: the penalty alone is about 2^41, above the
+       40-bit metric, so every counter-hypothesis saturates and the output
+       is 60 - 127 = -67 where +3 is right.
+     - high
+     - The path metric is 50 bits wide, and every penalty sum fits
+       unsaturated up to the noise code 16,384 at any gain_A code (Q3.12,
+       below 8). A counter-hypothesis at the saturated metric counts as
+       absent.
+     - not yet covered
+   * - AP-2
+     - Channel evidence +40 with L_A = +127 gives 127 - 127 = 0 when the
+       a priori value is subtracted after saturation, and a gain_A at half
+       the inverse LLR gain with L_A = +100 and no channel evidence gives
+       -50 where 0 is right.
+     - high
+     - The extrinsic value is formed in metric units before scaling and
+       saturation, as the distance difference minus s times the penalty
+       that the tree applied.
+     - not yet covered
+   * - AP-3
+     - The host sets the enable and commits, then presents the replay's
+       PPDU-start beat and a priori beat 0. The a priori TREADY follows the
+       active enable, which is still clear, so the join waits forever.
+     - high
+     - Each data beat joins an a priori beat when the enable that applies
+       to it is set, including the one its own PPDU start applies, and the
+       a priori TREADY also follows the shadow enable while a commit is
+       pending.
+     - not yet covered
+   * - AP-4
+     - Symbol n's a priori stream has 4,096 beats and no TLAST. Realigning
+       on the next TLAST drops all of symbol n+1's a priori beats and
+       shifts every later symbol by one.
+     - medium
+     - The a priori port carries a start bit, and a framing error realigns
+       on the next start bit, so one error costs one symbol.
+     - not yet covered
+   * - AP-5
+     - 4x4 QPSK with 16 parents whose nearest symbol disagrees with
+       L_A = +127: each list is a heavy nearest child and a light sibling,
+       so the merge keeps eight heavy children and drops light ones.
+     - medium
+     - The nearest symbol is a one-element ray, and each list emits the
+       least of the nearest symbol and the two ray fronts.
+     - not yet covered
+
+The team's specification of the a priori input (the interface chapter and
+the formats of the numerics and tree chapters) was then given, with the
+requirements and the plan, to a second reviewer who had no part in it,
+before the units were joined at the top. Its findings are AP-6 to AP-14.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - AP-6
+     - A data start beat is accepted before its a priori beat (its beat is
+       owed). When a priori beat 0 arrives, the owed settlement and tone 1
+       both take the head in one cycle, so the symbol is shifted by one
+       tone or zeroed.
+     - high
+     - While a beat is owed, a data tone above 0 takes no head, and its
+       readiness stays low until the cycle after the owed beat has left.
+     - not yet covered
+   * - AP-7
+     - A data symbol without its start bit, or a stray data start inside a
+       symbol, leaves every later data symbol paired with the next a priori
+       symbol, with no further event.
+     - high
+     - None in this release. The data framing error is flagged, and the
+       interface chapter and the known issues state the limit.
+     - not covered (known issue)
+   * - AP-8
+     - A received point far outside the constellation saturates every
+       survivor's metric, so every counter-hypothesis is at the saturated
+       value and every bit gets the clip value, where release 1.1 gives
+       magnitude 1.
+     - high
+     - When the best metric is saturated, every bit gets magnitude 1 with
+       the best candidate's sign, no clip and no subtraction.
+     - not yet covered
+   * - AP-9
+     - A one-cycle output stall freezes hsd_llr while a buffer read is in
+       flight. The next address belongs to the following tone, so the held
+       tone takes its neighbour's a priori bytes.
+     - high
+     - The read address follows the freeze: while hsd_llr is frozen it is
+       the slot of the tone held in the consuming stage.
+     - not yet covered
+   * - AP-10
+     - After a data framing error the hunt waits for a start beat, but a
+       full a priori slice stops the drops, so the data port waits forever.
+     - medium
+     - The hunt drops head beats whenever the enable term holds, whatever
+       the slice's fill.
+     - not yet covered
+   * - AP-11
+     - The PPDU-start beat already waits at the data port when the COMMIT
+       write that enables a priori completes. Its readiness was computed
+       with the old enable, so it is accepted without its a priori beat and
+       raises a framing error on a legal host sequence.
+     - low
+     - The register block gives the commit pending flag and both enables as
+       they stand after the current cycle, and the ingress computes both
+       registered TREADYs from them.
+     - regs testbench (next-cycle outputs against the model every cycle)
+   * - AP-12
+     - The data wait bound of the flow-control chapter has no term for a
+       late a priori beat, so a correct design fails the wait check with a
+       slow a priori source.
+     - low
+     - The bound also allows the wait for the a priori beat that the data
+       beat needs.
+     - not yet covered
+   * - AP-13
+     - Whether a saturated path metric raises the overflow event is not
+       said, and the general rule of the numerics chapter would make it
+       one.
+     - low
+     - Path-metric saturation is not an overflow event, like distance
+       saturation in release 1.1.
+     - not yet covered
+   * - AP-14
+     - With a priori information a correct LLR can disagree in sign with the
+       best candidate, a ray's path metric can fall, and a list need not be
+       non-decreasing, so three invariants of release 1.1 fail by design.
+     - low
+     - The sign invariant is restated on the a posteriori value, and the ray
+       and list order checks on the Euclidean part or for zero weights.
+     - not yet covered

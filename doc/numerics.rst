@@ -90,6 +90,9 @@ The QR writes one record per tone (``record_t``).
    * - ``inv_noise``
      - recip
      - ``1 / nv_eff``
+   * - ``noise_var``
+     - unsigned 16 bit
+     - ``nv_eff``
 
 ``R_W`` is 16 on the 4-chain build and 17 on the 8-chain build, where two
 equal full-scale columns give an off-diagonal of 32,768. Column ``i`` of
@@ -188,6 +191,56 @@ is ``p >> max(b - 16, 0)`` and the exponent is
 exponent 0. The scale maps a distance difference in units of LSB
 squared/65536 to ``G`` times the natural max-log LLR ``Delta / sigma^2``.
 
+A priori setup
+--------------
+
+Distances and path metrics share the unit LSB squared/65536, in which
+``sigma^2 = 16 * nv_eff`` LSB squared is ``nv_eff * 2^20``. The a priori
+gain ``gain_A`` is the unsigned Q3.12 code ``g`` of the APRIORI register
+(15 bit, at most ``8 - 2^-12``), which a tone captures at acceptance. Each
+tone forms the product
+
+``P = g * noise_var``
+
+exactly in 31 bits (``AP_PRODUCT_W``). A tone without a channel has
+``P = 0``.
+
+An a priori byte ``L`` is a signed 8-bit value with the scale and sign of an
+LLR (positive favours 0). Its magnitude is ``q = min(|L|, 127)``, so -128 is
+read as -127, and its hard bit is ``h = 1`` for ``L < 0`` and 0 otherwise.
+The weight of the bit, in metric units, is
+
+``w = q * P * 256``
+
+which is exactly ``|L| * gain_A * sigma^2``. It fits 46 bits
+(``WEIGHT_W``), and its low 8 bits are 0. A zero byte gives ``w = 0``, and a
+tone whose data beat was not joined with an a priori beat has all bytes 0.
+
+Level ``l`` with stream ``t`` and ``n`` bits takes the byte of bit ``b_k``
+from lane ``t`` of the tone's a priori beat, byte ``k`` for a real level and
+byte ``n + k`` for an imaginary level, the LLR numbering of section *Gray
+labels*. Bytes of bits that the level does not carry are ignored, so their
+weights are 0, and a level with ``n = 0`` has no weights. Every parent of a
+level sees the same weights and hard bits.
+
+The penalty of a symbol ``s`` of the level is
+
+``A(s) = sum_{k < n} w_k * (b_k(s) XOR h_k)``
+
+with ``b_k(s)`` the label bit of section *Gray labels*. It is below 2^49
+(``APEN_W``). For a symbol outside the constellation ``A(s) = 0``. Two
+neighbouring symbols ``s`` and ``s + 2`` differ in one label bit ``p``, so
+``A(s + 2) - A(s)`` is ``+w_p`` or ``-w_p``, positive when the new label
+bit differs from ``h_p``.
+
+No path metric saturates for ``nv_eff`` up to 16,384, every gain code,
+every ``|L|`` up to 127 and a Euclidean part below 2^48. The penalties of
+48 bits add at most ``48 * 127 * 32,767 * 16,384 * 256``, about
+``8.4 * 10^14``, which is below ``2^50 - 2^48``. A noise code of 16,384 is
+``sigma = 512`` LSB, at which the signal of the accuracy runs (channel
+coefficients of rms 256 LSB and four unit-energy streams) has an SNR of
+0 dB per receive antenna.
+
 Tree levels
 -----------
 
@@ -196,7 +249,7 @@ part for even ``l`` and imaginary part for odd ``l``. The path of a survivor
 holds one symbol per level. A complex symbol of column ``j`` has
 ``s_j = path[2(3-j)] + j * path[2(3-j)+1]``.
 
-For a parent with path ``P`` and distance ``D``, level ``l`` first forms the
+For a parent with path ``P`` and path metric ``D``, level ``l`` first forms the
 residual
 
 ``b = sat(z_i.part - I, 26)``, where ``I = sum_{j>i} (Reff_ij.re * s_j.re - Reff_ij.im * s_j.im)``
@@ -214,65 +267,175 @@ Center and slice, for a level with ``n > 0``, ``R = Reff_ii`` and
 
 For a level with ``n = 0``, ``s0 = 0`` and ``e0 = b``.
 
-The child list of the parent is kept in compact form. Its first child is
-``s0`` with distance ``D0 = usat(D + a^2, 40)``. The remaining children lie
-on two rays. The toward ray steps by ``2 * u`` and the away ray by ``-2 * u``,
-where ``u = +1`` if ``e0 >= 0`` and ``u = -1`` otherwise. With
-``a = min(|e0|, 2^20)``, all arithmetic exact before each saturation. The
-limit on ``a`` changes no distance below the saturation value, because
-``a^2`` saturates there anyway.
+A priori penalty
+~~~~~~~~~~~~~~~~
+
+Path metrics (parent ``D``, children, ray fronts, survivors) are
+``PM_W`` = 50 bits wide, with ``PM_SAT = 2^50 - 1``. Euclidean increments
+keep their 40-bit format (``PD_W``, ``PD_SAT = 2^40 - 1``), and an increment
+equal to ``PD_SAT`` stands for an infinite one. Metrics add with
+
+``madd(m, x) = PM_SAT`` if ``m = PM_SAT``, else ``usat(m + x, 50)``, for a
+signed ``x``.
+
+With ``sigma^2 = 16 * nv_eff`` LSB squared, which is ``nv_eff * 2^20``
+metric units, the tone's product ``P = gain_A * nv_eff`` (31 bits, gain code
+times noise code, exact) turns an a priori byte ``L`` of bit ``b_k`` into
+the weight
+
+``w_k = min(|L|, 127) * P * 256`` (46 bits, the low 8 bits zero),
+
+which is ``|L_A| * gain_A * sigma^2`` in metric units. The hard bit is
+``h_k = 1`` when ``L < 0``. A bit ``k >= n`` of the level has ``w_k = 0``
+and ``h_k = 0``, whatever its byte. The byte of ``b_k`` is byte ``k`` of
+the stream's lane on the real axis and byte ``n + k`` on the imaginary
+axis. The penalty of a symbol ``s`` inside the constellation is
+
+``A(s) = sum_{k < n} w_k * (b_k(s) XOR h_k)``,
+
+below ``2^49``, and 0 outside the constellation.
+
+No path metric saturates for ``nv_eff <= 16,384`` (``sigma`` = 512 LSB),
+every gain code, every ``|L_A| <= 127`` and a Euclidean part below
+``2^48``, because ``48 * 127 * 32,767 * 16,384 * 256`` (about ``8.4e14``)
+stays below ``2^50 - 2^48``. At ``sigma`` = 512 LSB, with channel
+coefficients of rms 256 LSB and four unit-energy streams, the SNR per
+receive antenna is 0 dB.
+
+Child lists
+~~~~~~~~~~~
+
+With ``a = min(|e0|, 2^20)``, ``clamp = |e0| >= 2^20`` and
+``large = R >= 2^20``, and all arithmetic exact before each saturation,
+the list of a parent starts from three fronts.
 
 .. list-table::
    :header-rows: 1
 
-   * - ray
-     - first symbol
-     - first distance
-     - first increment
+   * - front
+     - symbol
+     - Euclidean metric ``E``
+     - front metric
+     - increment
      - children
+   * - nearest
+     - ``s0``
+     - ``E0 = usat(D + a^2, 50)``, ``PM_SAT`` if ``D = PM_SAT`` or clamp
+     - ``madd(E0, A(s0))``
+     -
+     - one
    * - toward
      - ``s0 + 2u``
-     - ``usat(D + a^2 - 4Ra + 4R^2, 40)``
-     - ``usat(12R^2 - 4Ra, 40)``
-     - symbols of the constellation beyond ``s0`` in direction ``u``
+     - ``Et = usat(D + a^2 - 4Ra + 4R^2, 50)``, ``PM_SAT`` if
+       ``D = PM_SAT``, large or clamp
+     - ``madd(Et, A(s0 + 2u))``
+     - ``usat(12R^2 - 4Ra, 40)``, ``PD_SAT`` if large
+     - symbols beyond ``s0`` in direction ``u``
    * - away
      - ``s0 - 2u``
-     - ``usat(D + a^2 + 4Ra + 4R^2, 40)``
-     - ``usat(12R^2 + 4Ra, 40)``
+     - ``Ea = usat(D + a^2 + 4Ra + 4R^2, 50)``, ``PM_SAT`` if
+       ``D = PM_SAT``, large or clamp
+     - ``madd(Ea, A(s0 - 2u))``
+     - ``usat(12R^2 + 4Ra, 40)``, ``PD_SAT`` if large
      - symbols beyond ``s0`` in direction ``-u``
 
-Each ray count is capped at ``K - 1``. A level with ``n = 0`` has two empty
-rays. A ray advances by ``dist = usat(dist + delta, 40)``,
-``delta = usat(delta + 8R^2, 40)`` and ``sym = sym + step``. Distances along
-a ray never decrease, and the list's next child is the ray with the smaller
-next distance, the toward ray on a tie. The saturation of distances and
-increments is not an overflow event.
+Here ``u = +1`` if ``e0 >= 0`` and ``u = -1`` otherwise, and each ray count
+is capped at ``K - 1``. A level with ``n = 0`` has ``s0 = 0``, ``e0 = b``,
+the nearest metric ``E0`` and two empty rays.
+
+A ray with front ``s``, metric ``m``, increment ``x``, count ``c > 0`` and
+step ``d`` (``2u`` toward, ``-2u`` away) steps to
+
+``m' = PM_SAT`` if ``x = PD_SAT``, else ``madd(m, x + A(s + d) - A(s))``,
+``x' = usat(x + 8R^2, 40)``, ``s' = s + d`` and ``c' = c - 1``,
+
+where ``8R^2`` is ``PD_SAT`` when large. Inside the constellation
+``A(s + d) - A(s)`` is ``+w_p`` or ``-w_p`` for the one bit ``p`` whose
+label differs between ``s`` and ``s + d``, positive when the new label bit
+differs from ``h_p``.
+
+A list emits at each step the least metric among the available fronts (the
+nearest symbol while pending, a ray while its count is above 0), ties in
+the order nearest, toward, away. The emitted front leaves the list and its
+ray steps. Without a priori information the nearest symbol comes first and
+the list is non-decreasing, exactly the order of release 1.1. With a priori
+information a list need not be non-decreasing. The saturation of metrics
+and increments is not an overflow event.
+
+The enumerator delivers each list after its first two emissions. The head
+is the first emission and the next child the second, which is valid when
+the list has a second child. The nearest symbol is still pending when both
+emissions came from rays, and the rays hold their state past both
+emissions. Tests leave every field of an invalid list except its valid bit
+unspecified, as well as the next child's metric and symbol when it is
+invalid, the nearest symbol's metric and symbol when it is not pending, and
+the metric, increment and symbol of an empty ray.
 
 K-best selection
 ----------------
 
 A level holds one list per parent, indexed by the parent's rank (the root
-level has one parent with distance 0 and an empty path). It emits ``K``
-survivors in ascending distance. A tie goes to the lower list index, then to
-the earlier position in the list. A missing parent or an exhausted list
-gives nothing, and survivors past the last available child are invalid. A
-survivor's path is its parent's path with ``path[l] = s``.
+level has one parent with metric 0 and an empty path). It takes ``K``
+steps. Each step emits the least current head of all lists, comparing valid
+before invalid, then the path metric, then the list index, and advances
+that list by its list order. A missing parent or an exhausted list gives
+nothing. The survivors are the ``K`` emitted children in emission order,
+survivor 0 first, and survivors past the last available child are invalid.
+A survivor's path is its parent's path with ``path[l] = s``, and its metric
+is the child's path metric (``PM_W`` bits).
+
+When every list is non-decreasing, in particular when the level has no a
+priori weight, the survivors are the ``K`` least children of all lists in
+ascending metric, ties to the lower list index, then to the earlier position
+in the list. With a priori information a list need not be non-decreasing,
+so the survivors need not be sorted and need not be the ``K`` least. BPSK
+and QPSK lists, with at most two children, are always sorted.
 
 LLRs
 ----
 
-Survivor 0 is the best candidate. For every bit ``b_k`` of every used axis,
-the counter-hypothesis is the valid survivor with the lowest index whose
-label bit differs from survivor 0's. With ``Delta = D_c - D_0`` and the tone's LLR scale
-``(m, e)``, the magnitude is
+The best candidate is the valid survivor with the least path metric, the
+lowest index on a tie. Survivors leave the tree in emission order, which is
+not sorted by metric when a priori information steers the search. For every
+bit ``b_k`` of every used axis, the counter-hypothesis is the valid survivor
+with the least metric among those whose bit differs from the best
+candidate's, again the lowest index on a tie. A bit has no
+counter-hypothesis when no valid survivor's bit differs or when the least
+such metric is the saturated metric ``2^50 - 1`` (``PM_SAT``). With ``M_b``
+and ``M_c`` the metrics of the best candidate and the counter-hypothesis,
+``Delta = M_c - M_b``, which is never negative and fits 50 bits.
 
-``mag = min(max(rnd(Delta * m, e + 20), 1), 127)``
+The port carries the extrinsic LLR, formed in metric units before scaling
+and limiting. With ``w`` and ``h`` the weight and hard bit of the bit's a
+priori byte (section *A priori setup*), ``c`` the best candidate's bit and
+``s = +1`` when ``c = h`` and ``-1`` otherwise,
 
-and ``mag`` is the clip register value when there is no counter-hypothesis.
-A clip value of 0 is read as 1. The LLR is ``+mag`` when survivor 0's bit is
-0 and ``-mag`` when it is 1, so a positive LLR favours 0, the sign always
-agrees with the best candidate, and a zero LLR is never emitted. The value
--128 is never emitted.
+``v = Delta - s * w``
+
+exactly, a signed value with ``|v| < 2^51``. With the tone's LLR scale
+``(m, e)`` the magnitude is
+
+``mag = min(max(rnd(|v| * m, e + 20), 1), 127)``
+
+and the LLR is ``+mag`` when ``(c = 0) XOR (v < 0)`` and ``-mag``
+otherwise, so a positive LLR favours 0. The subtraction comes before the
+limit to 127 because a limited a posteriori value minus the a priori part
+would be wrong whenever the a posteriori value saturates, and ``w`` is the
+penalty that the tree applied, so a damped ``gain_A`` is taken out exactly.
+
+A bit without a counter-hypothesis takes the clip register value as its
+magnitude and the sign of ``c`` (positive for ``c = 0``), with no
+subtraction. A clip value of 0 is read as 1. A zero LLR and the value -128
+are never emitted.
+
+When every weight of a tone is 0 the survivors are sorted, survivor 0 is the
+best candidate, the counter-hypothesis is the first valid survivor whose bit
+differs, ``v = Delta`` and every sign agrees with the best candidate. These
+are the LLRs of release 1.1, except on tones where release 1.1 saturated a
+distance at ``2^40 - 1``, which the 50-bit metric now holds unsaturated.
+With a priori information the sign differs from the best candidate's bit
+exactly when ``v < 0``. The a posteriori LLR is the output plus the a priori
+byte.
 
 LLR ``j`` of stream ``t`` is byte ``j`` of lane ``t``. Bytes beyond ``2n`` of
 a lane, all bytes of a lane beyond the stream count, and every byte of a
