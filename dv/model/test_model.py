@@ -1300,12 +1300,20 @@ def registers_and_errors():
     assert (pkg.LATENCY == 360 or pkg.REDUCED_BUILD) and pkg.CHAINS_CODE == {2: 2, 4: 0, 8: 1}[N_RX]
     assert block.read(hm.A_GAIN) == (0x400, False) and block.read(hm.A_CLIP) == (0x7F, False)
     assert block.read(hm.A_STATUS) == (0, False)
-    for address in (0x018, 0x02C, 0x124, 0x164, 0x7FC):
+    for address in (0x018, 0x01C, 0x030, 0x128, 0x168, 0x7FC):
         assert block.read(address) == (0, True) and block.write(address, 1)
     assert not block.write(hm.A_GAIN, 0xFFFF1234, 0x1) and block.read(hm.A_GAIN)[0] == 0x434
     assert block.write(hm.A_RU_WINDOW, 5, 0x7)
+
+    # APRIORI holds bit 0 and bits 30:16, counter 9 and its last-PPDU copy are read-only
+    assert block.read(0x02C) == (0, False) and block.read(0x124) == (0, False) and block.read(0x164) == (0, False)
+    assert not block.write(0x124, 5) and not block.write(0x164, 5) and block.read(0x124) == (0, False)
+    assert not block.write(0x02C, 0xFFFFFFFF) and block.read(0x02C) == (0x7FFF0001, False)
+    assert not block.write(0x02C, 0x12345678, 0x4) and block.read(0x02C) == (0x7F340001, False)
+
     assert not block.write(hm.A_CTRL, 1) and block.read(hm.A_CTRL)[0] == 1 and block.read(hm.A_STATUS)[0] == 1 << 10
     assert block.write(hm.A_GAIN, 1) and block.write(hm.A_RU_WINDOW, 1) and block.read(hm.A_GAIN)[0] == 0x434
+    assert block.write(0x02C, 0) and block.read(0x02C)[0] == 0x7F340001
     assert block.write(hm.A_CTRL, 1) and block.write(hm.A_CTRL, 0xFFFFFFFF, 0x1)
     assert not block.write(hm.A_CTRL, 0) and not block.write(hm.A_CTRL, 1, 0xE) and block.commit_pending
     block.irq_status = 0b10101
