@@ -93,6 +93,9 @@ def generate(tree, perm, bits, scale_mantissa, scale_exponent, clip, lane_valid,
             found = differs.any(axis=1) & (counter_metric != PM_SAT)
             delta = np.where(found, counter_metric - best_metric, 0)
 
+            # a saturated best leaves no difference to scale, so a bit with a counter-hypothesis gets magnitude 1
+            flat = differs.any(axis=1) & (best_metric == PM_SAT)
+
             # extrinsic value: the a priori weight leaves the difference
             prior = ap_llr[rows, stream, byte]
             hard = (prior < 0).astype(np.int64)
@@ -101,13 +104,13 @@ def generate(tree, perm, bits, scale_mantissa, scale_exponent, clip, lane_valid,
             value = delta - agree * weight
             mag, sat = magnitude(value, scale_mantissa, scale_exponent)
             positive = (best_bit == 0) ^ (value < 0)
-            mag = np.where(found, mag, clip_value)
+            mag = np.where(found, mag, np.where(flat, 1, clip_value))
             positive = np.where(found, positive, best_bit == 0)
             out = np.where(positive, mag, -mag)
             llr[rows[used], stream[used], byte[used]] = out[used]
             keep[rows[used], stream[used], byte[used]] = True
             saturated |= used & found & sat
-            clipped |= used & ~found
+            clipped |= used & ~found & ~flat
     return LlrResult(llr, keep, saturated, clipped)
 
 
@@ -134,7 +137,9 @@ def llr_tone(survivors, bits, perm, scale_mantissa, scale_exponent, clip, lane_v
             c = bit_of(best_path)
             others = [(metric, index) for metric, index, path in live if bit_of(path) != c]
             byte = offset + k
-            if not others or min(others)[0] == PM_SAT:
+            if others and best_metric == PM_SAT:
+                value = 1 if c == 0 else -1
+            elif not others or min(others)[0] == PM_SAT:
                 value = max(clip, 1) if c == 0 else -max(clip, 1)
                 clipped = True
             else:

@@ -747,6 +747,10 @@ def random_trees(rng, tones, apriori=True):
     metric = np.where(pick < 0.3, rng.integers(0, 1 << 20, size=(tones, K_BEST)), metric)
     metric = np.where((pick >= 0.3) & (pick < 0.4), pkg.PM_SAT, metric)
     metric = np.where((pick >= 0.4) & (pick < 0.5), metric[:, :1], metric)
+
+    # tones whose every survivor is saturated
+    metric[rng.random(tones) < 0.05] = pkg.PM_SAT
+
     valid = rng.random((tones, K_BEST)) < 0.8
     valid[np.arange(tones), rng.integers(0, K_BEST, size=tones)] = True
     perm = np.argsort(rng.random((tones, N_STREAM)), axis=1)
@@ -844,6 +848,62 @@ def llr_best_and_counter_with_unsorted_survivors():
     wide = llr.magnitude(np.array(values), np.array([65535, 65535, 65535, 3]), np.array([63, 43, 43, 40]))
     expected = [pkg.rnd(v * m, e + 20) for v, m, e in zip(values, (65535, 65535, 65535, 3), (63, 43, 43, 40))]
     assert wide[0].tolist() == [min(max(v, 1), 127) for v in expected] and wide[1].tolist() == [v > 127 for v in expected]
+
+
+@test
+def llr_with_saturated_best():
+    # 16-QAM on sorted column 0 and QPSK on column 1, in the last and first lanes; survivor 1 is invalid at metric 0
+    # 16-QAM labels of -3 -1 1 3 are 00 01 11 10, QPSK labels of -1 1 are 0 1
+    top = pkg.N_LEVEL - 1
+    levels = [top - 1, top, top - 3, top - 2]
+    symbols = [
+        [[-3, 3, -1, -3], [3, -3, 1, 3], [1, -1, 1, 1], [1, -1, -1, 1]],
+        [[1, 3, -3, -1], [-1, -3, 3, 1], [-1, 1, 1, -1], [1, -1, -1, -1]],
+    ]
+    tones = 4
+    near_top = pkg.PM_SAT - 1
+    metric = np.array([[pkg.PM_SAT, 0, pkg.PM_SAT, pkg.PM_SAT]] * 2 + [[near_top, 0, pkg.PM_SAT, pkg.PM_SAT]] * 2)
+    valid = np.zeros((tones, K_BEST), dtype=bool)
+    valid[:, [0, 2, 3]] = True
+    paths = np.zeros((tones, K_BEST, pkg.N_LEVEL), dtype=np.int64)
+    for t in range(tones):
+        for level, row in zip(levels, symbols[t % 2]):
+            paths[t, :4, level] = row
+    tree = search.TreeResult(np.pad(metric, ((0, 0), (0, K_BEST - 4))), valid, paths, np.zeros(tones, dtype=bool), np.zeros(tones, dtype=bool))
+    bits = np.zeros((tones, pkg.N_LEVEL), dtype=np.int64)
+    bits[:, levels] = [2, 2, 1, 1]
+    perm = np.array([np.roll(np.arange(N_STREAM), 1)] * tones)
+    last, first = N_STREAM - 1, 0
+    lanes = np.ones((tones, N_STREAM), dtype=bool)
+    mantissa, exponent = np.full(tones, 65535), np.zeros(tones, dtype=np.int64)
+    clip = np.array([77, 50, 100, 33])
+
+    # best at PM_SAT: magnitude 1 where the other bit value survives, else the clip value, signs from the best
+    # best below PM_SAT: every counter-hypothesis is at PM_SAT, so every bit clips
+    expected = np.zeros((tones, N_STREAM, LANE_LLR), dtype=np.int64)
+    expected[0, last, :4], expected[0, first, :2] = [77, 1, -77, 1], [-77, -1]
+    expected[1, last, :4], expected[1, first, :2] = [-1, -1, 1, -1], [1, -1]
+    expected[2, last, :4], expected[2, first, :2] = [100, 100, -100, 100], [-100, -100]
+    expected[3, last, :4], expected[3, first, :2] = [-33, -33, 33, -33], [33, -33]
+    keep = np.zeros(expected.shape, dtype=bool)
+    keep[:, last, :4] = keep[:, first, :2] = True
+
+    # strong a priori bytes of both signs must leave every value alone, a subtraction would saturate
+    rng = np.random.default_rng(35)
+    strong = rng.integers(64, 128, size=(tones, N_STREAM, LANE_LLR)) * rng.choice([-1, 1], size=(tones, N_STREAM, LANE_LLR))
+    strong[0, last, 0] = -128
+    for ap_llr, product in ((None, np.zeros(tones, dtype=np.int64)), (strong, np.full(tones, (1 << pkg.AP_PRODUCT_W) - 1))):
+        out = llr.generate(tree, perm, bits, mantissa, exponent, clip, lanes, ap_llr, product)
+        assert out.llr.tolist() == expected.tolist() and out.keep.tolist() == keep.tolist()
+        assert out.clipped.tolist() == [True, False, True, True] and not out.saturated.any()
+        for t in range(tones):
+            survivors = list(zip(valid[t].tolist(), tree.metric[t].tolist(), paths[t].tolist()))
+            values, kept, saturated, clipped = llr.llr_tone(
+                survivors, bits[t].tolist(), perm[t].tolist(), int(mantissa[t]), int(exponent[t]), int(clip[t]),
+                lanes[t].tolist(), None if ap_llr is None else ap_llr[t].tolist(), int(product[t]),
+            )
+            assert values == expected[t].tolist() and kept == keep[t].tolist(), t
+            assert (saturated, clipped) == (False, t != 1), t
 
 
 def apriori_job(rng, count, modulation, streams, strength=1.0):
