@@ -122,6 +122,7 @@ module hsd_llr
   metric_t                                                              best_metric_r    [                      3];
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][         K_BEST-1:0] differs_nxt;
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][         K_BEST-1:0] differs_r;
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      differs_any_r    [            2];
 
   metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][         GROUPS-1:0] group_least_nxt;
   metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][         GROUPS-1:0] group_least_r;
@@ -326,6 +327,12 @@ module hsd_llr
   always_ff @(posedge i_clk) begin
     if (enable) begin
       group_least_r <= group_least_nxt;
+      for (int l = 0; l < N_LEVEL; l++) begin
+        for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+          differs_any_r[0][l][k] <= |differs_r[l][k];
+        end
+      end
+      differs_any_r[1] <= differs_any_r[0];
     end
   end
 
@@ -389,8 +396,10 @@ module hsd_llr
       for (int l = 0; l < N_LEVEL; l++) begin
         for (int k = 0; k < BITS_AXIS_MAX; k++) begin
           delta_r[l][k] <= counter_r[l][k] - best_copy_r[l];
-          penalty_r[l][k] <= PENALTY_W'(ap_magnitude_r[l][k]) * PENALTY_W'(product_copy_r[l]);
-          found_r[0][l][k] <= counter_r[l][k] != PM_SAT;
+          // a saturated best makes every existing counter-hypothesis a tie, as in release 1.1
+          penalty_r[l][k] <= (best_copy_r[l] == PM_SAT) ? '0 :
+              PENALTY_W'(ap_magnitude_r[l][k]) * PENALTY_W'(product_copy_r[l]);
+          found_r[0][l][k] <= differs_any_r[1][l][k] && (counter_r[l][k] != PM_SAT || best_copy_r[l] == PM_SAT);
         end
       end
       agree_r <= ~(best_bit_r[2] ^ ap_hard_r);

@@ -93,9 +93,12 @@ def llr_reference(case):
             if zero:
                 continue
             best_bit = label_bit(survivors[best]["path"][level], bits, k)
-            counter = min((s["pd"] for s in survivors
-                           if s["valid"] and label_bit(s["path"][level], bits, k) != best_bit), default=PM_SAT)
-            if counter == PM_SAT:
+            others = [s["pd"] for s in survivors if s["valid"] and label_bit(s["path"][level], bits, k) != best_bit]
+            counter = min(others, default=PM_SAT)
+            if others and survivors[best]["pd"] == PM_SAT:
+                magnitude = 1
+                negative = False
+            elif counter == PM_SAT:
                 magnitude = clip
                 clipped = 1
                 negative = False
@@ -290,7 +293,8 @@ class Stimulus(Draws):
             values = np.full(count, PM_SAT)
             values[0] = self.integer(0, 3)
         elif mode == 4:
-            values = np.full(count, self.integer(0, PM_SAT))
+            # every survivor at one metric, the saturated one in half of the draws
+            values = np.full(count, PM_SAT if self.integer(0, 1) else self.integer(0, PM_SAT))
         elif mode == 5:
             # counters at the saturated metric mixed with found ones
             values = self.rng.integers(0, 1 << 40, size=count)
