@@ -206,8 +206,8 @@ while both enables are clear.
 Framing state
 ^^^^^^^^^^^^^
 
-The a priori side keeps four flags. Reset sets the hunt and clears the
-others.
+The a priori side keeps four flags and the error of a waiting start
+(below). Reset sets the hunt and clears the rest.
 
 .. list-table::
    :header-rows: 1
