@@ -152,8 +152,8 @@ module hsd_rotate_setup
     end
   end
 
-  // A tone without a channel may carry an unwritten record, so its product is forced to 0
-  // rather than left to travel as an unknown value.
+  // A tone without a channel gets a zero product whatever its record holds, so a record
+  // that was never written cannot send an unknown value into the tree.
   always_ff @(posedge i_clk) begin
     if (i_enable) begin
       ap_product_r[0] <= i_no_channel ? '0 : i_ap_gain * i_noise_var;
