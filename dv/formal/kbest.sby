@@ -3,7 +3,7 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 23
+bmc: depth 24
 bmc: skip 22
 
 [engines]
