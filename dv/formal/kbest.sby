@@ -3,8 +3,8 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 23
-bmc: skip 21
+bmc: depth 24
+bmc: skip 22
 
 [engines]
 smtbmc bitwuzla
