@@ -7,6 +7,9 @@ TESTS += regs_reduced
 # the 8-chain build's tests, each on the testbench of its 4-chain counterpart
 TESTS += sqr_rx8 rotate_rx8 chstore_rx8 top_rx8 regs_rx8
 
+# the a priori slice and framing alone, beside the 1R1W RAM wrapper
+TESTS += ingress_apriori
+
 # reference model self-tests, each a command
 MODEL_TESTS := model model_reduced model_rx8
 model_command := python3 dv/model/test_model.py

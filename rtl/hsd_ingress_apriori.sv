@@ -12,10 +12,13 @@ module hsd_ingress_apriori
     input  logic [AP_TUSER_W-1:0] i_ap_tuser,
     input  logic                  i_ap_tlast,
 
-    // registers
+    // registers, now and after this cycle's write and commit
     input logic i_ap_enable,
     input logic i_ap_enable_shadow,
     input logic i_commit_pending,
+    input logic i_ap_enable_next,
+    input logic i_ap_enable_shadow_next,
+    input logic i_commit_pending_next,
 
     // data beat at the port in this cycle
     input logic i_beat_valid,
@@ -67,6 +70,8 @@ module hsd_ingress_apriori
   logic zero_rest_nxt;
   logic open_seen_r;
   logic open_seen_nxt;
+  logic foreseen_r;
+  logic foreseen_nxt;
 
   // the data beat and the enable that applies to it
   logic commit_applies;
@@ -92,8 +97,7 @@ module hsd_ingress_apriori
   logic set_hunt;
 
   // the state seen by the beat of the next cycle
-  logic active_next;
-  logic pending_next;
+  logic port_enabled_next;
   logic start_serve_next;
   logic continue_serve_next;
   logic continue_need_next;
@@ -145,9 +149,12 @@ module hsd_ingress_apriori
 
   // tone 0 settles with the head: a join, an early tlast or a missing start bit
   assign settle = due && head_valid && (hunt_r ? head.start : !open_r);
-  assign settle_now = settle && (owed_due || i_accept);
+  assign settle_now = settle && (owed_due || (i_accept && foreseen_r));
   assign settle_join = head.start && !head.last;
-  assign late_start = start_due && i_accept && !settle;
+
+  // A start accepted on the readiness of the next tone is a start inside a data symbol in its first cycle. It
+  // never takes a head, even one that would fit, so its outcome does not depend on the fill of the slice.
+  assign late_start = start_due && i_accept && !(foreseen_r && settle);
 
   // tones after 0 take the head, except a start beat that belongs to the next symbol
   assign continue_serve = head_valid && !hunt_r && !owed_r;
@@ -193,48 +200,53 @@ module hsd_ingress_apriori
     end
   end
 
-  assign o_joined = (start_due && settle && settle_join) || (continue_due && continue_serve && continue_join);
+  assign o_joined = (start_due && foreseen_r && settle && settle_join) || (continue_due && continue_serve && continue_join);
   assign o_bytes = o_joined ? head.data : '0;
   assign o_framing_error = (open_error && owed_due) || (i_accept && i_beat_start && (open_error || open_seen_r)) ||
       late_start || (settle_now && !settle_join) || continue_error;
 
-  // readiness for the next cycle, exact for a refused beat and for the next tone of an open symbol
-  assign active_next = (i_accept && commit_applies) ? i_ap_enable_shadow : i_ap_enable;
-  assign pending_next = i_commit_pending && !(i_accept && i_beat_ppdu);
+  // readiness for the next cycle from the registers after this cycle's write and commit, exact for a refused
+  // beat and for the next tone of an open symbol
+  assign port_enabled_next = i_ap_enable_next || (i_commit_pending_next && i_ap_enable_shadow_next);
   assign start_serve_next = count_nxt != '0 && (hunt_nxt ? slice_nxt[0].start : !open_nxt);
   assign continue_serve_next = count_nxt != '0 && !hunt_nxt && !owed_nxt;
-  assign continue_need_next = active_next && !zero_rest_nxt;
+  assign continue_need_next = i_ap_enable_next && !zero_rest_nxt;
 
   always_comb begin
     if (refused && i_beat_start) begin
-      start_need_next = (i_beat_ppdu && pending_next) ? i_ap_enable_shadow : active_next;
+      start_need_next = (i_beat_ppdu && i_commit_pending_next) ? i_ap_enable_shadow_next : i_ap_enable_next;
       o_ready_next = !start_need_next || start_serve_next;
     end else if (refused || i_symbol_open_next) begin
       start_need_next = 1'b0;
       o_ready_next = !i_symbol_open_next || !continue_need_next || continue_serve_next;
     end else begin
-      start_need_next = active_next || (pending_next && i_ap_enable_shadow);
+      start_need_next = port_enabled_next;
       o_ready_next = !start_need_next || start_serve_next;
     end
   end
+
+  // whether that readiness was decided for a start
+  assign foreseen_nxt = refused ? i_beat_start : !i_symbol_open_next;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r     <= '0;
       ready_r     <= 1'b0;
-      hunt_r      <= 1'b1;
+      hunt_r      <= 1'b0;
       open_r      <= 1'b0;
       owed_r      <= 1'b0;
       zero_rest_r <= 1'b0;
       open_seen_r <= 1'b0;
+      foreseen_r  <= 1'b1;
     end else begin
       count_r     <= count_nxt;
-      ready_r     <= count_nxt != SLICE_COUNT_W'(SLICE_DEPTH) && port_enabled;
+      ready_r     <= count_nxt != SLICE_COUNT_W'(SLICE_DEPTH) && port_enabled_next;
       hunt_r      <= hunt_nxt;
       open_r      <= open_nxt;
       owed_r      <= owed_nxt;
       zero_rest_r <= zero_rest_nxt;
       open_seen_r <= open_seen_nxt;
+      foreseen_r  <= foreseen_nxt;
     end
   end
 
@@ -260,10 +272,21 @@ module hsd_ingress_apriori
 
   assert property (disable iff (1'b0) i_rst_n && $past(
       i_rst_n
-  ) |-> ready_r == ($past(
-      count_nxt != SLICE_COUNT_W'(SLICE_DEPTH) && port_enabled
-  )))
-  else $error("hsd_ingress_apriori: ready flop does not follow the slice and the enables");
+  ) |-> ready_r == (count_r != SLICE_COUNT_W'(SLICE_DEPTH) && port_enabled))
+  else $error("hsd_ingress_apriori: ready flop does not follow the slice and the enables of its own cycle");
+
+  assert property (i_ap_enable_next == ((i_accept && commit_applies) ? i_ap_enable_shadow : i_ap_enable))
+  else $error("hsd_ingress_apriori: next active enable is not the one the commit rule gives");
+
+  assert property (!i_commit_pending_next || i_commit_pending || !(i_accept && i_beat_ppdu))
+  else $error("hsd_ingress_apriori: commit still pending after the ppdu start that applies it");
+
+  assert property ($past(
+      i_rst_n
+  ) |-> {i_ap_enable, i_ap_enable_shadow, i_commit_pending} == $past(
+      {i_ap_enable_next, i_ap_enable_shadow_next, i_commit_pending_next}
+  ))
+  else $error("hsd_ingress_apriori: registers differ from their next values of the cycle before");
 
   assert property (push |-> count_popped != SLICE_COUNT_W'(SLICE_DEPTH))
   else $error("hsd_ingress_apriori: register slice overflow");
@@ -284,9 +307,15 @@ module hsd_ingress_apriori
   assert property (continue_due && i_accept |-> continue_serve)
   else $error("hsd_ingress_apriori: tone after 0 accepted without its a priori beat");
 
-  // a commit written in the cycle before a ppdu start is the one case the readiness cannot foresee
-  assert property (refused |=> !late_start || $rose(i_commit_pending))
-  else $error("hsd_ingress_apriori: a start that waited was accepted without its a priori beat");
+  // only a start inside a data symbol, in its first cycle, is accepted without its a priori beat
+  assert property (late_start |-> !foreseen_r)
+  else $error("hsd_ingress_apriori: a start that was foreseen was accepted without its a priori beat");
+
+  assert property (late_start |-> $past(i_symbol_open_next) && !$past(i_beat_valid && !i_accept))
+  else $error("hsd_ingress_apriori: a start accepted without its beat outside a data symbol");
+
+  assert property (owed_r && i_beat_valid && i_beat_tone && !i_beat_start |-> !i_accept || !i_ap_enable || zero_rest_r)
+  else $error("hsd_ingress_apriori: a tone after 0 accepted while a beat is owed");
 
   assert property (i_beat_valid && i_beat_tone && !i_beat_start && i_ap_enable && !zero_rest_r |-> !hunt_r || owed_r)
   else $error("hsd_ingress_apriori: hunt inside a symbol that still joins");
@@ -299,9 +328,6 @@ module hsd_ingress_apriori
 
   assert property ((due || continue_due) |-> port_enabled)
   else $error("hsd_ingress_apriori: a beat needs a priori data while the port is disabled");
-
-  assert property ($past(active_next) == i_ap_enable)
-  else $error("hsd_ingress_apriori: active enable is not the one the commit rule gives");
 
   assert property (o_joined && i_accept |-> pop)
   else $error("hsd_ingress_apriori: join without taking the head");
@@ -319,6 +345,9 @@ module hsd_ingress_apriori
   cover property (continue_error && !head.start && !i_beat_final);
   cover property (continue_error && i_beat_final);
   cover property (refused && !$past(refused) && i_beat_start && start_enable);
+  cover property (refused && i_beat_ppdu && !i_commit_pending && i_commit_pending_next && i_ap_enable_shadow_next);
+  cover property (owed_r && i_beat_valid && i_beat_tone && !i_beat_start && !i_accept);
+  cover property (settle_now && owed_due && !i_accept);
   cover property (count_r == SLICE_COUNT_W'(SLICE_DEPTH));
 `endif
 

@@ -66,6 +66,9 @@ module hsd_ingress_data
     input  logic                     i_ap_enable_shadow,
     input  logic      [GAIN_A_W-1:0] i_ap_gain,
     input  logic                     i_commit_pending,
+    input  logic                     i_ap_enable_next,
+    input  logic                     i_ap_enable_shadow_next,
+    input  logic                     i_commit_pending_next,
 
     // events
     output logic o_symbol_start,
@@ -262,28 +265,31 @@ module hsd_ingress_data
   assign o_hold = hold_r;
 
   hsd_ingress_apriori u_apriori (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_ap_tvalid       (i_ap_tvalid),
-      .o_ap_tready       (o_ap_tready),
-      .i_ap_tdata        (i_ap_tdata),
-      .i_ap_tkeep        (i_ap_tkeep),
-      .i_ap_tuser        (i_ap_tuser),
-      .i_ap_tlast        (i_ap_tlast),
-      .i_ap_enable       (i_ap_enable),
-      .i_ap_enable_shadow(i_ap_enable_shadow),
-      .i_commit_pending  (i_commit_pending),
-      .i_beat_valid      (i_data_tvalid),
-      .i_beat_tone       (is_tone),
-      .i_beat_start      (start),
-      .i_beat_ppdu       (ppdu),
-      .i_beat_final      (tone == LAST_TONE),
-      .i_accept          (accept),
-      .i_symbol_open_next(in_symbol_nxt),
-      .o_ready_next      (ap_ready_next),
-      .o_joined          (ap_joined),
-      .o_bytes           (ap_bytes),
-      .o_framing_error   (o_ap_framing_error)
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_ap_tvalid            (i_ap_tvalid),
+      .o_ap_tready            (o_ap_tready),
+      .i_ap_tdata             (i_ap_tdata),
+      .i_ap_tkeep             (i_ap_tkeep),
+      .i_ap_tuser             (i_ap_tuser),
+      .i_ap_tlast             (i_ap_tlast),
+      .i_ap_enable            (i_ap_enable),
+      .i_ap_enable_shadow     (i_ap_enable_shadow),
+      .i_commit_pending       (i_commit_pending),
+      .i_ap_enable_next       (i_ap_enable_next),
+      .i_ap_enable_shadow_next(i_ap_enable_shadow_next),
+      .i_commit_pending_next  (i_commit_pending_next),
+      .i_beat_valid           (i_data_tvalid),
+      .i_beat_tone            (is_tone),
+      .i_beat_start           (start),
+      .i_beat_ppdu            (ppdu),
+      .i_beat_final           (tone == LAST_TONE),
+      .i_accept               (accept),
+      .i_symbol_open_next     (in_symbol_nxt),
+      .o_ready_next           (ap_ready_next),
+      .o_joined               (ap_joined),
+      .o_bytes                (ap_bytes),
+      .o_framing_error        (o_ap_framing_error)
   );
 
   // every accepted tone takes the next slot of the a priori buffer

@@ -102,6 +102,9 @@ module hsd_top
   logic                                               ap_enable_shadow;
   logic       [            GAIN_A_W-1:0]              ap_gain;
   logic                                               commit_pending;
+  logic                                               ap_enable_next;
+  logic                                               ap_enable_shadow_next;
+  logic                                               commit_pending_next;
 
   // a priori buffer
   logic                                               ap_write;
@@ -216,6 +219,9 @@ module hsd_top
       .i_ap_enable_shadow     (ap_enable_shadow),
       .i_ap_gain              (ap_gain),
       .i_commit_pending       (commit_pending),
+      .i_ap_enable_next       (ap_enable_next),
+      .i_ap_enable_shadow_next(ap_enable_shadow_next),
+      .i_commit_pending_next  (commit_pending_next),
       .i_stall                (stall),
       .i_stall_r              (stall_r),
       .i_freeze               (freeze_ingress),
@@ -397,6 +403,9 @@ module hsd_top
       .o_ap_enable_shadow     (ap_enable_shadow),
       .o_ap_gain              (ap_gain),
       .o_commit_pending       (commit_pending),
+      .o_commit_pending_next  (commit_pending_next),
+      .o_ap_enable_next       (ap_enable_next),
+      .o_ap_enable_shadow_next(ap_enable_shadow_next),
       .i_ru_read_enable       (ru_read_enable),
       .i_ru_read_address      (ru_read_address),
       .o_ru_read_data         (ru_read_data),
