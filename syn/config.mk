@@ -14,8 +14,8 @@ export SDC_FILE = $(HSD_ROOT)/syn/hsd.sdc
 # macros through the wrapper.
 export SYNTH_MEMORY_MAX_BITS = 32768
 
-# channel store and ru table macros
-HSD_MACROS = fakeram7_256x32 fakeram7_2048x39
+# channel store, ru table and a priori buffer macros
+HSD_MACROS = fakeram7_256x32 fakeram7_2048x39 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(HSD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(HSD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
