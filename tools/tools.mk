@@ -17,7 +17,7 @@ ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-  fakeram7_2048x39.lib fakeram7_256x32.lib)
+  fakeram7_2048x39.lib fakeram7_256x32.lib fakeregfile_128x64.lib)
 
 # share of the period that synthesis builds for, the rest is kept for layout
 SYNTH_AIM ?= 0.92
