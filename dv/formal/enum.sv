@@ -37,6 +37,7 @@ module formal_enum
   level_apriori_t           o_apriori;
   logic                     o_overflow;
   level_row_t               row_tied;
+  level_apriori_t           setup_zero;
   logic                     started = 1'b0;
   logic                     row_consistent;
 
@@ -62,21 +63,27 @@ module formal_enum
   );
 
   hsd_enum_check #(
-      .K_BEST(K_BEST)
+      .K_BEST (K_BEST),
+      .PAM_MAX(PAM_MAX)
   ) check (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .o_valid  (o_valid),
       .o_lists  (o_lists),
       .o_r2x8   (o_r2x8),
-      .o_apriori(o_apriori)
+      .o_apriori(setup_zero)
   );
 
-  // every a priori byte is 0, so the lists must come out sorted
+  // every a priori byte is 0, so the weights are 0 and the lists must come out sorted
   always_comb begin
     row_tied = i_row;
     row_tied.ap_llr = '0;
   end
+
+  // the walk reads the zero weights as constants, which the assertion below justifies
+  assign setup_zero = '{bits: o_apriori.bits, hard: '0, weight: '0};
+
+  assert property (@(posedge i_clk) !i_rst_n || !o_valid || (o_apriori.weight == '0 && o_apriori.hard == '0));
 
   // inv_r as the rotate stage delivers it: mantissa * 2^-(exponent + 12) within 2^-10 of 1 / r_diag,
   // or the no-channel code for a zero diagonal

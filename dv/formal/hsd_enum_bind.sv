@@ -1,5 +1,6 @@
 bind hsd_enum hsd_enum_check #(
-    .K_BEST(K_BEST)
+    .K_BEST (K_BEST),
+    .PAM_MAX(PAM_MAX)
 ) u_order_check (
     .i_clk    (i_clk),
     .i_rst_n  (i_rst_n),

@@ -2,7 +2,8 @@ module hsd_enum_check
   import hsd_pkg::*;
 #(
     // verilator lint_off VARHIDDEN
-    parameter int K_BEST = hsd_pkg::K_BEST
+    parameter int K_BEST  = hsd_pkg::K_BEST,
+    parameter int PAM_MAX = hsd_pkg::PAM_MAX
     // verilator lint_on VARHIDDEN
 ) (
     input logic                        i_clk,
@@ -13,8 +14,8 @@ module hsd_enum_check
     input level_apriori_t              o_apriori
 );
 
-  // the nearest symbol and up to K_BEST - 1 on each ray
-  localparam int CHILDREN = 2 * K_BEST - 1;
+  // the nearest symbol and up to K_BEST - 1 on each ray, never more than the constellation holds
+  localparam int CHILDREN = (2 * K_BEST - 1 < PAM_MAX) ? 2 * K_BEST - 1 : PAM_MAX;
   localparam int COUNT_W = $clog2(CHILDREN + 2);
 
   // a list past its head and next, as the package expands it
