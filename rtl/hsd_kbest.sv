@@ -289,12 +289,7 @@ module hsd_kbest
   logic                   survivors_sorted;
 
   // lists are sorted only when the level has no a priori weight
-  always_comb begin
-    plain = 1'b1;
-    for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-      if (i_apriori.weight[k] != '0) plain = 1'b0;
-    end
-  end
+  assign plain = apriori_plain(i_apriori);
 
   always_ff @(posedge i_clk) begin
     if (!i_freeze) plain_r <= {plain_r[KBEST_DEPTH-2:0], plain};

@@ -98,6 +98,13 @@ package hsd_kbest_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // a level without a priori weight, whose lists are sorted
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic apriori_plain(input level_apriori_t setup);
+    return setup.weight == '0;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   function automatic logic [PD_W-1:0] delta_add(input logic [PD_W-1:0] delta, input logic [PD_W-1:0] r2x8);
     logic [PD_W:0] sum;
     sum = {1'b0, delta} + {1'b0, r2x8};

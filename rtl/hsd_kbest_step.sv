@@ -163,12 +163,7 @@ module hsd_kbest_step
   end
 
   // only lists without a priori weights are sorted, and then the successor never sorts ahead of the popped head
-  always_comb begin
-    plain = 1'b1;
-    for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-      if (i_apriori.weight[k] != '0) plain = 1'b0;
-    end
-  end
+  assign plain = apriori_plain(i_apriori);
 
   assign pop_ordered = !plain || !i_entries[0].next.valid ||
       (i_entries[0].head.valid && i_entries[0].next.metric >= i_entries[0].head.metric);

@@ -82,12 +82,7 @@ module hsd_list_advance
   logic plain;
   logic rays_forward;
 
-  always_comb begin
-    plain = 1'b1;
-    for (int k = 0; k < BITS_AXIS_MAX; k++) begin
-      if (i_apriori.weight[k] != '0) plain = 1'b0;
-    end
-  end
+  assign plain = apriori_plain(i_apriori);
 
   // without a priori weights a ray never steps back
   assign rays_forward = !plain || ((i_state.toward.count == '0 || toward_stepped.metric >= i_state.toward.metric) &&
