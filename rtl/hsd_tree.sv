@@ -50,7 +50,7 @@ module hsd_tree
 
     assign freeze = i_freeze[level];
 
-    // row delay, only the columns this level reads; the product comes from the shared line
+    // row delay, only the columns this level reads; the product comes from the sideband line
     if (DELAY == 0) begin : g_now
       assign row = i_rows[level];
     end else begin : g_delay
@@ -85,7 +85,7 @@ module hsd_tree
           row.r_diag = diag_r[DELAY-1];
           row.inv_r = inv_r[DELAY-1];
           row.ap_llr = ap_r[DELAY-1];
-          row.ap_product = g_product[level-1].product_r[LEVEL_DEPTH-1];
+          row.ap_product = g_side[level-1].side_r[LEVEL_DEPTH-1].product;
         end
       end else begin : g_off
         reff_cplx_t [USED_OFF-1:0] off_r[DELAY];
@@ -104,7 +104,7 @@ module hsd_tree
           row.r_diag = diag_r[DELAY-1];
           row.inv_r = inv_r[DELAY-1];
           row.ap_llr = ap_r[DELAY-1];
-          row.ap_product = g_product[level-1].product_r[LEVEL_DEPTH-1];
+          row.ap_product = g_side[level-1].side_r[LEVEL_DEPTH-1].product;
           row.r_off[USED_OFF-1:0] = off_r[DELAY-1];
         end
       end
@@ -173,32 +173,19 @@ module hsd_tree
     );
   end
 
-  // the a priori product is the same in every row, so one line carries row 0's copy and level l taps it after l segments
-  for (genvar level = 0; level < LEVELS - 1; level++) begin : g_product
-    logic [AP_PRODUCT_W-1:0] product_in;
-    logic [AP_PRODUCT_W-1:0] product_r [LEVEL_DEPTH];
+  // Sideband, one segment per level under that level's freeze copy. The a priori product is the same in
+  // every row, so the line also carries row 0's copy and level l takes it after l segments.
+  typedef struct packed {
+    logic [AP_PRODUCT_W-1:0] product;
+    logic [SIDE_W-1:0]       side;
+  } carried_t;
 
-    if (level == 0) begin : g_first
-      assign product_in = i_rows[0].ap_product;
-    end else begin : g_next
-      assign product_in = g_product[level-1].product_r[LEVEL_DEPTH-1];
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_freeze[level]) begin
-        product_r[0] <= product_in;
-        for (int stage = 1; stage < LEVEL_DEPTH; stage++) product_r[stage] <= product_r[stage-1];
-      end
-    end
-  end
-
-  // sideband, one segment per level under that level's freeze copy
   for (genvar level = 0; level < LEVELS; level++) begin : g_side
-    logic [SIDE_W-1:0] side_in;
-    logic [SIDE_W-1:0] side_r  [LEVEL_DEPTH];
+    carried_t side_in;
+    carried_t side_r  [LEVEL_DEPTH];
 
     if (level == 0) begin : g_first
-      assign side_in = i_side;
+      assign side_in = '{product: i_rows[0].ap_product, side: i_side};
     end else begin : g_next
       assign side_in = g_side[level-1].side_r[LEVEL_DEPTH-1];
     end
@@ -220,7 +207,7 @@ module hsd_tree
   end
 
   assign o_valid = g_level[LEVELS-1].valid;
-  assign o_side = g_side[LEVELS-1].side_r[LEVEL_DEPTH-1];
+  assign o_side = g_side[LEVELS-1].side_r[LEVEL_DEPTH-1].side;
   assign o_overflow = g_level[LEVELS-1].overflow && g_level[LEVELS-1].valid;
 
 `ifndef SYNTHESIS
