@@ -4,7 +4,10 @@ Architecture
 Hoyos-SD detects one OFDM tone per clock. A tone's four or eight received
 samples are derotated, multiplied by the tone's stored ``Q^H``, and searched on a
 real-valued tree of eight levels with 16 survivors per level. The survivors
-give up to 48 max-log LLRs per tone. Channel estimates take a separate path
+give up to 48 max-log LLRs per tone. When a priori information is enabled,
+the host's a priori LLRs of the same bits enter beside the data, add their
+penalties to the path metrics of the search, and the LLR port carries the
+extrinsic values. Channel estimates take a separate path
 through a sorted MMSE QR, also at one tone per clock, into one of two
 channel-store banks, while the other bank serves detection.
 
@@ -13,13 +16,16 @@ channel-store banks, while the other bank serves detection.
    channel port -> hsd_ingress -> hsd_sqr -> hsd_chstore (bank written)
                                                  |
    data port ---> hsd_ingress -------------> (bank read)
-                       |                         |
-                       |                    hsd_rotate
-                       |                         |
+   a priori port ->    |  |                      |
+                       |  +--> a priori buffer --------------+
+                       |                         |           |
+                       |                    hsd_rotate       |
+                       |                         |           |
                        |              hsd_tree: 8 x (hsd_enum -> hsd_kbest)
-                       |                         |
-                       +--> hsd_timing      hsd_llr -> hsd_egress -> LLR port
-                            (tags, freeze, deadline)
+                       |                         |           |
+                       +--> hsd_timing      hsd_llr <--------+
+                            (tags, freeze,       |
+                             deadline)      hsd_egress -> LLR port
    APB port ----> hsd_regs (registers, RU tables, counters, interrupt)
 
 Units
@@ -31,23 +37,29 @@ Units
    * - unit
      - function
    * - hsd_ingress
-     - framing of both input ports, bank claims and swaps, RU walk, phase
-       capture, tone tags, channel-store read
+     - framing of the input ports, the join of each data beat with its a
+       priori beat, bank claims and swaps, RU walk, phase capture, tone
+       tags, channel-store read, a priori buffer write
    * - hsd_sqr
      - sorted MMSE QR of the extended channel (8x4, or 12x4 at eight chains)
        by complex Givens rotations
    * - hsd_chstore
      - two banks of single-port macros, two records per word, bank states
    * - hsd_rotate
-     - derotation, ``z = Q^H y``, column scaling of R, LLR scale, level setup
+     - derotation, ``z = Q^H y``, column scaling of R, LLR scale, level
+       setup with each level's a priori bytes and the product of the a priori
+       gain and the noise variance
    * - hsd_enum
-     - per level, interference cancellation, slice and compact child lists
+     - per level, interference cancellation, slice, a priori weights and
+       penalties, and compact child lists after their first two children
    * - hsd_kbest
-     - per level, 16-step merge of the child lists into 16 survivors
+     - per level, 16-step merge of the child lists into 16 survivors by path
+       metric
    * - hsd_tree
      - the eight levels and the delay of each level's row
    * - hsd_llr
-     - counter-hypothesis search, labels, scaling, clipping, lane packing
+     - best candidate and counter-hypotheses by masked minima, extrinsic
+       value, labels, scaling, clipping, lane packing, a priori buffer read
    * - hsd_egress
      - slot FIFO and the LLR port
    * - hsd_timing
@@ -81,15 +93,15 @@ fails if ``L`` exceeds 400.
    * - hsd_rotate
      - 16
    * - hsd_enum, per level
-     - 16
+     - 19
    * - hsd_kbest, per level
-     - 20
+     - 21
    * - hsd_llr
-     - 12
+     - 18
    * - hsd_egress
      - 2
    * - L
-     - 322
+     - 360
 
 The QR has its own fixed depth and runs beside the data path, so it does not
 add to ``L``.
@@ -126,9 +138,9 @@ dropped, so only records of the set that currently owns a bank are written or
 counted there.
 
 A macro word holds the records of an even and an odd tone. Each bank is one
-RAM wrapper instance of 2,048 words of 1,584 bits, tiled onto 41 macros of
-2,048 x 39 bits, so the store uses 82 macros. On the 8-chain build a word is
-2,640 bits on 68 macros, 136 in all. Detection reads one word per
+RAM wrapper instance of 2,048 words of 1,616 bits, tiled onto 42 macros of
+2,048 x 39 bits, so the store uses 84 macros. On the 8-chain build a word is
+2,672 bits on 69 macros, 138 in all. Detection reads one word per
 pair of tones, which leaves every other cycle of a bank's single port to the
 writer. Reads take priority, and the writer holds a small buffer of
 completed pairs.
@@ -160,3 +172,16 @@ Tone capture
 Each tone captures at acceptance its bank, its RU fields, the symbol's phase
 and slope, and the active gain and clip value. These travel with the tone, so
 a later swap or commit never affects a tone already accepted.
+
+A priori buffer
+---------------
+
+The a priori bytes of a tone travel with the tone through hsd_ingress and
+hsd_rotate, which hands each level its own bytes in the level's row. hsd_llr
+needs every byte again about 340 cycles later. Rather than a delay line of
+384 bits, every accepted tone writes its bytes into the a priori buffer at
+its slot, the acceptance count modulo 512, and hsd_llr reads them back by
+the slot that travels in the tree's side band. The buffer is 512 words of
+384 bits in 1R1W register-file macros behind the RAM wrapper
+``hsd_ram_1r1w``. A slot is rewritten only after its tone has left, because
+fewer than 512 tones are ever in flight.
