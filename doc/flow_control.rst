@@ -196,18 +196,23 @@ data beat is accepted at the data port and the head is taken from the slice.
 in ``c + 1`` and both of these hold in cycle ``c``:
 
 * the slice holds fewer than two beats after the events of ``c``,
-* the active enable is set, or a commit is pending and the shadow enable is
-  set.
+* after the APB write, the COMMIT and the PPDU start of ``c``, the active
+  enable is set, or a commit is pending and the shadow enable is set.
 
-It is therefore low in the first cycle after reset, and it falls one cycle
-after a commit that clears the enable. Beats already in the slice stay there
-while both enables are clear.
+hsd_regs gives the register values after cycle ``c`` as
+``o_ap_enable_next``, ``o_ap_enable_shadow_next`` and
+``o_commit_pending_next``, which are combinational from its inputs of ``c``
+(``i_ppdu_start_accept`` among them) and its registers. The enable term of
+``o_ap_tready`` therefore always matches the registers of its own cycle. It
+is low in the first cycle after reset, and it falls in the cycle after a
+commit that clears the enable is applied. Beats already in the slice stay
+there while both enables are clear.
 
 Framing state
 ^^^^^^^^^^^^^
 
 The a priori side keeps four flags and the error of a waiting start
-(below). Reset sets the hunt and clears the rest.
+(below). Reset clears them all, so the position is 0 and the hunt is clear.
 
 .. list-table::
    :header-rows: 1
@@ -226,6 +231,12 @@ The a priori side keeps four flags and the error of a waiting start
      - a start was accepted before its a priori beat could be taken, see
        *Late start*
 
+With the hunt clear after reset, the first data start whose enable is set
+takes the first a priori beat as the first beat of its symbol. A reset in
+the middle of an a priori stream therefore costs one error event (a missing
+start bit) on the first data symbol, whose tones use zero bytes while the
+hunt drops the rest of the unfinished a priori symbol.
+
 A data start whose enable is set and that finds the hunt clear and an open
 symbol sets the hunt in the cycle it is first presented, whether or not it
 is accepted in that cycle, because it cannot be joined until the hunt has
@@ -242,55 +253,72 @@ Data readiness
 
 The data port's TREADY register also takes the a priori readiness, decided
 in cycle ``c`` for cycle ``c + 1`` from the slice and the flags after the
-events of ``c``. The new head may be a beat accepted at the a priori port in
-``c``, so ``i_ap_tvalid`` reaches the TREADY register but no output.
+events of ``c`` and from the three register values after ``c``. The new
+head may be a beat accepted at the a priori port in ``c``, so
+``i_ap_tvalid`` reaches the TREADY register but no output.
 
-A tone after tone 0 needs a beat when the enable of its symbol is set and
-zero rest is clear, and it can be served when the slice is not empty and
-neither hunt nor owed is set. A start needs a beat when the enable that
-applies to it is set, and it can be served when the slice is not empty and
-either the hunt is set and the head carries the start bit, or the hunt is
-clear and no symbol is open.
+In the equations below ``E``, ``S`` and ``P`` are ``o_ap_enable_next``,
+``o_ap_enable_shadow_next`` and ``o_commit_pending_next``, ``N`` is the
+number of beats in the slice after ``c``, and hunt, open, owed, zero rest
+and the head are taken after ``c``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - value
+   * - start can be served
+     - ``N > 0``, and either the hunt is set and the head has the start
+       bit, or neither hunt nor open is set
+   * - tone can be served
+     - ``N > 0`` and not hunt and not owed
+   * - tone needs a beat
+     - ``E`` and not zero rest
 
 .. list-table::
    :header-rows: 1
 
    * - in cycle ``c``
-     - the a priori readiness is true when
+     - the a priori readiness is
    * - a start is presented and refused
-     - the start needs no beat, or it can be served
-   * - another beat is presented and refused, or a symbol is open
-     - no symbol is open, or the next tone needs no beat, or it can be served
-   * - no beat is refused and no symbol is open
-     - neither the active enable nor a pending shadow enable is set, or a
-       start can be served
+     - the start's enable is clear, or a start can be served (the enable is
+       ``S`` for a PPDU start while ``P`` is set, and ``E`` otherwise)
+   * - another beat is presented and refused, or a symbol is open after
+       ``c``
+     - no symbol is open after ``c``, or the tone needs no beat, or a tone
+       can be served
+   * - no beat is refused and no symbol is open after ``c``
+     - neither ``E`` nor both ``P`` and ``S`` are set, or a start can be
+       served
 
-The enables after ``c`` follow from the commit rule: a PPDU start accepted
-in ``c`` with a commit pending makes the shadow enable active. The rows
-without a refused beat cover the beats that correct framing brings next, so
-a start between symbols can be refused for one cycle when an enable is set
-that does not apply to it.
+A COMMIT or APRIORI write that completes in cycle ``c`` is therefore already
+seen by the readiness for ``c + 1``, and a PPDU start that is waiting at the
+data port, or presented in the next cycle, is joined with its own a priori
+beat. The rows without a refused beat cover the beats that correct framing
+brings next, so a start between symbols can be refused for one cycle when
+an enable is set that does not apply to it.
 
 Late start
 ^^^^^^^^^^
 
-Two kinds of start can be accepted in a cycle in which their a priori beat
-cannot be taken:
-
-* a start inside a symbol (a data framing error) in its first cycle at the
-  port, which the readiness treated as the next tone,
-* a PPDU start accepted in the cycle right after the APB write of the
-  commit, whose shadow enable the readiness could not see yet.
+A start inside an open data symbol (a data framing error) in its first cycle
+at the port is accepted on a readiness that was decided for the next tone of
+that symbol. The a priori side records in every cycle whether the readiness
+for the next cycle was decided for a start, and a start accepted on the
+readiness of a tone never takes a head, even one that it could take, so its
+outcome does not depend on the fill of the slice. It is the only kind of
+start that is accepted without its a priori beat. A start refused in its
+first cycle is a waiting start from then on, and the readiness is decided
+for it.
 
 Such a start is accepted with zero bytes, raises the a priori framing error
-(once, also when it found an open symbol) and leaves its beat owed. The host
-avoids the second case by leaving at least one cycle between the COMMIT
-write and the PPDU start. While a
+(once, also when it found an open symbol) and leaves its beat owed. While a
 beat is owed the a priori side handles the heads as it would for a waiting
 start, hunting if the hunt is set, and discards the beat that start would
-have joined. The later tones of the symbol wait for that and then join as
-usual, so only tone 0 loses its bytes. The next data start that is
-presented cancels an owed beat.
+have joined. The later tones of the symbol wait for that: no tone above 0
+takes a head while a beat is owed, and the readiness for the next tone
+stays low until the cycle after the owed head has left. Only tone 0 loses
+its bytes. The next data start that is presented cancels an owed beat.
 
 Slots and the a priori buffer
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -329,15 +357,19 @@ is written again 512 tones later, which is after its tone has left.
        hsd_llr
 
 The testbench ``dv/tb/ingress_apriori`` drives the slice alone behind a
-registered data readiness, with random gaps on both ports, enables switched
-by commits at PPDU starts, data symbols cut short by TLAST, and a priori
-symbols that are correct, short, long, cut short without TLAST, without
-TLAST or without a start bit, and once an unfinished symbol followed by an a
-priori symbol of one beat. A reference of the framing rules names, for
-every accepted tone, the a priori beat it joins or zero, and the error
-count. It resets the slice once between two data beats while a priori beats
-wait, and drives the late start after a commit written in the cycle before
-once after a reset. Beside it, the RAM wrapper alone at 512 x 384,
+registered data readiness, with random gaps on both ports and a stand-in of
+the register rules that gives the next register values. Enables are switched
+by commits at PPDU starts, and in a directed part the COMMIT write completes
+while the PPDU start waits at the data port, or in the cycle before it is
+presented, with the a priori beat early or late, switching the enable on and
+off. Data symbols are cut short by TLAST or end without TLAST, so that the
+next start comes inside the symbol. The a priori symbols are correct, short,
+long, cut short without TLAST, without TLAST or without a start bit, and
+once an unfinished symbol is followed by an a priori symbol of one beat. A
+reference of the framing rules names, for every accepted tone, the a priori
+beat it joins or zero, and the error count. It resets the slice once between
+two data beats while a priori beats wait, and once more before a first a
+priori symbol without its start bit, which must cost exactly one event. Beside it, the RAM wrapper alone at 512 x 384,
 512 x 64 and 300 x 100 takes random reads and writes of different words in
 one cycle against a shadow copy, with the next address already applied when
 a read result is checked, and checks that the output is not held through a

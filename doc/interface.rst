@@ -441,15 +441,17 @@ in the first entry is the head.
   it.
 * ``o_ap_tready`` is high in cycle ``c + 1`` exactly when ``i_rst_n`` is high
   in ``c + 1``, fewer than two beats are in the slice at the end of cycle
-  ``c``, and the a priori enable term holds in cycle ``c``.
+  ``c``, and the a priori enable term holds in cycle ``c + 1``.
 
 The a priori enable term holds in a cycle when AP_ENABLE is set in the active
 configuration or a commit is pending with AP_ENABLE set in the shadow
-register, both as they are in that cycle, before its writes and its commit
-take effect. While hunt is set, a head without the start bit is dropped in
-every cycle in which the enable term holds, whether or not a data beat is
-presented. Beats in the slice while the enable term does not hold stay
-there.
+register, both as they are in that cycle. An APRIORI or COMMIT write that
+completes in cycle ``c``, and a PPDU-start beat accepted in ``c`` that
+applies a commit, change them from cycle ``c + 1`` on, and
+``o_ap_tready`` follows in ``c + 1``. While hunt is set, a head without the
+start bit is dropped in every cycle in which the enable term holds, whether
+or not a data beat is presented. Beats in the slice while the enable term
+does not hold stay there.
 
 A data beat needs an a priori beat when it belongs to a symbol, the enable
 that applies to it is set (see *Joining the two streams*), and the rest of
@@ -465,12 +467,17 @@ is
 * otherwise a start beat, for which the enable set in either place (active,
   or shadow while a commit is pending) counts as the enable that applies.
 
-As with the data readiness, the decision is exact for a beat from its second
-cycle of waiting. A data beat that waits only for its a priori beat is
-accepted in the cycle after the one in which a head that it can take is in
-the slice at the end of the cycle. A start beat inside an open symbol can be
-accepted in its first cycle without such a head, and *A priori framing*
-gives the outcome.
+The enables and the pending commit are taken as they are in cycle ``c + 1``,
+after the writes and the commit of ``c``. A COMMIT write that completes while
+a PPDU-start beat waits at the data port, or in the cycle before that beat
+is presented, therefore already applies to it, and the beat is joined with
+its own a priori beat. As with the data readiness, the decision is exact for
+a beat from its second cycle of waiting. A data beat that waits only for its
+a priori beat is accepted in the cycle after the one in which a head that it
+can take is in the slice at the end of the cycle. A start beat inside an
+open data symbol is considered only from its second cycle, so in its first
+cycle it can be accepted on the readiness of the next tone, and *A priori
+framing* gives the outcome.
 
 Symbol framing
 --------------
@@ -527,14 +534,13 @@ A priori framing
 ----------------
 
 The a priori side keeps the position ``p`` of its next beat within an a
-priori symbol (0 to 4,095) and a hunt flag. Reset sets ``p`` to 0 and hunt.
+priori symbol (0 to 4,095) and a hunt flag. Reset sets ``p`` to 0 and clears
+hunt.
 Each data symbol has a zeroed-rest flag, cleared at its start beat, and a
 tone of a symbol with the flag set is accepted with zero a priori bytes and
 takes no a priori beat.
 
-In normal operation hunt is clear and ``p`` is 0 at every data start beat,
-except at the first one after reset, whose a priori start beat ends the
-hunt.
+In normal operation hunt is clear and ``p`` is 0 at every data start beat.
 Tone 0 takes the head, which carries the start bit, and tone ``t`` takes the
 head as beat ``t`` of that a priori symbol, so ``p`` becomes ``t + 1`` (0
 after tone 4,095, whose a priori beat carries TLAST). The cases below apply
@@ -589,21 +595,29 @@ start beat that found ``p`` other than 0 raises no second event there.
      - joined, ``p`` becomes ``t + 1`` (0 after 4,095)
      - no
 
-A start beat can be accepted without a head that it can take in two cases
-that the registered readiness cannot foresee: a start inside an open data
-symbol in its first cycle, and a PPDU-start beat whose commit became pending
-in the cycle before and switches AP_ENABLE on. Such a beat is accepted with
-zero bytes and one error event, and its a priori beat stays owed. The owed
-beat is settled by the framing rules above as if the start beat were still
-waiting (the hunt drops heads until a start head, and that head is taken
-and discarded, or handled as an error row, which raises an event of its
-own in the cycle the head is taken). Later tones of the symbol wait until it
-is settled, and then continue as usual. The host avoids the second case by
-leaving at least one cycle between the COMMIT write and the PPDU-start beat
-(for example by reading CTRL back before it releases the beat).
+After reset the first data start beat whose enable is set takes the first a
+priori beat as the first beat of its a priori symbol. After a reset in the
+middle of an a priori stream that beat has no start bit, so the first data
+symbol uses zero bytes and raises one error event (the row for a missing
+start bit), the hunt drops the rest of the unfinished a priori symbol, and
+the next data symbol pairs with the next a priori symbol.
+
+A data start beat inside an open data symbol (a data framing error) that is
+accepted in the first cycle it is presented takes no head, even one that it
+could take. It is accepted with zero bytes and one error event, and its a
+priori beat stays owed. The owed beat is settled by the framing rules above
+as if the start beat were still waiting (the hunt drops heads until a start
+head, and that head is taken and discarded, or handled as an error row,
+which raises an event of its own in the cycle the head is taken). No tone
+above 0 takes a head while a beat is owed, so the later tones of the symbol
+wait, and the next one is accepted at the earliest in the cycle after the
+owed head has left. The next data start beat that is presented cancels an
+owed beat. A start beat inside an open data symbol that is refused in its
+first cycle waits like any other start beat.
 
 After an error the next correctly framed a priori symbol pairs with the next
-data symbol, so one error costs one symbol and never shifts later symbols.
+data symbol, so one error costs one symbol and does not shift later
+symbols, except in the cases listed under *Limits of the pairing*.
 
 .. list-table::
    :header-rows: 1
@@ -627,10 +641,42 @@ data symbol, so one error costs one symbol and never shifts later symbols.
        beat with the start bit joins tone 0 of symbol ``n + 1``
 
 A data symbol ended early by TLAST leaves ``p`` other than 0, so the next
-data start beat raises an error and waits for the next a priori start beat,
-and the hunt drops the rest of the unfinished a priori symbol. A start beat
-inside a data symbol does the same when it is refused in its first cycle,
-and otherwise follows the owed-beat rule above.
+data start beat raises an error, waits for the next a priori start beat and
+joins it, and the hunt drops the rest of the unfinished a priori symbol. A
+start beat inside a data symbol does the same when it is refused in its
+first cycle, and otherwise follows the owed-beat rule above.
+
+Limits of the pairing
+^^^^^^^^^^^^^^^^^^^^^
+
+The a priori side realigns on start beats only, so the cases below can leave
+every later data symbol paired with the a priori symbol next to its own,
+one symbol later or earlier. The shift lasts without a further a priori
+event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - effect
+   * - a data start that finds an unfinished a priori symbol (only after a
+       data framing error)
+     - one error event. Tone 0 joins the next a priori start beat when the
+       start waited for it, and uses zero bytes when the start was accepted
+       in its first cycle, which happens when the slice already held a beat.
+       A start bit set by mistake on tone ``k`` of data symbol ``n`` starts a
+       data symbol that takes a priori symbol ``n + 1`` and ends at the TLAST
+       of symbol ``n``, so data symbol ``n + 1`` pairs with a priori symbol
+       ``n + 2``.
+   * - data symbol ``n`` without a start bit
+     - its beats are dropped by the data framing and take no a priori beat,
+       so data symbol ``n + 1`` pairs with a priori symbol ``n``, without any
+       event.
+   * - two a priori framing errors in a row, a missing TLAST on symbol ``n``
+       followed by a missing start bit on symbol ``n + 1``
+     - the hunt set by the first error drops all of a priori symbol
+       ``n + 1`` without an event, so data symbol ``n + 1`` pairs with a
+       priori symbol ``n + 2``.
 
 Channel banks
 -------------

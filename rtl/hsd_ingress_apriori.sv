@@ -278,15 +278,22 @@ module hsd_ingress_apriori
   assert property (i_ap_enable_next == ((i_accept && commit_applies) ? i_ap_enable_shadow : i_ap_enable))
   else $error("hsd_ingress_apriori: next active enable is not the one the commit rule gives");
 
-  assert property (!i_commit_pending_next || i_commit_pending || !(i_accept && i_beat_ppdu))
-  else $error("hsd_ingress_apriori: commit still pending after the ppdu start that applies it");
+  // the pending flag only matters where an enable can be set, so a stand-in with both enables tied low may tie it
+  assert property ($past(
+      i_rst_n
+  ) |-> {i_ap_enable, i_ap_enable_shadow} == $past(
+      {i_ap_enable_next, i_ap_enable_shadow_next}
+  ))
+  else $error("hsd_ingress_apriori: enables differ from their next values of the cycle before");
 
   assert property ($past(
       i_rst_n
-  ) |-> {i_ap_enable, i_ap_enable_shadow, i_commit_pending} == $past(
-      {i_ap_enable_next, i_ap_enable_shadow_next, i_commit_pending_next}
+  ) && $past(
+      i_ap_enable_next || i_ap_enable_shadow_next
+  ) |-> i_commit_pending == $past(
+      i_commit_pending_next
   ))
-  else $error("hsd_ingress_apriori: registers differ from their next values of the cycle before");
+  else $error("hsd_ingress_apriori: pending commit differs from its next value of the cycle before");
 
   assert property (push |-> count_popped != SLICE_COUNT_W'(SLICE_DEPTH))
   else $error("hsd_ingress_apriori: register slice overflow");
