@@ -200,10 +200,11 @@ module hsd_ingress_apriori
     end
   end
 
-  assign o_joined = (start_due && foreseen_r && settle && settle_join) || (continue_due && continue_serve && continue_join);
+  assign o_joined = (start_due && foreseen_r && settle && settle_join) ||
+      (continue_due && continue_serve && continue_join);
   assign o_bytes = o_joined ? head.data : '0;
-  assign o_framing_error = (open_error && owed_due) || (i_accept && i_beat_start && (open_error || open_seen_r)) ||
-      late_start || (settle_now && !settle_join) || continue_error;
+  assign o_framing_error = (i_accept && i_beat_start && (open_error || open_seen_r)) || late_start ||
+      (settle_now && !settle_join) || continue_error;
 
   // readiness for the next cycle from the registers after this cycle's write and commit, exact for a refused
   // beat and for the next tone of an open symbol
@@ -332,6 +333,9 @@ module hsd_ingress_apriori
 
   assert property (hunt_r |-> !open_r)
   else $error("hsd_ingress_apriori: hunt with an open a priori symbol");
+
+  assert property (owed_r |-> !open_r)
+  else $error("hsd_ingress_apriori: owed beat with an open a priori symbol");
 
   assert property ((due || continue_due) |-> port_enabled)
   else $error("hsd_ingress_apriori: a beat needs a priori data while the port is disabled");
