@@ -317,8 +317,8 @@ beat is owed the a priori side handles the heads as it would for a waiting
 start, hunting if the hunt is set, and discards the beat that start would
 have joined. The later tones of the symbol wait for that: no tone above 0
 takes a head while a beat is owed, and the readiness for the next tone
-stays low until the cycle after the owed head has left. Only tone 0 loses
-its bytes. The next data start that is presented cancels an owed beat.
+stays low until the cycle after the owed head has left. Unless that head
+is an error case, only tone 0 loses its bytes. The next data start that is presented cancels an owed beat.
 
 Slots and the a priori buffer
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
