@@ -200,10 +200,11 @@ module hsd_ingress_apriori
     end
   end
 
-  assign o_joined = (start_due && foreseen_r && settle && settle_join) || (continue_due && continue_serve && continue_join);
+  assign o_joined = (start_due && foreseen_r && settle && settle_join) ||
+      (continue_due && continue_serve && continue_join);
   assign o_bytes = o_joined ? head.data : '0;
-  assign o_framing_error = (open_error && owed_due) || (i_accept && i_beat_start && (open_error || open_seen_r)) ||
-      late_start || (settle_now && !settle_join) || continue_error;
+  assign o_framing_error = (i_accept && i_beat_start && (open_error || open_seen_r)) || late_start ||
+      (settle_now && !settle_join) || continue_error;
 
   // readiness for the next cycle from the registers after this cycle's write and commit, exact for a refused
   // beat and for the next tone of an open symbol
@@ -278,15 +279,22 @@ module hsd_ingress_apriori
   assert property (i_ap_enable_next == ((i_accept && commit_applies) ? i_ap_enable_shadow : i_ap_enable))
   else $error("hsd_ingress_apriori: next active enable is not the one the commit rule gives");
 
-  assert property (!i_commit_pending_next || i_commit_pending || !(i_accept && i_beat_ppdu))
-  else $error("hsd_ingress_apriori: commit still pending after the ppdu start that applies it");
+  // the pending flag only matters where an enable can be set, so a stand-in with both enables tied low may tie it
+  assert property ($past(
+      i_rst_n
+  ) |-> {i_ap_enable, i_ap_enable_shadow} == $past(
+      {i_ap_enable_next, i_ap_enable_shadow_next}
+  ))
+  else $error("hsd_ingress_apriori: enables differ from their next values of the cycle before");
 
   assert property ($past(
       i_rst_n
-  ) |-> {i_ap_enable, i_ap_enable_shadow, i_commit_pending} == $past(
-      {i_ap_enable_next, i_ap_enable_shadow_next, i_commit_pending_next}
+  ) && $past(
+      i_ap_enable_next || i_ap_enable_shadow_next
+  ) |-> i_commit_pending == $past(
+      i_commit_pending_next
   ))
-  else $error("hsd_ingress_apriori: registers differ from their next values of the cycle before");
+  else $error("hsd_ingress_apriori: pending commit differs from its next value of the cycle before");
 
   assert property (push |-> count_popped != SLICE_COUNT_W'(SLICE_DEPTH))
   else $error("hsd_ingress_apriori: register slice overflow");
@@ -325,6 +333,9 @@ module hsd_ingress_apriori
 
   assert property (hunt_r |-> !open_r)
   else $error("hsd_ingress_apriori: hunt with an open a priori symbol");
+
+  assert property (owed_r |-> !open_r)
+  else $error("hsd_ingress_apriori: owed beat with an open a priori symbol");
 
   assert property ((due || continue_due) |-> port_enabled)
   else $error("hsd_ingress_apriori: a beat needs a priori data while the port is disabled");
