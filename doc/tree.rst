@@ -2,12 +2,15 @@ Tree search
 ===========
 
 The tree search takes the eight level rows of a tone and returns its
-``K_BEST`` survivors in ascending partial distance. It is a chain of eight
+``K_BEST`` survivors in the order the last merge emitted them. The path
+metric of a survivor is its Euclidean distance plus the a priori penalties
+of its symbols, so without a priori information the survivors come in
+ascending distance as in release 1.1. The search is a chain of eight
 levels, each an enumerator (``hsd_enum``) followed by a merge
 (``hsd_kbest``). Every level is exactly ``LEVEL_DEPTH`` = ``ENUM_DEPTH`` +
-``KBEST_DEPTH`` = 16 + 20 cycles deep, so a tone leaves ``hsd_tree``
-exactly 288 unfrozen cycles after it enters, whatever its constellations,
-stream count or data. The arithmetic follows the *Tree levels* and *K-best
+``KBEST_DEPTH`` = 19 + 21 cycles deep, so a tone leaves ``hsd_tree``
+exactly 320 unfrozen cycles after it enters, whatever its constellations,
+stream count, a priori information or data. The arithmetic follows the *Tree levels* and *K-best
 selection* sections of the numerics chapter.
 
 Ports
@@ -69,8 +72,11 @@ in rank order.
 
 Row ``l`` waits in a delay line of ``l * LEVEL_DEPTH`` stages, so it reaches
 its level in the same cycle as its tone. A delay line keeps only what the
-level reads: the configuration, ``z``, ``r_diag``, ``inv_r`` and the first
-``l/2`` off-diagonal entries. The others are zero at the level.
+level reads: the configuration, ``z``, ``r_diag``, ``inv_r``, the first
+``l/2`` off-diagonal entries and the level's six a priori bytes. The others
+are zero at the level. The tone's a priori product ``ap_product`` is the
+same in every row, so it travels once, in the side band line, and each level
+takes it from the segment that its tone is in.
 
 Enumerator
 ----------
@@ -363,7 +369,7 @@ Freeze and reset
 ----------------
 
 Every register of the tree loads only while ``i_freeze`` is 0. Bit ``l``
-drives level ``l``, the delay line of its row and one 36-stage segment of
+drives level ``l``, the delay line of its row and one 40-stage segment of
 the sideband line, which keeps the fan-out of each copy to one level. Reset
 clears the valid bits alone. Datapath registers
 have no reset, and nothing downstream reads them without a valid bit.
@@ -376,17 +382,21 @@ Each one is also written as a single clocked expression.
 
 * Every symbol a list can emit is odd and inside the constellation, and a
   level with ``n = 0`` has the single child 0.
-* A list's first child is never behind the front of either ray.
-* A ray never steps to a smaller distance.
+* Without a priori weights, a list's first child is never behind the front
+  of either ray, and a ray never steps to a smaller metric.
 * The ranks at entry are distinct, and the lists of every merge step are in
   head order.
 * Every select bit that a merge step receives equals the comparison of its
   head with the next child of the first list.
-* A popped head is never below the head popped before it.
-* The survivors are ascending with the valid ones first, and every tone
-  leaves the tree with at least one valid survivor.
+* Without a priori weights at the level, a popped head is never below the
+  head popped before it, and the survivors are ascending.
+* The valid survivors come first, and every tone leaves the tree with at
+  least one valid survivor.
 * The freeze copies agree.
 
-A list that is not non-decreasing breaks the merge order, and the second
-assertion reports it. This can only happen when ``inv_r`` is off from
-``1 / Reff_ii`` by more than the one-step correction covers.
+With a priori weights a list's metrics need not be non-decreasing, and the
+merge then emits at every step the least current head, which the select-bit
+and head-order checks cover. Without them, a list that is not
+non-decreasing breaks the merge order, and the order checks report it. This
+can only happen when ``inv_r`` is off from ``1 / Reff_ii`` by more than the
+one-step correction covers.
