@@ -1080,12 +1080,13 @@ property. The concurrent form of the same property runs in simulation (see
    * - ``kbest``
      - ``hsd_kbest`` with ``K_BEST`` = 4 and ``LEVEL`` = 1
      - smtbmc with Bitwuzla
-     - bounded, 23 steps
+     - bounded, 24 steps
    * - ``enum``
      - ``hsd_enum`` with ``N_STREAM`` = 2, ``LEVEL`` = 0, ``K_BEST`` = 4 and
-       ``PAM_MAX`` = 4, walked by ``hsd_list_advance``
+       ``PAM_MAX`` = 4, every a priori byte 0, walked by the package's
+       ``front_pick`` and ``ray_step``
      - smtbmc with Bitwuzla
-     - bounded, 19 steps
+     - bounded, 22 steps
    * - ``latency``
      - ``hsd_timing`` and ``hsd_egress`` with the shipped freeze delay and
        FIFO depth, segments of 2 stages (rotate, two tree levels, LLR), so
@@ -1099,7 +1100,7 @@ property. The concurrent form of the same property runs in simulation (see
 
 The proofs read the 4-chain build's package, which is what CI runs. The
 K-selection, enumerator, timing and egress units have the same sizes in
-both shipped builds, and the channel store's record grows from 792 to 1,320
+both shipped builds, and the channel store's record grows from 808 to 1,336
 bits at eight chains. ``make formal FORMAL_DEFINES=HSD_RX8_BUILD`` runs the
 same proofs with the 8-chain build's package, with results under
 ``build/formal-HSD_RX8_BUILD``, and all four passed there with the depths
@@ -1113,12 +1114,12 @@ checked one step after the cycle it samples.
 K-best selection
 ^^^^^^^^^^^^^^^^
 
-The checker ``hsd_kbest_check`` expands every list of a tone into its
-children, the first child and up to ``K_BEST - 1`` children of each ray
-stepped by the rule of the numerics chapter. Children are ordered by
-validity, distance, list index and position in the list (first child, then
-the toward ray, then the away ray, each in step order), which is the list
-order when every list is non-decreasing. The rank of a child is the number
+The checker ``hsd_kbest_check`` expands every list of a tone into its first
+``K_BEST`` emissions by the list order of the numerics chapter (the
+nearest symbol and the two ray fronts, each ray stepped by ``ray_step`` of
+the package, the least metric emitted first). Children are ordered by
+validity, path metric, list index and position in the list, which is the
+emission order when every list is non-decreasing. The rank of a child is the number
 of valid children ahead of it. The proof shows that survivor ``r`` is the
 child of rank ``r`` with its distance and its path, that exactly
 ``min(K_BEST, n)`` survivors are valid for ``n`` valid children, and that
@@ -1127,10 +1128,16 @@ are exactly the ``K_BEST`` least children in order, and none is lost or
 repeated. The proof follows one child chosen freely for the whole run,
 which covers every choice.
 
-The proof assumes that every list starts at or below the front of both
-rays, which the enumerator proof shows. Distances, increments and ``8R^2``
-are below 8 or equal to the saturation value, which keeps the solver fast
-while still covering ties, empty and exhausted lists and saturation.
+The proof assumes that every list's emissions are non-decreasing, which
+the enumerator proof shows without a priori information, and which is the
+condition under which the merge returns the K least children. The level
+has at most two bits a level and small nonzero a priori weights, so rays
+carry penalty changes. Metrics, increments and ``8R^2`` are small or equal
+to the saturation value, which keeps the solver fast while still covering
+ties, empty and exhausted lists and saturation. With unsorted lists the
+merge emits the least current head at each step, which the select-bit and
+head-order assertions check in the kbest and tree testbenches; a proof of
+that property is not part of ``make formal``.
 The freeze is held low and one tone is held at the input. The merge keeps
 nothing from one tone to the next, so its output depends only on the tone
 that entered ``KBEST_DEPTH`` cycles before, and the run covers that case.
@@ -1139,10 +1146,15 @@ The unit testbench exercises the freeze with the concurrent form.
 Enumerator order
 ^^^^^^^^^^^^^^^^
 
-The checker ``hsd_enum_check`` walks every child list of a tone with the
-merge's own ``hsd_list_advance``. The proof shows that the children come
-out in non-decreasing distance and that a valid list gives exactly
-``1 + n_toward + n_away`` children.
+The checker ``hsd_enum_check`` walks every child list of a tone from its
+head and next child with the package's ``front_pick`` and ``ray_step``, the
+functions whose results the merge's list advance must equal. The harness
+ties every a priori byte to 0 (a separate assertion shows that the level's
+weights and hard bits are then 0), since with a priori weights a list need
+not be non-decreasing. The proof shows that the children come out in
+non-decreasing path metric, that they are distinct and inside the
+constellation, and that a valid list gives exactly ``1 + n_toward +
+n_away`` children.
 
 The proof assumes that ``inv_r`` is within a relative ``2^-10`` of
 ``1 / r_diag`` with an exponent of 4 to 22 (the numerics chapter states
