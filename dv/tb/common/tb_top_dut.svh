@@ -12,6 +12,12 @@ logic data_tready;
 logic [DATA_TDATA_W-1:0] data_tdata;
 logic [DATA_TUSER_W-1:0] data_tuser;
 logic data_tlast;
+logic ap_tvalid;
+logic ap_tready;
+logic [AP_TDATA_W-1:0] ap_tdata;
+logic [AP_TKEEP_W-1:0] ap_tkeep;
+logic [AP_TUSER_W-1:0] ap_tuser;
+logic ap_tlast;
 logic llr_tvalid;
 logic llr_tready;
 logic [LLR_TDATA_W-1:0] llr_tdata;
@@ -31,8 +37,18 @@ logic pslverr;
 logic irq;
 
 // stream inputs that must not reach the stream handshake outputs within a cycle
-`define TB_STREAM_INPUTS {ch_tvalid, ch_tuser, ch_tlast, data_tvalid, data_tuser, data_tlast, llr_tready}
-`define TB_STREAM_HANDSHAKES {ch_tready, data_tready, llr_tvalid}
+`define TB_STREAM_INPUTS {ch_tvalid, ch_tuser, ch_tlast, data_tvalid, data_tuser, data_tlast, ap_tvalid, ap_tuser, \
+    ap_tlast, llr_tready}
+`define TB_STREAM_HANDSHAKES {ch_tready, data_tready, ap_tready, llr_tvalid}
+
+// the a priori port stays idle unless the including testbench drives it
+initial begin
+  ap_tvalid = 1'b0;
+  ap_tdata  = '0;
+  ap_tkeep  = '0;
+  ap_tuser  = '0;
+  ap_tlast  = 1'b0;
+end
 
 hsd_top dut (
     .i_clk(clk),
@@ -47,6 +63,12 @@ hsd_top dut (
     .i_data_tdata(data_tdata),
     .i_data_tuser(data_tuser),
     .i_data_tlast(data_tlast),
+    .i_ap_tvalid(ap_tvalid),
+    .o_ap_tready(ap_tready),
+    .i_ap_tdata(ap_tdata),
+    .i_ap_tkeep(ap_tkeep),
+    .i_ap_tuser(ap_tuser),
+    .i_ap_tlast(ap_tlast),
     .o_llr_tvalid(llr_tvalid),
     .i_llr_tready(llr_tready),
     .o_llr_tdata(llr_tdata),
