@@ -473,7 +473,7 @@ five faults AP-1 to AP-5.
        unsaturated up to the noise code 16,384 at any gain_A code (Q3.12,
        below 8). A counter-hypothesis at the saturated metric counts as
        absent.
-     - not yet covered
+     - top and top_rx8 scenario ap_saturation (every bit at 127 with the largest gain_A code at noise code 16,384 and at 65,535), llr testbench (counter-hypotheses at the saturated metric), model self-tests
    * - AP-2
      - Channel evidence +40 with L_A = +127 gives 127 - 127 = 0 when the
        a priori value is subtracted after saturation, and a gain_A at half
@@ -483,7 +483,7 @@ five faults AP-1 to AP-5.
      - The extrinsic value is formed in metric units before scaling and
        saturation, as the distance difference minus s times the penalty
        that the tree applied.
-     - not yet covered
+     - top and top_rx8 scenario ap_saturation (saturating a posteriori values, damped gain_A), llr testbench (the two cases of this row), model self-tests
    * - AP-3
      - The host sets the enable and commits, then presents the replay's
        PPDU-start beat and a priori beat 0. The a priori TREADY follows the
@@ -493,7 +493,7 @@ five faults AP-1 to AP-5.
        to it is set, including the one its own PPDU start applies, and the
        a priori TREADY also follows the shadow enable while a commit is
        pending.
-     - not yet covered
+     - top and top_rx8 scenario ap_enable_switch (enable switched at PPDU starts, a priori beat before, with and after its data beat, while frozen), ingress_apriori testbench, regs testbench
    * - AP-4
      - Symbol n's a priori stream has 4,096 beats and no TLAST. Realigning
        on the next TLAST drops all of symbol n+1's a priori beats and
@@ -501,7 +501,7 @@ five faults AP-1 to AP-5.
      - medium
      - The a priori port carries a start bit, and a framing error realigns
        on the next start bit, so one error costs one symbol.
-     - not yet covered
+     - top and top_rx8 scenario ap_framing (missing TLAST, missing start bit, short and long symbol, each followed by a well-framed symbol), ingress_apriori testbench
    * - AP-5
      - 4x4 QPSK with 16 parents whose nearest symbol disagrees with
        L_A = +127: each list is a heavy nearest child and a light sibling,
@@ -509,7 +509,7 @@ five faults AP-1 to AP-5.
      - medium
      - The nearest symbol is a one-element ray, and each list emits the
        least of the nearest symbol and the two ray fronts.
-     - not yet covered
+     - top and top_rx8 scenario ap_strong, kbest testbench (BPSK and QPSK lists with strong disagreeing a priori values give exactly the K least children), model self-tests
 
 The team's specification of the a priori input (the interface chapter and
 the formats of the numerics and tree chapters) was then given, with the
@@ -533,7 +533,7 @@ before the units were joined at the top. Its findings are AP-6 to AP-14.
      - high
      - While a beat is owed, a data tone above 0 takes no head, and its
        readiness stays low until the cycle after the owed beat has left.
-     - not yet covered
+     - ingress_apriori testbench (owed beats, tones refused while a beat is owed, late starts after cut data symbols)
    * - AP-7
      - A data symbol without its start bit, or a stray data start inside a
        symbol, leaves every later data symbol paired with the next a priori
@@ -550,7 +550,7 @@ before the units were joined at the top. Its findings are AP-6 to AP-14.
      - high
      - When the best metric is saturated, every bit gets magnitude 1 with
        the best candidate's sign, no clip and no subtraction.
-     - not yet covered
+     - llr testbench (tones whose survivors are all at the saturated metric), model self-test llr_with_saturated_best
    * - AP-9
      - A one-cycle output stall freezes hsd_llr while a buffer read is in
        flight. The next address belongs to the following tone, so the held
@@ -558,14 +558,14 @@ before the units were joined at the top. Its findings are AP-6 to AP-14.
      - high
      - The read address follows the freeze: while hsd_llr is frozen it is
        the slot of the tone held in the consuming stage.
-     - not yet covered
+     - llr testbench (random freezes against a buffer model that gives read data for one cycle only), top and top_rx8 scenarios ap_enable_switch and ap_late (a priori tones under output stalls)
    * - AP-10
      - After a data framing error the hunt waits for a start beat, but a
        full a priori slice stops the drops, so the data port waits forever.
      - medium
      - The hunt drops head beats whenever the enable term holds, whatever
        the slice's fill.
-     - not yet covered
+     - ingress_apriori testbench (every drop of a hunt against its reference), top and top_rx8 scenario ap_framing
    * - AP-11
      - The PPDU-start beat already waits at the data port when the COMMIT
        write that enables a priori completes. Its readiness was computed
@@ -575,7 +575,7 @@ before the units were joined at the top. Its findings are AP-6 to AP-14.
      - The register block gives the commit pending flag and both enables as
        they stand after the current cycle, and the ingress computes both
        registered TREADYs from them.
-     - regs testbench (next-cycle outputs against the model every cycle)
+     - regs testbench (next-cycle outputs against the model every cycle), ingress_apriori testbench (COMMIT writes completing while a PPDU-start beat waits), top and top_rx8 scenario ap_enable_switch
    * - AP-12
      - The data wait bound of the flow-control chapter has no term for a
        late a priori beat, so a correct design fails the wait check with a
@@ -583,7 +583,7 @@ before the units were joined at the top. Its findings are AP-6 to AP-14.
      - low
      - The bound also allows the wait for the a priori beat that the data
        beat needs.
-     - not yet covered
+     - top testbench wait check, scenario ap_late (a priori stream 300 cycles late)
    * - AP-13
      - Whether a saturated path metric raises the overflow event is not
        said, and the general rule of the numerics chapter would make it
@@ -591,7 +591,7 @@ before the units were joined at the top. Its findings are AP-6 to AP-14.
      - low
      - Path-metric saturation is not an overflow event, like distance
        saturation in release 1.1.
-     - not yet covered
+     - top and top_rx8 scenario ap_saturation (saturation counter and flag against the model above the unsaturated range)
    * - AP-14
      - With a priori information a correct LLR can disagree in sign with the
        best candidate, a ray's path metric can fall, and a list need not be
@@ -599,4 +599,4 @@ before the units were joined at the top. Its findings are AP-6 to AP-14.
      - low
      - The sign invariant is restated on the a posteriori value, and the ray
        and list order checks on the Euclidean part or for zero weights.
-     - not yet covered
+     - enum, kbest, tree and llr testbenches with random and strong a priori values (restated assertions), enum and kbest proofs
