@@ -334,11 +334,17 @@ module hsd_enum_list
       for (int copy = 0; copy < COPIES; copy++) pair_weight_copy_r[copy] <= setup_r[ST_WEIGHT].weight;
       for (int parent = 0; parent < K_BEST; parent++) begin
         for (int front = 0; front < 3; front++) begin
+          // The pairs cover six label bits. Masks and weights are zero-extended to six first, because
+          // a narrower build would otherwise read past its labels.
+          logic [5:0]               mask;
+          logic [5:0][WEIGHT_W-1:0] weight;
+          mask = 6'(label_mask_r[parent][front]);
+          weight = (6 * WEIGHT_W)'(pair_weight_copy_r[parent/PARENTS_PER_COPY]);
           for (int pair = 0; pair < 3; pair++) begin
             logic [WEIGHT_W-1:0] first;
             logic [WEIGHT_W-1:0] second;
-            first = label_mask_r[parent][front][2*pair] ? pair_weight_copy_r[parent/PARENTS_PER_COPY][2*pair] : '0;
-            second = label_mask_r[parent][front][2*pair+1] ? pair_weight_copy_r[parent/PARENTS_PER_COPY][2*pair+1] : '0;
+            first = mask[2*pair] ? weight[2*pair] : '0;
+            second = mask[2*pair+1] ? weight[2*pair+1] : '0;
             pair_sum_r[parent][front][pair] <= PAIR_W'(first) + PAIR_W'(second);
           end
           quad_sum_r[parent][front] <= QUAD_W'(pair_sum_r[parent][front][0]) + QUAD_W'(pair_sum_r[parent][front][1]);
