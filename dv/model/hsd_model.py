@@ -299,7 +299,7 @@ class AprioriFraming:
 
     def reset(self):
         self.position = 0
-        self.hunt = True
+        self.hunt = False
         self.zero_rest = False
         self.dropped = 0
         self.discarded = 0

@@ -1560,8 +1560,9 @@ SWITCH_SHORT = tones_of(64)
 
 def ap_enable_switch(seed):
     """The enable switched at PPDU starts: on with its a priori stream presented early (before the commit
-    even), then a symbol whose a priori stream comes after its data beats, off for a short PPDU, and on
-    again with the a priori beat met by its PPDU-start data beat."""
+    even), then a symbol whose a priori stream comes after its data beats, off for a short PPDU, on again
+    with the a priori beat met by its PPDU-start data beat, off, and on for a short PPDU whose start beat is
+    presented in the cycle after the COMMIT completes and must still join its own a priori beat."""
     rng = np.random.default_rng(seed)
     table = [
         hm.ru_entry(0, True, False, N_STREAM, (1, 2, 3, 4), (hm.MOD_QPSK,) * 4),
@@ -1597,6 +1598,29 @@ def ap_enable_switch(seed):
     scenario.write_ru(table)
     scenario.commit()
     ap_symbol(scenario, rng, h, apriori_random(rng), AP_NOISE, meet=True, mark=True, ppdu=True)
+    scenario.drain()
+    register_checks(scenario)
+    scenario.read(hm.A_APRIORI)
+
+    # off, then on by a COMMIT that completes in the cycle before the PPDU-start beat is presented, with a
+    # beat outside any symbol taking the COMMIT's cycle
+    set_apriori(scenario, False, 0x0800)
+    scenario.write_ru(table)
+    scenario.commit()
+    scenario.data(hm.DataBeats.symbol(y[:SWITCH_SHORT], False, mark=True, ppdu=True))
+    scenario.drain()
+    set_apriori(scenario, True, 0x0C00)
+    scenario.write_ru(table)
+    llr, keep = apriori_random(rng, SWITCH_SHORT)
+    scenario.apriori(apriori_symbol(llr, keep, last=False), wait=True)
+    modulation, streams = tone_config(scenario, True)
+    x, _ = transmit(rng, modulation, streams)
+    short = hm.DataBeats.symbol(received(rng, h, x, AP_NOISE)[:SWITCH_SHORT], False, mark=True, ppdu=True)
+    scenario.sync(2)
+    scenario.commit()
+    out = scenario.data(hm.DataBeats.concat([beats_of(rng, 1), short]))
+    if out.ap_llr.tolist() != np.where(keep, llr, 0).tolist():
+        raise hm.ModelError("ap_enable_switch: the PPDU start of the enabling commit does not join its a priori beats")
     scenario.drain()
     register_checks(scenario)
     scenario.read(hm.A_APRIORI)
@@ -1680,17 +1704,20 @@ def ap_late(seed):
 
 
 RESET_SHORT = tones_of(16)
+RESET_TAIL = 8
 
 
 def ap_reset(seed):
     """Right after a reset: an a priori beat (refused, the enable is clear), a short data symbol, the first
-    channel beat and an APB read in the first cycle. The a priori stream is taken once the enable is
-    committed and joins the next PPDU start."""
+    channel beat and an APB read in the first cycle. The a priori stream resumes with the tail of a symbol cut
+    by the reset, so the first PPDU start after the commit finds no start bit, detects without a priori
+    values and counts one event, and the next symbol joins the next a priori symbol."""
     rng = np.random.default_rng(seed)
     scenario = Scenario("ap_reset")
     h = rayleigh(rng, 300.0)
+    tail, tail_keep = apriori_random(rng, RESET_TAIL)
     llr, keep = apriori_random(rng)
-    scenario.apriori(apriori_symbol(llr, keep))
+    scenario.apriori(hm.AprioriBeats.concat([apriori_symbol(tail, tail_keep, start=False), apriori_symbol(llr, keep)]))
     scenario.sync(2)
     scenario.data(hm.DataBeats.symbol(received(rng, h, random_symbols(rng, hm.MOD_QPSK, N_STREAM), 16.0)[:RESET_SHORT],
                                       False, mark=True, ppdu=True))
@@ -1706,7 +1733,18 @@ def ap_reset(seed):
     scenario.commit()
     modulation, streams = tone_config(scenario, True)
     x, _ = transmit(rng, modulation, streams)
-    scenario.data(hm.DataBeats.symbol(received(rng, h, x, 16.0), SKIPPED, mark=True, ppdu=True))
+    cut = scenario.data(hm.DataBeats.symbol(received(rng, h, x, 16.0)[:RESET_SHORT], SKIPPED[:RESET_SHORT], mark=True,
+                                            ppdu=True))
+    if cut.ap_llr.any() or scenario.model.counters[hm.C_APRIORI] != 1:
+        raise hm.ModelError("ap_reset: the symbol after the cut a priori stream joins a priori values or counts no event")
+    scenario.read(hm.A_COUNT + 4 * hm.C_APRIORI)
+    scenario.read(hm.A_IRQ_STATUS, 1 << hm.IRQ_APRIORI)
+
+    modulation, streams = tone_config(scenario, False)
+    x, _ = transmit(rng, modulation, streams)
+    joined = scenario.data(hm.DataBeats.symbol(received(rng, h, x, 16.0), SKIPPED))
+    if joined.ap_llr[:, 0, 0].tolist() != np.where(keep, llr, 0)[:, 0, 0].tolist():
+        raise hm.ModelError("ap_reset: the symbol after the error does not join the next a priori symbol")
     scenario.drain()
     register_checks(scenario)
     return scenario

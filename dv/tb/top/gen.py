@@ -89,7 +89,8 @@ SCENARIOS = {
     "ap_random": [Phase("ap_random", ready="random", data_gap=1, needs="apriori_joined")],
     "ap_strong": [Phase("ap_strong", needs="apriori_joined")],
     "ap_saturation": [Phase("ap_saturation", ready="single", needs="apriori_joined")],
-    "ap_enable_switch": [Phase("ap_enable_switch", ready="boundary", needs="apriori_early,apriori_met,held_by_apriori")],
+    # boundary stalls would hold back the PPDU-start beat that has to follow its COMMIT in the next cycle
+    "ap_enable_switch": [Phase("ap_enable_switch", needs="apriori_early,apriori_met,held_by_apriori")],
     "ap_framing": [Phase("ap_framing", ready="single", data_gap=1)],
     "ap_late": [Phase("ap_late", ready="boundary", needs="held_by_apriori")],
     "ap_late_reset": [
@@ -364,7 +365,8 @@ def check_apriori_model():
                             [own(0, N_TONE, 0), own(1, N_TONE)], [(0, 0)]),
         "data symbol cut short": ([(N_TONE, True, True)] * 2, [short, N_TONE],
                                   [own(0, short), own(1, N_TONE)], [(1, 0)]),
-        "hunt after reset": ([(5, False, False), (N_TONE, True, True)], [N_TONE], [own(1, N_TONE)], []),
+        "missing start after reset": ([(5, False, True), (N_TONE, True, True)], [N_TONE] * 2,
+                                      [own(0, N_TONE, 0), own(1, N_TONE)], [(0, 0)]),
     }
     for name, (symbols, data_tones, want, want_errors) in cases.items():
         joins, errors, framing = framing_trace(symbols, data_tones)
