@@ -66,6 +66,32 @@ run_test() {
   cat "$1/build/test/$2/verilator.status" 2>/dev/null || echo no-status
 }
 
+# The enumerator testbench takes about 5 GB to elaborate, so its mutants hold one of two slots while they build
+# and run. Seven of them side by side ran the machine out of memory.
+heavy_tests=" ${MUTANT_HEAVY_TESTS:-enum} "
+heavy_slots=${MUTANT_HEAVY_SLOTS:-2}
+
+run_limited() {
+  local slot rc
+  if [[ $heavy_tests != *" $2 "* ]]; then
+    run_test "$1" "$2"
+    return
+  fi
+  while :; do
+    for ((slot = 0; slot < heavy_slots; slot++)); do
+      rc=0
+      flock -n -E 75 "$work/heavy.$slot.lock" make -C "$1" --no-print-directory TESTS="$2" \
+        TEST_TIMEOUT="$(limit "$2")" VECTORS=keep VERILATOR_JOBS="$build_jobs" "build/test/$2/verilator.status" \
+        >"$1/make.log" 2>&1 || rc=$?
+      if ((rc != 75)); then
+        cat "$1/build/test/$2/verilator.status" 2>/dev/null || echo no-status
+        return
+      fi
+    done
+    sleep 10
+  done
+}
+
 build_jobs=${MUTANT_BUILD_JOBS:-2}
 mkdir -p "$work"
 
@@ -85,7 +111,7 @@ mutate() {
     echo line-gone >"$work/$id.result"; return
   fi
   mv "$dir/mutated.sv" "$dir/$file"
-  case $(run_test "$dir" "$test") in
+  case $(run_limited "$dir" "$test") in
     fail) echo killed ;;
     pass) echo survived ;;
     *) echo "not-killed-$(cat "$dir/build/test/$test/verilator.status" 2>/dev/null || echo no-status)" ;;
