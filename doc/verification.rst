@@ -92,12 +92,13 @@ The phases keep the order of ``run.cfg``. Every phase starts from reset, but
 memories and registers without reset keep what the phases before left in
 them, so a shorter list can reach a state that the whole group does not.
 For this reason ``commit_in_apply`` comes before ``reset`` in the group, and
-its two applied commits write both RU table copies. Without them, the
-``reset`` phases follow ``qpsk_ppdu`` directly, and after the reset in
-mid-traffic the RU walk reads the table copy that no phase has written yet.
-Its address is then unknown while the macro is enabled, and the macro
-model's assertion fails for the whole phase. In ``top_rx8`` the two commits
-of ``full_scale_columns`` and of ``min_noise`` come before ``reset``. The
+its two applied commits write both RU table copies. In release 1.1, without
+them, the RU walk read the table copy that no phase had written yet after
+the reset in mid-traffic, and its address was unknown. The walk now stays at
+entry 0 and reads nothing while the active copy is invalid, which the regs
+testbench checks on copies never written since reset. In ``top_rx8`` the two
+commits of ``full_scale_columns`` and of ``min_noise`` come before
+``reset``. The
 other scenarios of ``top`` reach no state of this kind: ``gain_change``, for
 example, commits new gain and clip values over registers and banks that the
 phase has written, and runs in Verilator only.
@@ -704,6 +705,55 @@ Test plan
        saturates. Run with single-cycle stalls and gaps and with long
        stalls.
      - the same at the reduced sizes
+   * - ap_zero
+     - The same two symbols with a priori information disabled, then
+       enabled with every kept byte 0 (the bytes not kept are random) at the
+       largest a priori gain. ``gen.py`` fails unless the model's two outputs
+       are equal, and the testbench compares the RTL with the model.
+     - zero a priori information equals none
+   * - ap_random
+     - Random a priori bytes (with -128 and bytes not kept) on every
+       constellation and stream count from 1 to 4, two a priori gains, random
+       stalls and gaps.
+     - the a priori input bit for bit against the model
+   * - ap_strong
+     - BPSK and QPSK with every a priori byte at 127 against the sent bits,
+       at a moderate and at the largest a priori gain.
+     - AP-5
+   * - ap_saturation
+     - Every bit at 127 at noise codes 16,384 and 65,535 with the largest a
+       priori gain, agreeing a priori values at a low noise code so that the
+       a posteriori values saturate, and a damped a priori gain.
+     - AP-1, AP-2, AP-13
+   * - ap_enable_switch
+     - The enable switched on and off at PPDU starts, with the a priori
+       stream before, with and after its data, a refused APRIORI write, and a
+       COMMIT that completes in the cycle before its PPDU start is presented.
+     - AP-3, AP-11
+   * - ap_framing
+     - A good a priori symbol, then a missing start bit, a short symbol, a
+       long symbol and a missing TLAST, each followed by a good symbol that
+       must join with its own a priori values, with the events and counter 9
+       read back.
+     - AP-4, AP-10
+   * - ap_late
+     - An a priori stream 300 cycles late at tone 0 and at tone 2,000, an RU
+       switch from four streams to one, a midamble swap while frozen and a
+       missing channel, with a priori information enabled.
+     - AP-9, AP-12, requirement 1 with a priori
+   * - ap_late_reset
+     - ``ap_random`` cut by a reset in mid-traffic with a transfer on every
+       port and an APB access in the first cycle after it, then an a priori
+       stream that starts inside a symbol (one framing event, zero a priori
+       bytes for the first data symbol) and a well-framed symbol that joins
+       its own data symbol.
+     - reset of the a priori port, requirement (reset in mid-traffic)
+
+The a priori scenarios run in both groups, ``top`` and ``top_rx8``. The
+testbench ``ingress_apriori`` drives the a priori slice, framing and join of
+the ingress alone against a reference of the framing rules, with every
+error kind, cut data symbols, enable switching by commits, COMMIT writes
+that complete while a PPDU-start beat waits, and a reset in traffic.
 
 The group ``top_rx8`` runs these scenarios of ``top`` again on the 8-chain
 build, with the same phases: ``qpsk_ppdu``, ``qam4096``, ``far_point``,

@@ -4,7 +4,10 @@ Hoyos-SD is a soft-output MIMO detector for the 320 MHz Wi-Fi 7 radio of an
 access-point SoC. It takes one tone per clock at 533 MHz on ASAP7 and combines
 a sorted MMSE QR of the channel, a K-best tree search with K = 16 over eight
 real levels, and max-log LLR generation for BPSK to 4096-QAM on one to four
-streams, with one fixed latency of 322 cycles. Two builds of the same RTL
+streams, with one fixed latency of 360 cycles. An a priori input takes the
+decoder's LLRs of the same bits for iterative detection and decoding, adds
+their penalties to the path metrics of the search, and turns the LLR port's
+values into extrinsic LLRs. Two builds of the same RTL
 ship: the 4-chain build (four receive chains, file list `rtl/hsd.f`) and the
 8-chain build (eight receive chains carrying up to four streams,
 `rtl/hsd_rx8.f`). Software tells them apart by the CHAINS field of the
@@ -14,12 +17,16 @@ LATENCY register.
  channel port -> hsd_ingress -> hsd_sqr -> hsd_chstore (bank written)
  (register slice)                              |
  data port ---> hsd_ingress -------------> hsd_chstore (bank read)
-                     |                         |
-                     |                    hsd_rotate
-                     |                         |
+ a priori port ->    |  |                      |
+                     |  +--> a priori buffer --------------+
+                     |                         |           |
+                     |                    hsd_rotate       |
+                     |                         |           |
                      |              hsd_tree: 8 x (hsd_enum -> hsd_kbest)
-                     |                         |
-                     +--> hsd_timing      hsd_llr -> hsd_egress -> LLR port
+                     |                         |           |
+                     +--> hsd_timing      hsd_llr <--------+
+                                               |
+                                          hsd_egress -> LLR port
  APB port ----> hsd_regs (registers, RU tables, counters, interrupt)
 
  4-chain build: 16 coefficients and 4 samples a tone, 8 x 4 extended channel
@@ -43,6 +50,13 @@ LATENCY register.
 - a 4-chain and an 8-chain build of the same RTL with the same LLR port,
   tree and latency, selected by the package (`HSD_RX8_BUILD`) and its own
   file list
+- an a priori LLR input on both builds: a fourth AXI4-Stream port with the
+  LLR port's layout and a start bit, joined beat by beat with the data port
+  under a shadowed enable and gain, a penalty per bit in a 50-bit path
+  metric, the nearest symbol as a third ray of every child list, best
+  candidate and counter-hypotheses by masked minima, extrinsic LLRs formed
+  before scaling, an a priori framing flag and counter, and the a priori
+  bytes held for the LLR unit in a 512-slot buffer of register-file macros
 
 The specification is in `doc/` (reStructuredText). `doc/interface.rst` gives
 the ports and registers, `doc/numerics.rst` the arithmetic, and
@@ -81,7 +95,11 @@ QR, rotate, channel-store and register testbenches on the 8-chain build
 (`model_rx8`, `top_rx8`, `sqr_rx8`, `rotate_rx8`, `chstore_rx8`,
 `regs_rx8`), and the model's self-tests and the top-level and register
 testbenches on the reduced build (`model_reduced`, `top_reduced`,
-`regs_reduced`). Lint and the elaboration check cover all three builds. `make mutants` plants each row of `dv/mutants/table.tsv`
+`regs_reduced`). The top-level groups of both shipped builds run the a
+priori scenarios (`ap_zero`, `ap_random`, `ap_strong`, `ap_saturation`,
+`ap_enable_switch`, `ap_framing`, `ap_late`, `ap_late_reset`), and
+`ingress_apriori` tests the a priori slice, framing and join of the ingress
+on its own. Lint and the elaboration check cover all three builds. `make mutants` plants each row of `dv/mutants/table.tsv`
 (deliberate test bugs) in a copy of `rtl/` and runs the named test against
 it.
 
@@ -111,13 +129,13 @@ the model.
 
 ## Release
 
-This version is release 1.1: the 4-chain build of release 1.0 and the
-8-chain build beside it, from the same RTL. CI (`make lint test elab
-coverage formal mutants`), `make accuracy` on both builds, `make synth`,
-`make synth-rx8`, `make pnr` and the proofs on the 8-chain build's package
-pass on it. The known issues below hold no missing feature, no known data
-corruption and no hang. Two targets are missed and listed there: CI's time
-on two cores, and the tree's flip-flop count against its plan.
+Release 1.1 is the 4-chain build of release 1.0 and the 8-chain build
+beside it, from the same RTL. This version adds the a priori LLR input to
+both builds and is not a release. CI (`make lint test elab coverage formal
+mutants`) passes on it. `make accuracy` with a priori information, `make
+synth`, `make synth-rx8` and `make pnr` have not been run on its RTL, so the
+accuracy, synthesis and layout figures below are release 1.1's and are
+listed apart. The known issues below say what remains before a release.
 
 ## Measured results
 
@@ -215,18 +233,27 @@ build's package: all four pass there too (kbest 174 s, enum 378 s, latency
   synthesis). The QR drives them from registers, so the box of the 8-chain
   synthesis times them as register outputs, but they are not registered
   again on the top's side.
-- The top-level group of the 8-chain build (`top_rx8`) runs 15 phases, a
-  subset of the 4-chain group chosen to keep CI short. The walk and ingress
+- The top-level group of the 8-chain build (`top_rx8`) runs a subset of
+  the 4-chain group's release 1.1 phases, chosen to keep CI short, and all
+  eight a priori scenarios. The reduced build's group (`top_reduced`) runs
+  no a priori scenario. The walk and ingress
   groups (`top_walk`, `top_ingress`) run on the 4-chain build only, since the
   framing, RU walk and bank logic do not depend on the chain count.
 - The delay of the derotated-sample saturation flag was lengthened with the
   8-chain rotate stage, but no vector exercises it, since that saturation is
   unreachable for 12-bit samples.
-- The tree holds 0.91 million flip-flops against the 0.5 million planned
-  (the QR holds 0.17 million against 0.5 million, and the total of 1.16
-  million is within the 1.2 million planned).
-- The K-selection and enumerator proofs are bounded (23 and 19 cycles) over
-  narrowed value ranges, the latency proof runs on two-stage segments (L = 14)
+- In release 1.1 the tree held 0.91 million flip-flops against the 0.5
+  million planned (the QR 0.17 million against 0.5 million, and the total of
+  1.16 million was within the 1.2 million planned). The a priori input adds
+  to the tree's list state and to the LLR unit, and this version has not been
+  synthesized, so its counts are not known.
+- The K-selection and enumerator proofs are bounded (24 and 22 cycles) over
+  narrowed value ranges, and they need sorted lists (the enumerator proof
+  runs with every a priori byte 0). That the merge emits the least current
+  head at every step for unsorted lists, and that the list advance with
+  penalties emits every child once as the least of its three fronts, is
+  checked in simulation only. The two bounded proofs take 287 and 238 s
+  beside the other targets, against 64 and 189 s in release 1.1, the latency proof runs on two-stage segments (L = 14)
   with the valid lines inside the rotate, tree and LLR units taken equal to the
   tag line, and the channel-store proof covers the store's ports only, at 4
   tones, so the ingress's choice of bank and tone is checked in simulation
@@ -258,6 +285,9 @@ build's package: all four pass there too (kbest 174 s, enum 378 s, latency
 - The gate-level run of the reduced netlist leaves out the latency check
   that binds to nets inside `hsd_top`, which a flat netlist does not keep.
   Latency is still checked at the ports. It runs one scenario.
+- `make accuracy` has no case with a priori information yet, and the
+  accuracy, synthesis, layout and equivalence runs of release 1.1 have not
+  been repeated on this version's RTL.
 - `make accuracy` takes 24 to 30 minutes a build and does not run in CI, and
   neither does the random soak of `dv/tb/top/soak.py`. The soak never puts
   a set's first beat one cycle before a marked start, nor a start inside a
@@ -269,19 +299,38 @@ build's package: all four pass there too (kbest 174 s, enum 378 s, latency
 - The four-state simulator runs only some scenarios of the `top` and
   `top_rx8` groups (start-up, reset, registers, tables read before they are
   written and the numeric corners, listed in *Verification*, *Running*),
-  and Verilator runs every phase. A shorter list in the four-state
-  simulator showed that after a reset in mid-traffic, when no phase has
-  written the active RU table copy, the RU walk steps on entries read from
-  that never-written copy, so its read address becomes unknown in the
-  four-state run. The list writes both copies first (`commit_in_apply`),
-  and the design does not yet keep the walk still on a copy that was never
-  written. Tones that meet an invalid copy are inactive and carry no LLRs
-  (*Interface*, *Reset*), so the entries that such a walk reads are not
-  used, but no test checks the outputs in that state.
-- Nine of the ten units have a testbench of their own, where the
-  requirements keep unit testbenches for the hardest units.
-- `rtl/hsd_enum.sv` holds about 630 lines of logic, past the split point of
-  about 600 lines.
+  and Verilator runs every phase.
+- Every unit but hsd_timing has a testbench of its own, and so has the a
+  priori slice of hsd_ingress, where the requirements keep unit testbenches
+  for the hardest units. The reference of the `ingress_apriori` testbench
+  was written by the designer of the slice, so the top-level model, written
+  from the specification alone, is the independent check of the same rules.
+- The unit testbench generators of hsd_enum, hsd_kbest, hsd_tree and
+  hsd_llr run at the shipped sizes only. A fault of the reduced build (the
+  enumerator's penalty sums read past its two label bits) was found by
+  `top_reduced`, not by a unit test.
+- A data framing error can leave the pairing of data and a priori symbols
+  shifted by one symbol without a further event: a data symbol without its
+  start bit, or a data start inside an unfinished a priori symbol, whose
+  tone 0 then gets zero a priori bytes or its own beat depending on whether
+  the head had arrived. Two a priori framing errors in a row (a missing
+  TLAST followed by a missing start bit) shift the pairing the same way
+  (*Interface*, *A priori port*). No scenario drives these cases.
+- After a reset, the first a priori beat is taken as the first beat of a
+  symbol, so a stream cut by the reset costs one framing event and zero a
+  priori bytes for the first data symbol.
+- No cover point shows a hunt that drops beats while the a priori slice is
+  full (review row AP-10). The `ap_enable_switch` scenario runs without
+  output stalls so that a COMMIT can complete right before its PPDU start;
+  a priori joins under boundary stalls come from `ap_late`.
+- Without a priori information the LLRs equal release 1.1's, except where
+  release 1.1 saturated a path distance at 2^40 - 1: the path metric is 50
+  bits wide now, so such tones give the unsaturated value, and a
+  counter-hypothesis at the saturated metric clips where release 1.1 gave 127
+  with a saturation event. The scenario `full_scale_columns` runs its second
+  pass at a lower LLR gain for this reason.
+- A consistent a priori gain (the inverse of the LLR gain) fits the Q3.12
+  field only for LLR gains of 1/8 and above.
 - Verilator 5.052 takes `$past` of a signal inside a generate loop from the
   loop's first pass, so the QR's checks keep `$past` outside generate loops.
 - CI misses its two-core time target after two attempts. The first cut
@@ -295,7 +344,8 @@ build's package: all four pass there too (kbest 174 s, enum 378 s, latency
   rebuilds and the `top` and `top_rx8` runs (see *Verification*, *CI run
   time*).
 - Verilator 5.052 never counts the taken side of an `if` whose body is a
-  `return`, so both clamps of the enumerator's distance saturation are
+  `return`, so both clamps of the enumerator's distance saturation
+  (`usat_wide` in `rtl/hsd_enum_list.sv`) are
   reached by the enum testbench but excluded from branch coverage with that
   reason. The saturation of the derotated sample is unreachable for any tone
   and excluded with its bound.
@@ -303,6 +353,12 @@ build's package: all four pass there too (kbest 174 s, enum 378 s, latency
   carry chain after carry-save reduction) before the stage that adds the two
   halves, which meets the clock but reads the rule of one wide add per stage
   loosely.
-- The merge step meets the clock alone only when synthesis keeps margin (the
-  synthesis target builds for 92 percent of the period). Its list advance
-  (a 41-bit add and the placement) is now the limiting path of a merge step.
+- The merge step met the clock alone in release 1.1 only when synthesis kept
+  margin (the synthesis target builds for 92 percent of the period). It now
+  compares 55-bit keys and picks among three fronts. A synthesis of a
+  16-list merge step alone during development met the clock by the layout
+  estimate (+156 ps) but missed it by 47 ps with ideal clocks, on a path
+  from an input port budgeted at 20 percent of the period, and a synthesis
+  of hsd_llr alone met it by the layout estimate (+158 ps) but missed it by
+  25 ps with ideal clocks on its 16x16 multiplier stage. Neither unit has
+  been synthesized since its last change.
