@@ -425,7 +425,12 @@ penalty that the tree applied, so a damped ``gain_A`` is taken out exactly.
 
 A bit without a counter-hypothesis takes the clip register value as its
 magnitude and the sign of ``c`` (positive for ``c = 0``), with no
-subtraction. A clip value of 0 is read as 1. A zero LLR and the value -128
+subtraction. A clip value of 0 is read as 1. When the best candidate's
+metric is itself ``PM_SAT`` (every survivor saturated, as for a received
+point far outside the constellation), a bit with a valid survivor of the
+other value takes magnitude 1 with the sign of ``c``, no clip, no
+subtraction and no saturation event, which is release 1.1's value for
+``Delta = 0``, and a bit without one clips as above. A zero LLR and the value -128
 are never emitted.
 
 When every weight of a tone is 0 the survivors are sorted, survivor 0 is the
@@ -434,8 +439,10 @@ differs, ``v = Delta`` and every sign agrees with the best candidate. These
 are the LLRs of release 1.1, except on tones where release 1.1 saturated a
 distance at ``2^40 - 1``, which the 50-bit metric now holds unsaturated.
 With a priori information the sign differs from the best candidate's bit
-exactly when ``v < 0``. The a posteriori LLR is the output plus the a priori
-byte.
+exactly when ``v < 0``. When the host sets ``gain_A`` to the inverse of the
+LLR gain, the a posteriori LLR is the output plus the a priori byte. With a
+damped ``gain_A`` the output is the a posteriori value minus the part of
+the a priori information that the tree applied.
 
 LLR ``j`` of stream ``t`` is byte ``j`` of lane ``t``. Bytes beyond ``2n`` of
 a lane, all bytes of a lane beyond the stream count, and every byte of a
