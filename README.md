@@ -139,12 +139,16 @@ listed apart. The known issues below say what remains before a release.
 
 ## Measured results
 
+Figures of this version, from a clean-clone `.ci/run` with an empty HOME:
+
 | figure | build | result | requirement | make target |
 | --- | --- | --- | --- | --- |
-| latency, every tone of every top-level phase | 4-chain | 322 cycles (one value) on 435,053 tones in Verilator | one value, at most 400 | `test` (top) |
-| latency, every tone of every top-level phase | 8-chain | 322 cycles (one value) on 169,806 tones | one value, at most 400 | `test` (top_rx8) |
-| 4,096-tone symbols with TREADY high | 4-chain | 4,096 + 322 cycles | 4,096 + L | `test` (top) |
-| 4,096-tone 4096-QAM symbols with TREADY high | 8-chain | 4,096 + 322 cycles, 20 symbols | 4,096 + L | `test` (top_rx8) |
+| latency, every tone of every top-level phase, a priori enabled or not | 4-chain | 360 cycles (one value) on 396,498 tones in Verilator and 86,689 in the four-state simulator | one value, at most 400 | `test` (top) |
+| latency, every tone of every top-level phase, a priori enabled or not | 8-chain | 360 cycles (one value) on 209,054 tones in Verilator and 69,275 in the four-state simulator | one value, at most 400 | `test` (top_rx8) |
+| 4,096-tone symbols with TREADY high | 4-chain | 4,096 + 360 cycles, 43 symbols | 4,096 + L | `test` (top) |
+| 4,096-tone symbols with TREADY high, 4096-QAM among them | 8-chain | 4,096 + 360 cycles, 24 symbols | 4,096 + L | `test` (top_rx8) |
+| every LLR beat of the a priori scenarios against the model | 4-chain and 8-chain | bit for bit, 0 failed checks | model matches RTL | `test` (top, top_rx8) |
+| a priori enabled with every byte 0 against a priori disabled | 4-chain and 8-chain | equal on every beat of `ap_zero` | equal | `test` (top, top_rx8) |
 | QR depth, every tone | 4-chain | 118 cycles | at most 300 | `test` (sqr) |
 | QR depth, every tone | 8-chain | 130 cycles | at most 300 | `test` (sqr_rx8) |
 | full QR refresh, 4,096 tones in consecutive cycles, first beat to last record | 4-chain | 4,214 cycles (4,096 + 118) | 4,096 + QR depth | `test` (sqr) |
@@ -153,6 +157,12 @@ listed apart. The known issues below say what remains before a release.
 | QR accuracy, R against NumPy on the same column order, 1,000 random 8x4 channels with condition number up to 100 and 21 corner cases | 8-chain | worst -73.9 dB, mean -84.2 dB | below -50 dB | `test` (sqr_rx8) |
 | two identical full-scale columns (every coefficient -2048 - 2048j) | 4-chain and 8-chain | QR overflow flag low, no saturation counted | no overflow on legal input | `test` (sqr, sqr_rx8, top, top_rx8) |
 | data wait behind a channel set, QR depth D | 4-chain | worst D + 4 at D = 41 and 301, bound W = D + 8 | about the QR depth | `test` (chstore) |
+| reduced build against the model at its own sizes | reduced | top_reduced (latency 200), regs_reduced and model_reduced pass | pass | `test` |
+
+Figures of release 1.1's RTL, not run again on this version:
+
+| figure | build | result | requirement | make target |
+| --- | --- | --- | --- | --- |
 | 16-QAM BER at 21.92 dB, where exhaustive max-log gives 9.91e-4 | 4-chain | RTL 1.178e-3 (model 1.178e-3, float K-best 1.175e-3) | at most 1.6e-3 | `accuracy` |
 | 16-QAM BER at 15.35 dB, where exhaustive max-log gives 1.01e-3 | 8-chain | RTL 1.134e-3 (model 1.134e-3, float K-best 1.134e-3) | at most 1.6e-3 | `accuracy ACCURACY_BUILD=rx8` |
 | 64-QAM BER at 28.96 dB against float K-best 9.96e-4 | 4-chain | RTL 1.004e-3 (model 1.004e-3) | within 10 percent | `accuracy` |
@@ -165,18 +175,15 @@ listed apart. The known issues below say what remains before a release.
 | whole design size | 8-chain | 7.14 million cells, 1.47 million flip-flops, 1.52 mm2 with 136 + 4 macros, of which the QR 2.32 million cells, 457,428 flip-flops and 0.38 mm2 | about 8 million cells planned | `synth-rx8` |
 | paths from an input port to an output port | 4-chain and 8-chain | APB only (PADDR to PSLVERR, PENABLE to PREADY), besides the reset gate | stream outputs from registers | `synth`, `synth-rx8` |
 | layout of the reduced build at 533 MHz, slow and fast corners | reduced | setup +81.9 and +677.8 ps, hold +38.3 and +17.0 ps, no router DRC violation, no unrouted net, 598,387 cells on 488 x 488 um | no negative slack, no violation | `pnr` |
-| equivalence of the routed reduced netlist with its RTL | reduced | all 17 jobs equal: the routed netlist with the synthesized one register by register, 10 kept units against the RTL with the others boxed, and three chained units (rotate and the QR's two rotations) against the RTL through their own syntheses and paired with their copies | an answer, equal | `pnr` |
+| equivalence of the routed reduced netlist with its RTL | reduced | all 17 jobs equal | an answer, equal | `pnr` |
 | synthesized reduced netlist from X in the four-state simulator | reduced | reset leaves every control output known; `reduced_ppdu` matches the model | pass | `pnr` |
-| reduced build against the model at its own sizes | reduced | top_reduced, regs_reduced and model_reduced pass | pass | `test` |
 
-Every row is of this version. The accuracy figures of both builds come
-from the RTL run over 20,480 tones each, with the
-model's beside them. Every LLR beat of those runs matched the model, and
-every tone left 322 cycles after its data beat, equal to the LATENCY
+In release 1.1's accuracy runs every LLR beat matched the model and every
+tone left 322 cycles after its data beat, equal to that version's LATENCY
 register (`accuracy`, `accuracy ACCURACY_BUILD=rx8`).
 
-Flip-flops by unit (`synth` for the 4-chain build, `synth-rx8` for the
-8-chain build, where the QR comes from its own job):
+Flip-flops by unit in release 1.1 (`synth` for the 4-chain build,
+`synth-rx8` for the 8-chain build, where the QR comes from its own job):
 
 | unit | 4-chain | 8-chain |
 | --- | --- | --- |
@@ -209,21 +216,23 @@ to its new line number.
 
 `make formal` proves four properties with SymbiYosys, each also written as a
 concurrent assertion that the simulations run (see *Verification*, *Formal
-proofs*). The run times are those of a CI run, beside the other targets:
+proofs*). The run times are those of the clean-clone CI run of this version,
+beside the other targets:
 
 | proof | configuration | depth | run time |
 | --- | --- | --- | --- |
-| K-selection returns exactly the K least children, in order | hsd_kbest, K = 4 | bounded, 23 cycles | 64 s |
-| every child list comes out complete and in non-decreasing distance | hsd_enum with hsd_list_advance, 2 streams, K = 4, PAM 4 | bounded, 19 cycles | 189 s |
-| every accepted tone leaves exactly L non-stall cycles later, in order, under any stall pattern | hsd_timing and hsd_egress, shipped freeze delay and FIFO, segments of 2 stages | unbounded | 12 s |
-| a tone gets the whole record of its bank's current set | hsd_chstore, 4 tones | unbounded | 55 s |
+| K-selection returns exactly the K least children of sorted three-ray lists, in order | hsd_kbest, K = 4, small a priori weights | bounded, 24 cycles | 212 s |
+| every child list comes out complete and in non-decreasing path metric without a priori information | hsd_enum walked by the package's front choice and ray step, 2 streams, K = 4, PAM 4 | bounded, 22 cycles | 174 s |
+| every accepted tone leaves exactly L non-stall cycles later, in order, under any stall pattern | hsd_timing and hsd_egress, shipped freeze delay and FIFO, segments of 2 stages | unbounded | 7 s |
+| a tone gets the whole record of its bank's current set | hsd_chstore, 4 tones | unbounded | 21 s |
 
 The proofs read the 4-chain build's package, and CI runs them so. Of the
 proved units only the channel store differs between the shipped builds (its
 record is wider at eight chains), and `make formal
 FORMAL_DEFINES=HSD_RX8_BUILD` runs the same four proofs on the 8-chain
-build's package: all four pass there too (kbest 174 s, enum 378 s, latency
-37 s, chstore 140 s, on a machine shared with other runs).
+build's package. All four passed there in release 1.1, and on this version
+the channel-store proof passed on the 8-chain package (35 s); the other three
+were not run there again.
 
 ## Known issues
 
@@ -252,12 +261,13 @@ build's package: all four pass there too (kbest 174 s, enum 378 s, latency
   runs with every a priori byte 0). That the merge emits the least current
   head at every step for unsorted lists, and that the list advance with
   penalties emits every child once as the least of its three fronts, is
-  checked in simulation only. The two bounded proofs take 287 and 238 s
-  beside the other targets, against 64 and 189 s in release 1.1, the latency proof runs on two-stage segments (L = 14)
-  with the valid lines inside the rotate, tree and LLR units taken equal to the
-  tag line, and the channel-store proof covers the store's ports only, at 4
-  tones, so the ingress's choice of bank and tone is checked in simulation
-  only. The data wait bound W is measured, not proved.
+  checked in simulation only. The two bounded proofs take 212 and 174 s
+  in a CI run, against 64 and 189 s in release 1.1. The latency proof runs
+  on two-stage segments (L = 14) with the valid lines inside the rotate,
+  tree and LLR units taken equal to the tag line, and the channel-store
+  proof covers the store's ports only, at 4 tones, so the ingress's choice
+  of bank and tone is checked in simulation only. No proof covers the a
+  priori join. The data wait bound W is measured, not proved.
 - The top-level wait check cannot exclude cycles in which two record pairs
   wait to be written, since they are not visible at the ports. A channel
   source that pauses inside a set delays the data beats that need that set,
