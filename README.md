@@ -199,20 +199,22 @@ Flip-flops by unit in release 1.1 (`synth` for the 4-chain build,
 | total | 1,163,457 | 1,466,859 |
 
 Line and branch coverage of the RTL over the Verilator runs of both shipped
-builds and the reduced build is 99.4 and 100.0 percent after the exclusions
-in `dv/coverage/exclusions.txt`, each with its reason, and 96.3 and 98.0
+builds and the reduced build is 99.2 and 98.1 percent after the exclusions
+in `dv/coverage/exclusions.txt`, each with its reason, and 96.4 and 97.2
 percent per instance before them. Line and branch points are counted in the
 top-level tests, `llr` and the 8-chain rotate, store and register tests,
-which reach every point that the other unit tests reach. Every cover point of the testbenches (63)
-and of the RTL (21) is hit (`coverage`). Of the 36 mutants in
-`dv/mutants/table.tsv` (deliberate test bugs), 34 are caught by their tests
-and two survive as waived, each with its reason in the table (`mutants`).
-The six newest rows were drawn by `dv/mutants/draw.sh --add 6 --since`
-on the lines that the 8-chain change added, three in control logic. Earlier,
-six rows whose lines were rewritten left the table and six more were drawn
-in their place, and four rows that had been chosen by hand, not drawn by
-the script, were taken out. Rows whose lines only moved follow their text
-to its new line number.
+which reach every point that the other unit tests reach. Every cover point
+of the testbenches (73) and of the RTL (41) is hit (`coverage`). Of the 42
+mutants in `dv/mutants/table.tsv` (deliberate test bugs), 41 are caught by
+their tests and one survives as waived, with its reason in the table
+(`mutants`). Eight rows were drawn by `dv/mutants/draw.sh --add 8 --since`
+on the lines that the a priori change added, four in control logic. One of
+them (m52) left the table because its fault does not build, and so did
+m02, whose line the change rewrote. The walk pointer row m28, waived in
+release 1.1, is now caught by the walk's own checks. Rows whose lines only
+moved follow their text to its new line number. The enumerator's mutants
+hold one of two build slots at a time (`dv/mutants/run.sh`), because its
+testbench takes about 5 GB to elaborate.
 
 `make formal` proves four properties with SymbiYosys, each also written as a
 concurrent assertion that the simulations run (see *Verification*, *Formal
@@ -343,16 +345,15 @@ were not run there again.
   field only for LLR gains of 1/8 and above.
 - Verilator 5.052 takes `$past` of a signal inside a generate loop from the
   loop's first pass, so the QR's checks keep `$past` outside generate loops.
-- CI misses its two-core time target after two attempts. The first cut
-  the CPU time from 241 to 214 minutes with the 8-chain tests added, and the
-  second from 214 to 178 minutes (a clean-clone `.ci/run` on six cores of
-  a shared machine passed in 57 minutes), so a run pinned to two cores
-  needs at least 89 minutes against the 75-minute target, and no run on a
-  quiet machine has shown the half-hour aim on eight cores. The run pinned
-  to two cores had not finished when these figures were written. Most of
-  the CPU still goes to the `top` and `top_rx8` builds, the mutant
-  rebuilds and the `top` and `top_rx8` runs (see *Verification*, *CI run
-  time*).
+- CI's time grew with the a priori input. A clean-clone `.ci/run` with an
+  empty HOME passed in 33 min 39 s on eight cores of this machine (not
+  pinned, with only editing beside it) and took 209 CPU-minutes (187 user,
+  22 system), against 117 for release 1.1. A run pinned to two cores would
+  need at least 104 minutes, against the 75-minute target and close to the
+  120-minute limit of a CI run, and was not measured. The a priori tests
+  do not yet pay for their time. Most of the CPU goes to the larger `top`
+  and `top_rx8` builds, the seven enumerator mutant rebuilds and the
+  `top` and `top_rx8` runs (see *Verification*, *CI run time*).
 - Verilator 5.052 never counts the taken side of an `if` whose body is a
   `return`, so both clamps of the enumerator's distance saturation
   (`usat_wide` in `rtl/hsd_enum_list.sv`) are
