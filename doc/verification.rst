@@ -134,6 +134,15 @@ it must finish within two hours on two cores. Nearly every step is a
 single-threaded process, so on two cores the CPU time divided by two bounds
 the wall time from below.
 
+With the a priori input a clean-clone run took 33 min 39 s on the eight
+cores of an otherwise quiet machine and 209 CPU-minutes (187 user, 22
+system), against 117 CPU-minutes for release 1.1, so a two-core run needs at
+least 104 minutes. No run pinned to two cores was made. The figures below
+are release 1.1's breakdown. The enumerator testbench now takes about 5 GB
+to elaborate, so ``dv/mutants/run.sh`` lets at most two of its mutant builds
+run at once (``MUTANT_HEAVY_TESTS``, ``MUTANT_HEAVY_SLOTS``), after seven of
+them side by side ran the machine out of memory.
+
 The CPU time is cut where it is spent, without dropping a check:
 
 * the testbenches' C++ is compiled without optimization, except for the
