@@ -1319,11 +1319,12 @@ Status
 ------
 
 ``make test`` runs the testbench in both simulators against the design and
-the model, once for each of the four top-level groups: ``top``,
-``top_walk``, ``top_ingress`` and ``top_reduced``. Every phase that each
-simulator runs (see *Running*) passes, and ``KNOWN_ISSUES`` is empty. The
-figures below come from one run of ``make test`` on the four groups, made
-while the four-state simulator still ran every phase of ``top``.
+the model, once for each of the five top-level groups: ``top``,
+``top_rx8``, ``top_walk``, ``top_ingress`` and ``top_reduced``. Every phase
+that each simulator runs (see *Running*) passes, and ``KNOWN_ISSUES`` is
+empty. The figures below come from the clean-clone CI run of the version
+that added the a priori input. The four-state simulator runs its own list
+of scenarios in ``top`` and ``top_rx8``, so its counts are smaller there.
 
 .. list-table::
    :header-rows: 1
@@ -1335,46 +1336,42 @@ while the four-state simulator still ran every phase of ``top``.
      - symbols at full rate
      - longest data wait
    * - ``top``
-     - 1,286,322 and 1,286,288
-     - 418,675 and 418,669
-     - 322
-     - 48 and 47
+     - 263,717 and 1,214,633
+     - 86,689 and 396,498
+     - 360
+     - 11 and 43
      - 123
+   * - ``top_rx8``
+     - 211,229 and 641,553
+     - 69,275 and 209,054
+     - 360
+     - 14 and 24
+     - 1
    * - ``top_walk``
-     - 12,757 and 12,757
+     - 12,789 and 12,789
      - 3,358
-     - 322
+     - 360
      - 0
      - 0
    * - ``top_ingress``
-     - 5,448 and 5,448
-     - 1,607
-     - 322
+     - 4,930 and 4,930
+     - 1,425
+     - 360
      - 0
      - 113
    * - ``top_reduced``
-     - 18,997 and 18,996
+     - 19,114 and 19,113
      - 5,660
-     - 178
+     - 200
      - 5
      - 12
-
-The 8-chain group ``top_rx8`` was run in the clean-clone CI run of the
-version that added it, with the four-state simulator on its own scenario
-list. Verilator passed 525,400 checks on 169,806 tones in its two parts and
-the four-state simulator 228,466 checks on 75,323 tones. Every tone left 322
-cycles after its data beat, equal to the LATENCY register, 20 and 15
-symbols passed at full rate, and no data beat waited (bound ``W`` of 138
-cycles at the 8-chain build's QR depth). In the same run the QR testbench at
-eight chains (``sqr_rx8``) timed a full refresh at 4,226 cycles, which is
-``4096 + 130``.
 
 Every LLR beat matched the model, and every measured tone gave its build's
 single latency, which also equals the LATENCY register. Every symbol that
 passed at full rate took ``4096 + L`` cycles. Where two figures are given,
 the first is the four-state simulator's, and they differ because the random
 stall patterns of the two simulators differ. No data wait exceeded the
-bound ``W`` of 126 cycles. In the two deadline phases of ``top`` the
+bound ``W`` of 126 cycles (138 at eight chains). In the two deadline phases of ``top`` the
 design's counter, flags and ``o_irq`` agreed with the testbench's timers in
 both simulators, with 4 timer overflows in each phase and, in the first,
 last LLR beats 1 cycle before, at and 1 cycle after a deadline.
