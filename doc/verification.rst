@@ -1387,7 +1387,8 @@ tones in consecutive cycles at 4,214 cycles from the first beat to the last
 record, both included, which is ``4096 + 118``.
 
 ``make accuracy`` and ``make accuracy ACCURACY_BUILD=rx8`` were run on
-this version, and every check of both passed. In each of the six runs all
+release 1.1's RTL, and every check of both passed. They have not been run
+on the RTL with the a priori input, and they have no a priori case yet. In each of the six runs all
 20,480 LLR beats matched the model, every one of the 20,480 tones gave a
 latency of 322 cycles, equal to the model's ``L`` and the LATENCY register,
 and the five symbols passed at full rate. The bit error rates count the
