@@ -1376,7 +1376,8 @@ design's counter, flags and ``o_irq`` agreed with the testbench's timers in
 both simulators, with 4 timer overflows in each phase and, in the first,
 last LLR beats 1 cycle before, at and 1 cycle after a deadline.
 
-The soak runner (``dv/tb/top/soak.py``) has played ``random_mix`` on 261
+The soak runner (``dv/tb/top/soak.py``) played ``random_mix``, on release
+1.1's RTL and not since, on 261
 seeds of the shipped build (about 5.3 million tones, one hour of wall time
 on two runs at a time) and on 912 seeds of the reduced build in Verilator,
 each seed with stall settings drawn from it and a reset in mid-traffic in
