@@ -9,6 +9,9 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 SPEC = importlib.util.spec_from_file_location("kbest_gen", os.path.join(HERE, "..", "kbest", "gen.py"))
 merge_model = importlib.util.module_from_spec(SPEC)
 SPEC.loader.exec_module(merge_model)
+SPEC = importlib.util.spec_from_file_location("enum_gen", os.path.join(HERE, "..", "enum", "gen.py"))
+level_model = importlib.util.module_from_spec(SPEC)
+SPEC.loader.exec_module(level_model)
 
 constant = merge_model.constant
 N_STREAM = constant("N_STREAM")
@@ -16,7 +19,6 @@ N_LEVEL = constant("N_LEVEL")
 K_BEST = constant("K_BEST")
 D_FRAC = constant("D_FRAC")
 Z_W = constant("Z_W")
-B_W = constant("B_W")
 REFF_W = constant("REFF_W")
 PD_W = merge_model.PD_W
 PM_W = merge_model.PM_W
@@ -29,21 +31,10 @@ madd = merge_model.madd
 penalty = merge_model.penalty
 Ray = merge_model.Ray
 List = merge_model.List
-
-
-def sat(value, width):
-    return max(-(1 << (width - 1)), min(value, (1 << (width - 1)) - 1))
-
-
-def recip_of(value):
-    """Nearest normalized recip m * 2^-(e + 12) of 1 / value."""
-    for exponent in range(32):
-        mantissa = ((1 << (exponent + 12 + 1)) // value + 1) >> 1
-        if 2048 <= mantissa <= 4095:
-            return mantissa, exponent
-        if mantissa > 4095:
-            return 4095, exponent
-    return 4095, 31
+sat = level_model.sat
+recip_of = level_model.recip_of
+residual = level_model.residual
+slice_level = level_model.slice_level
 
 
 class Row:
@@ -74,42 +65,12 @@ class Row:
         return self.bits, hard, weight
 
 
-def residual(row, level, path):
-    column = N_STREAM - 1 - level // 2
-    interference = 0
-    for offset in range(level // 2):
-        other = column + 1 + offset
-        s_re = path[2 * (N_STREAM - 1 - other)]
-        s_im = path[2 * (N_STREAM - 1 - other) + 1]
-        r_re, r_im = row.r_off[offset]
-        if level % 2 == 0:
-            interference += r_re * s_re - r_im * s_im
-        else:
-            interference += r_re * s_im + r_im * s_re
-    exact = row.z - interference
-    b = sat(exact, B_W)
-    return b, b != exact
-
-
 def child_list(row, level, parent, path, setup):
     """The three-ray list of one parent and whether its residual saturated."""
     b, saturated = residual(row, level, path)
     bits = row.bits
     r = row.r_diag
-    mantissa, exponent = row.inv_r
-    top = (1 << bits) - 1
-    if bits > 0:
-        s0 = 2 * ((b * mantissa) >> (exponent + 13)) + 1
-        s0 = max(-top, min(top, s0))
-        e0 = b - r * s0
-        if abs(e0) > r:
-            sign = 1 if e0 > 0 else -1
-            if -top <= s0 + 2 * sign <= top:
-                s0 += 2 * sign
-                e0 -= 2 * sign * r
-    else:
-        s0 = 0
-        e0 = b
+    top, s0, e0 = slice_level(row, b)
     u = 1 if e0 >= 0 else -1
     a = min(abs(e0), 1 << 20)
     clamp = abs(e0) >= (1 << 20)
