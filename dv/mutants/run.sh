@@ -72,21 +72,20 @@ heavy_tests=" ${MUTANT_HEAVY_TESTS:-enum} "
 heavy_slots=${MUTANT_HEAVY_SLOTS:-2}
 
 run_limited() {
-  local slot rc
+  local slot lock
   if [[ $heavy_tests != *" $2 "* ]]; then
     run_test "$1" "$2"
     return
   fi
   while :; do
     for ((slot = 0; slot < heavy_slots; slot++)); do
-      rc=0
-      flock -n -E 75 "$work/heavy.$slot.lock" make -C "$1" --no-print-directory TESTS="$2" \
-        TEST_TIMEOUT="$(limit "$2")" VECTORS=keep VERILATOR_JOBS="$build_jobs" "build/test/$2/verilator.status" \
-        >"$1/make.log" 2>&1 || rc=$?
-      if ((rc != 75)); then
-        cat "$1/build/test/$2/verilator.status" 2>/dev/null || echo no-status
+      exec {lock}>"$work/heavy.$slot.lock"
+      if flock -n "$lock"; then
+        run_test "$1" "$2"
+        exec {lock}>&-
         return
       fi
+      exec {lock}>&-
     done
     sleep 10
   done
