@@ -82,6 +82,24 @@ def timing_bits(address):
     return 0
 
 
+def lane_tdata(llr):
+    """TDATA of one LLR or a priori beat: byte j of lane t from llr[t, j]."""
+    value = 0
+    for t in range(N_STREAM):
+        for j in range(LANE_LLR):
+            value |= (int(llr[t, j]) & 0xFF) << (8 * (LANE_LLR * t + j))
+    return value
+
+
+def lane_tkeep(keep):
+    """TKEEP of the same beat, one bit per byte."""
+    value = 0
+    for t in range(N_STREAM):
+        for j in range(LANE_LLR):
+            value |= int(keep[t, j]) << (LANE_LLR * t + j)
+    return value
+
+
 class ModelError(Exception):
     """The stimulus leaves the transaction-level model without a defined outcome."""
 
@@ -269,18 +287,10 @@ class AprioriBeats:
         return np.where(self.keep[index], self.llr[index], 0)
 
     def tdata(self, index):
-        value = 0
-        for t in range(N_STREAM):
-            for j in range(LANE_LLR):
-                value |= (int(self.llr[index, t, j]) & 0xFF) << (8 * (LANE_LLR * t + j))
-        return value
+        return lane_tdata(self.llr[index])
 
     def tkeep(self, index):
-        value = 0
-        for t in range(N_STREAM):
-            for j in range(LANE_LLR):
-                value |= int(self.keep[index, t, j]) << (LANE_LLR * t + j)
-        return value
+        return lane_tkeep(self.keep[index])
 
     def tuser(self, index):
         return int(self.start[index]) << AU_START
@@ -415,18 +425,10 @@ class LlrBeats:
         return out
 
     def tdata(self, index):
-        value = 0
-        for t in range(N_STREAM):
-            for j in range(LANE_LLR):
-                value |= (int(self.llr[index, t, j]) & 0xFF) << (8 * (LANE_LLR * t + j))
-        return value
+        return lane_tdata(self.llr[index])
 
     def tkeep(self, index):
-        value = 0
-        for t in range(N_STREAM):
-            for j in range(LANE_LLR):
-                value |= int(self.keep[index, t, j]) << (LANE_LLR * t + j)
-        return value
+        return lane_tkeep(self.keep[index])
 
     def tuser(self, index):
         value = (int(self.tone[index]) << LU_TONE) | (int(self.symbol[index]) << LU_SYMBOL)
