@@ -1,9 +1,7 @@
 #!/usr/bin/env python3
 """Liberty model of a black box whose every pin times as one flip-flop.
 
-Inputs take the setup and hold tables of the flip-flop's D pin, outputs its
-clock-to-output tables, and the clock pin its clock pin, so the paths of the
-design around the box end and start as they would at a register stage.
+Inputs take the setup and hold tables of the flip-flop's D pin, outputs its clock-to-output tables.
 """
 
 import argparse
@@ -18,66 +16,47 @@ class ModelError(Exception):
     pass
 
 
-def read_text(path):
-    opener = gzip.open if path.suffix == ".gz" else open
-    with opener(path, "rt") as handle:
-        return handle.read()
-
-
-def group_end(text, start):
-    """Index just past the brace that closes the group whose opening brace is at start."""
-    depth = 0
-    for index in range(start, len(text)):
-        if text[index] == "{":
-            depth += 1
-        elif text[index] == "}":
-            depth -= 1
-            if depth == 0:
-                return index + 1
-    raise ModelError("unbalanced braces in the Liberty file")
-
-
 def groups(text, kind, name=None):
-    """Every group of one kind (and name) directly or deeper inside text, as (name, body)."""
+    """(name, body) of every group of one kind inside text."""
     found = []
-    pattern = re.compile(r"\b" + kind + r"\s*\(\s*([^)]*?)\s*\)\s*\{")
-    for match in pattern.finditer(text):
-        if name is not None and match.group(1).strip('"') != name:
-            continue
-        end = group_end(text, match.end() - 1)
-        found.append((match.group(1).strip('"'), text[match.end():end - 1]))
+    for match in re.finditer(r"\b" + kind + r"\s*\(\s*([^)]*?)\s*\)\s*\{", text):
+        depth = 0
+        for end in range(match.end() - 1, len(text)):
+            depth += {"{": 1, "}": -1}.get(text[end], 0)
+            if depth == 0:
+                break
+        else:
+            raise ModelError("unbalanced braces")
+        if name is None or match[1].strip('"') == name:
+            found.append((match[1].strip('"'), text[match.end():end]))
     return found
-
-
-def only(items, what):
-    if len(items) != 1:
-        raise ModelError(f"expected one {what}, found {len(items)}")
-    return items[0][1]
 
 
 def attribute(body, name):
     match = re.search(r"^\s*" + name + r"\s*:\s*([^;]+);", body, re.MULTILINE)
     if not match:
         raise ModelError(f"no attribute {name}")
-    return match.group(1).strip().strip('"')
+    return match[1].strip().strip('"')
 
 
-def timing_groups(pin_body, types, clock_pin):
-    """The pin's timing groups of the given types, power and conditions left out, related to clock_pin."""
+def one_pin(cell, direction, clock):
+    pins = [body for _, body in groups(cell, "pin") if attribute(body, "direction") == direction
+            and bool(re.search(r"^\s*clock\s*:\s*true", body, re.MULTILINE)) == clock]
+    if len(pins) != 1:
+        raise ModelError(f"{len(pins)} {direction} pins with clock {clock}")
+    return pins[0]
+
+
+def timing(pin, kinds, clock):
+    """The pin's unconditional timing groups of the given kinds, related to the clock pin of the box."""
     kept = {}
-    for _, body in groups(pin_body, "timing"):
-        kind = attribute(body, "timing_type")
-        if kind not in types:
-            continue
-        if re.search(r"^\s*when\s*:", body, re.MULTILINE):
-            continue
-        lines = [line for line in body.splitlines()
-                 if not re.match(r"\s*(sdf_cond|when|related_pin)\s*:", line)]
-        kept[kind] = "\n".join(lines)
-    missing = [kind for kind in types if kind not in kept]
-    if missing:
-        raise ModelError(f"the flip-flop has no {', '.join(missing)} table")
-    return [f'timing () {{\n  related_pin : "{clock_pin}";{kept[kind]}\n}}' for kind in types]
+    for _, body in groups(pin, "timing"):
+        if attribute(body, "timing_type") in kinds and not re.search(r"^\s*when\s*:", body, re.MULTILINE):
+            lines = [line for line in body.splitlines() if not re.match(r"\s*(sdf_cond|when|related_pin)\s*:", line)]
+            kept[attribute(body, "timing_type")] = "\n".join(lines)
+    if sorted(kept) != sorted(kinds):
+        raise ModelError(f"the flip-flop lacks one of the tables {' '.join(kinds)}")
+    return "\n".join(f'timing () {{\n  related_pin : "{clock}";{kept[kind]}\n}}' for kind in kinds)
 
 
 def indent(text, depth):
@@ -96,71 +75,54 @@ def main():
 
     try:
         ports = json.loads(args.ports.read_text())["modules"][args.module]["ports"]
+        if ports[args.clock]["direction"] != "input":
+            raise KeyError(args.clock)
     except (OSError, ValueError, KeyError) as error:
-        print(f"box model: FAILED, no ports of {args.module} in {args.ports} ({error})")
+        print(f"box model: FAILED, no ports of {args.module} with the input {args.clock} in {args.ports} ({error})")
         return 1
 
     try:
-        text = read_text(args.library)
-        library = only(groups(text, "library"), "library")
-        cell = only(groups(library, "cell", args.flop), f"cell {args.flop}")
-        clock_body = only([item for item in groups(cell, "pin") if attribute(item[1], "direction") == "input"
-                           and re.search(r"^\s*clock\s*:\s*true", item[1], re.MULTILINE)], "clock pin")
-        data_body = only([item for item in groups(cell, "pin") if attribute(item[1], "direction") == "input"
-                          and not re.search(r"^\s*clock\s*:\s*true", item[1], re.MULTILINE)], "data pin")
-        output_body = only([item for item in groups(cell, "pin") if attribute(item[1], "direction") == "output"],
-                           "output pin")
-        setup_hold = timing_groups(data_body, ["setup_rising", "hold_rising"], args.clock)
-        clock_to_output = timing_groups(output_body, ["rising_edge"], args.clock)
-        templates = [f"lu_table_template ({name}) {{{body}}}" for name, body in groups(library, "lu_table_template")]
-        header = {name: attribute(library, name) for name in
-                  ("time_unit", "voltage_unit", "current_unit", "pulling_resistance_unit", "leakage_power_unit",
-                   "nom_process", "nom_temperature", "nom_voltage")}
-        load_unit = re.search(r"capacitive_load_unit\s*\(([^)]*)\)", library).group(1)
-        clock_capacitance = attribute(clock_body, "capacitance")
-        data_capacitance = attribute(data_body, "capacitance")
-        max_capacitance = attribute(output_body, "max_capacitance")
-    except (OSError, ModelError, AttributeError) as error:
+        opener = gzip.open if args.library.suffix == ".gz" else open
+        with opener(args.library, "rt") as handle:
+            library = groups(handle.read(), "library")[0][1]
+        cells = groups(library, "cell", args.flop)
+        if len(cells) != 1:
+            raise ModelError(f"{len(cells)} cells of that name")
+        clock, data, output = (one_pin(cells[0][1], "input", True), one_pin(cells[0][1], "input", False),
+                               one_pin(cells[0][1], "output", False))
+        bodies = {"input": f"  direction : input;\n  capacitance : {attribute(data, 'capacitance')};\n"
+                  + timing(data, ["setup_rising", "hold_rising"], args.clock),
+                  "output": f"  direction : output;\n  max_capacitance : {attribute(output, 'max_capacitance')};\n"
+                  + timing(output, ["rising_edge"], args.clock),
+                  "clock": f"  direction : input;\n  clock : true;\n  capacitance : {attribute(clock, 'capacitance')};"}
+        out = [f"library ({args.module}_box) {{", "  delay_model : table_lookup;"]
+        for name in ("time_unit", "voltage_unit", "current_unit", "pulling_resistance_unit", "leakage_power_unit"):
+            out.append(f'  {name} : "{attribute(library, name)}";')
+        load_unit = re.search(r"capacitive_load_unit\s*\(([^)]*)\)", library)[1]
+        out.append(f"  capacitive_load_unit ({load_unit});")
+        for name in ("nom_process", "nom_temperature", "nom_voltage"):
+            out.append(f"  {name} : {attribute(library, name)};")
+        out.extend(indent(f"lu_table_template ({name}) {{{body}}}", 1)
+                   for name, body in groups(library, "lu_table_template"))
+    except (OSError, IndexError, TypeError, ModelError) as error:
         print(f"box model: FAILED, {args.flop} of {args.library}: {error}")
         return 1
 
-    if args.clock not in ports or ports[args.clock]["direction"] != "input":
-        print(f"box model: FAILED, {args.module} has no input {args.clock}")
-        return 1
-
-    out = [f"library ({args.module}_box) {{", "  delay_model : table_lookup;"]
-    for name in ("time_unit", "voltage_unit", "current_unit", "pulling_resistance_unit", "leakage_power_unit"):
-        out.append(f'  {name} : "{header[name]}";')
-    out.append(f"  capacitive_load_unit ({load_unit});")
-    for name in ("nom_process", "nom_temperature", "nom_voltage"):
-        out.append(f"  {name} : {header[name]};")
-    out.extend(indent(template, 1) for template in templates)
-
-    widths = sorted({len(port["bits"]) for port in ports.values() if len(port["bits"]) > 1})
-    for width in widths:
+    for width in sorted({len(port["bits"]) for port in ports.values() if len(port["bits"]) > 1}):
         out.append(f"  type (bus_{width}) {{")
         out.append(f"    base_type : array; data_type : bit; bit_width : {width};"
                    f" bit_from : {width - 1}; bit_to : 0; downto : true;")
         out.append("  }")
-
-    out.append(f"  cell ({args.module}) {{")
-    out.append("    area : 0;")
-    out.append("    dont_touch : true;")
+    out += [f"  cell ({args.module}) {{", "    area : 0;", "    dont_touch : true;"]
     for name, port in ports.items():
         width = len(port["bits"])
-        opening = f"bus ({name}) {{\n  bus_type : bus_{width};" if width > 1 else f"pin ({name}) {{"
-        if port["direction"] == "input" and name == args.clock:
-            body = f"  direction : input;\n  clock : true;\n  capacitance : {clock_capacitance};"
-        elif port["direction"] == "input":
-            body = f"  direction : input;\n  capacitance : {data_capacitance};\n" + "\n".join(setup_hold)
-        elif port["direction"] == "output":
-            body = f"  direction : output;\n  max_capacitance : {max_capacitance};\n" + "\n".join(clock_to_output)
-        else:
+        kind = "clock" if name == args.clock else port["direction"]
+        if kind not in bodies:
             print(f"box model: FAILED, port {name} of {args.module} is {port['direction']}")
             return 1
-        out.append(indent(f"{opening}\n{body}\n}}", 2))
-    out.append("  }")
-    out.append("}")
+        opening = f"bus ({name}) {{\n  bus_type : bus_{width};" if width > 1 else f"pin ({name}) {{"
+        out.append(indent(f"{opening}\n{bodies[kind]}\n}}", 2))
+    out += ["  }", "}"]
     args.output.write_text("\n".join(out) + "\n")
     print(f"box model: {args.module}, {len(ports)} ports, each pin timed as {args.flop}")
     return 0
