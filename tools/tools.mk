@@ -41,8 +41,8 @@ SYNTH_BOX_COMMAND = (for box in $(SYNTH_BOXES); do \
 
 SYNTH_REPORT_COMMAND = python3 tools/synth_report.py $(SYNTH_DIR) --top $(SYNTH_TOP) \
   --port-rule $(if $(filter hsd_top,$(SYNTH_TOP)),apb-only,list) $(if $(strip $(SYNTH_FREEZE)),--freeze) \
-  $(if $(strip $(SYNTH_BOXES)),--boxes $(SYNTH_BOXES)) --split u_tree
+  $(if $(strip $(SYNTH_BOXES)),--boxes $(SYNTH_BOXES))
 
 SYNTH_JOINT_REPORT_COMMAND = python3 tools/synth_report.py $(SYNTH_RX8_REST_DIR) --top hsd_top --port-rule apb-only \
-  --freeze --boxes $(SYNTH_RX8_BOX) --box-run $(SYNTH_RX8_BOX)=$(SYNTH_RX8_QR_DIR) --split u_tree \
+  --freeze --boxes $(SYNTH_RX8_BOX) --box-run $(SYNTH_RX8_BOX)=$(SYNTH_RX8_QR_DIR) \
   --summary $(SYNTH_RX8_DIR)/summary.txt
