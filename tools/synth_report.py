@@ -10,9 +10,10 @@ from pathlib import Path
 
 NUM = r"-?\d+(?:\.\d+)?"
 FLOP, LATCH, MACRO, PASSING = (re.compile(text) for text in ("DFF|ASYNC_DFF|SDF", "DHL|DLL", "fake", "BUF|INV|HB"))
-RESULTS = {"cells": r"cells (\d+)", "registers": r"registers (\d+)", "area": rf"area ({NUM})",
-           "worst slack": rf"worst slack ({NUM}|none)", "total negative slack": rf"total negative slack ({NUM})",
-           "cpu": rf"cpu ({NUM}) s", "peak memory": r"peak memory (\d+) MB"}
+RESULTS = {"cells": r"cells (\d+)$", "registers": r"registers (\d+)$", "area": rf"area ({NUM})$",
+           "worst slack": rf"worst slack ({NUM}|none)$", "total negative slack": rf"total negative slack ({NUM})$",
+           "cpu": rf"cpu ({NUM}) s$", "peak memory": r"peak memory (\d+) MB$"}
+FATES = ("kept", "plain", "spare", "fixed", "dead")
 ENDPOINT = re.compile(rf"Endpoint (\S+), slack ({NUM})$")
 END_LINE = re.compile(rf"Endpoint (\S+), slack ({NUM}), from (\S+)$")
 NO_PATH = re.compile(r"no path is (found|named)$")
@@ -72,7 +73,7 @@ def read_results(path):
     results = {}
     for number, line in enumerate(read(path), 1):
         if line.strip() and not line.startswith(("# generated-by:", "slacks are by ideal clocks")):
-            key, match = first_match({key: pattern + "$" for key, pattern in RESULTS.items()}, line)
+            key, match = first_match(RESULTS, line)
             if key is None:
                 unparsed(path, number, line)
             results[key] = match[1]
@@ -235,11 +236,12 @@ def read_boundary(path, boxes):
 def read_record(path):
     kept = 0
     for number, line in enumerate(read(path), 1):
+        if line.startswith("#"):
+            continue
         fields = line.split("\t")
-        if not line.startswith("#") and (len(fields) != 3 or fields[1] not in ("kept", "plain", "spare", "fixed",
-                                                                              "dead")):
+        if len(fields) != 3 or fields[1] not in FATES:
             unparsed(path, number, line)
-        kept += not line.startswith("#") and fields[1] == "kept"
+        kept += fields[1] == "kept"
     return kept
 
 
@@ -248,7 +250,7 @@ def read_run(folder, top, freeze=False, boxes=(), edges=False):
     if not wall or not re.fullmatch(r"wall \d+ s", wall[0]):
         raise Failed(f"{folder / 'wall.txt'} does not give the wall time")
     modules, found = read_usage(folder / "cells.rpt")
-    top = found or (top if top in modules or len(modules) > 1 else next(iter(modules)))
+    top = found or (next(iter(modules)) if len(modules) == 1 else top)
     run = {"top": top, "boxes": list(boxes), "wall": int(wall[0].split()[1]), "modules": modules,
            "log": read_log(folder / "log.txt"), "results": read_results(folder / "results.rpt"),
            "worst": read_paths(folder / "paths.rpt", read(folder / "paths.rpt")),
