@@ -27,29 +27,27 @@ def extended(h, nv):
 
 def sorted_order(ext):
     """Weakest-first column order with downdated norms, ties to the lower index (float)."""
-    tones = ext.shape[0]
-    perms = np.zeros((tones, N_STREAM), dtype=np.int64)
-    for t in range(tones):
-        a = ext[t].copy()
-        order = list(range(N_STREAM))
-        norms = [np.vdot(a[:, c], a[:, c]).real for c in range(N_STREAM)]
-        q = np.zeros_like(a)
-        for k in range(N_STREAM):
-            pick = min(range(k, N_STREAM), key=lambda p: (norms[p], p))
-            new = [pick] + [p for p in range(k, N_STREAM) if p != pick]
-            index = list(range(k)) + new
-            a = a[:, index]
-            order = [order[i] for i in index]
-            norms = [norms[i] for i in index]
-            q = q[:, index]
-            r_kk = np.linalg.norm(a[:, k])
-            q[:, k] = a[:, k] / r_kk
-            for j in range(k + 1, N_STREAM):
-                r_kj = np.vdot(q[:, k], a[:, j])
-                a[:, j] -= r_kj * q[:, k]
-                norms[j] -= abs(r_kj) ** 2
-        perms[t] = order
-    return perms
+    a = np.array(ext, dtype=complex)
+    tones, _, streams = a.shape
+    order = np.tile(np.arange(streams), (tones, 1))
+    norms = np.einsum("trc,trc->tc", a.conj(), a).real
+    q = np.zeros_like(a)
+    position = np.arange(streams)[None, :]
+    for k in range(streams):
+        # the pick moves to position k and the columns from k up to it move one place on
+        pick = k + np.argmin(norms[:, k:], axis=1)
+        index = np.where((position > k) & (position <= pick[:, None]), position - 1, position)
+        index[:, k] = pick
+        a = np.take_along_axis(a, index[:, None, :], axis=2)
+        q = np.take_along_axis(q, index[:, None, :], axis=2)
+        order = np.take_along_axis(order, index, axis=1)
+        norms = np.take_along_axis(norms, index, axis=1)
+        q[:, :, k] = a[:, :, k] / np.linalg.norm(a[:, :, k], axis=1)[:, None]
+        for j in range(k + 1, streams):
+            r_kj = np.einsum("tr,tr->t", q[:, :, k].conj(), a[:, :, j])
+            a[:, :, j] -= r_kj[:, None] * q[:, :, k]
+            norms[:, j] -= np.abs(r_kj) ** 2
+    return order
 
 
 def numpy_qr(h, nv, perm=None):
@@ -58,17 +56,12 @@ def numpy_qr(h, nv, perm=None):
     if perm is None:
         perm = sorted_order(ext)
     perm = np.asarray(perm)
-    tones = ext.shape[0]
-    r_out = np.zeros((tones, N_STREAM, N_STREAM), dtype=complex)
-    qh_out = np.zeros((tones, N_STREAM, N_RX + N_STREAM), dtype=complex)
-    for t in range(tones):
-        q, r = np.linalg.qr(ext[t][:, perm[t]])
-        phase = np.diag(r) / np.abs(np.diag(r))
-        r = r / phase[:, None]
-        q = q * phase[None, :]
-        r_out[t] = r
-        qh_out[t] = q.conj().T
-    return r_out, qh_out, perm
+    q, r = np.linalg.qr(np.take_along_axis(ext, perm[:, None, :], axis=2))
+    diagonal = np.diagonal(r, axis1=1, axis2=2)
+    phase = diagonal / np.abs(diagonal)
+    r = r / phase[:, :, None]
+    q = q * phase[:, None, :]
+    return r, q.conj().transpose(0, 2, 1), perm
 
 
 def record_r(records):
@@ -299,10 +292,11 @@ def kbest(h, y, nv, modulation, streams=N_STREAM, k_best=K_BEST, perm=None, ap=N
         b = b.imag if imag else b.real
         rr = reff[:, column, column].real[:, None, None]
         pam = 1 << level_bits[:, level]
-        # a single-symbol axis keeps only slot 0, set to symbol 0
-        grid = np.arange(-63, 64, 2)[None, None, :]
+        # the grid spans the widest PAM of the level, and a single-symbol axis keeps only slot 0, set to symbol 0
+        width = int(pam.max())
+        grid = np.arange(1 - width, width, 2)[None, None, :]
         single = (pam == 1)[:, None, None]
-        inside = np.where(single, grid == -63, np.abs(grid) <= (pam - 1)[:, None, None])
+        inside = np.where(single, grid == 1 - width, np.abs(grid) <= (pam - 1)[:, None, None])
         points = np.where(single, 0, grid)
         cost = (b[:, :, None] - rr * points) ** 2
 
