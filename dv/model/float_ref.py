@@ -248,6 +248,87 @@ def exhaustive_maxlog(h, y, nv, modulation, streams=N_STREAM, chunk=256, ap=None
     return out
 
 
+def _level_metrics(metric, path, level, z, r, penalty, points):
+    """Path metrics (N, M) of every child of N nodes at one level, whose paths hold the levels above it."""
+    interference = (r[:, level, level + 1 :] * points[path[:, level + 1 :]]).sum(axis=1)
+    center = z[:, level] - interference
+    step = np.abs(center[:, None] - r[:, level, level][:, None] * points[None, :]) ** 2
+    return metric[:, None] + step + penalty[:, level]
+
+
+def _least_metric_paths(h, y, ap, points, labels, beam):
+    """Point indices (T, S) of the least metric per tone, in the given column order, with h and y over sigma."""
+    tones, _, streams = h.shape
+    count, width = labels.shape
+    q, r = np.linalg.qr(h)
+    z = np.einsum("tki,tk->ti", q.conj(), y)
+    against = labels[None, None, :, :] != (ap < 0)[:, :, None, :]
+    penalty = np.where(against, np.abs(ap)[:, :, None, :], 0.0).sum(axis=3)
+
+    # beam search for a candidate, whose metric bounds every partial path of the least one
+    tone = np.arange(tones)
+    metric = np.zeros(tones)
+    path = np.zeros((tones, streams), dtype=np.int64)
+    for level in range(streams - 1, -1, -1):
+        children = _level_metrics(metric, path, level, z[tone], r[tone], penalty[tone], points)
+        kept = children.shape[0] // tones
+        flat = children.reshape(tones, kept * count)
+        keep = min(beam, flat.shape[1])
+        pick = np.argpartition(flat, keep - 1, axis=1)[:, :keep]
+        parent = (np.arange(tones)[:, None] * kept + pick // count).ravel()
+        metric = np.take_along_axis(flat, pick, axis=1).ravel()
+        path = path[parent].copy()
+        path[:, level] = (pick % count).ravel()
+        tone = np.repeat(np.arange(tones), keep)
+    bound = metric.reshape(tones, -1).min(axis=1)
+    bound = bound * (1 + 1e-9) + 1e-9
+
+    # every partial path within the bound, which the least metric's path never leaves
+    tone = np.arange(tones)
+    metric = np.zeros(tones)
+    path = np.zeros((tones, streams), dtype=np.int64)
+    for level in range(streams - 1, -1, -1):
+        children = _level_metrics(metric, path, level, z[tone], r[tone], penalty[tone], points)
+        node, child = np.nonzero(children <= bound[tone][:, None])
+        metric = children[node, child]
+        path = path[node].copy()
+        path[:, level] = child
+        tone = tone[node]
+    order = np.lexsort((metric, tone))
+    first = order[np.r_[True, tone[order][1:] != tone[order][:-1]]]
+    if not np.array_equal(tone[first], np.arange(tones)):
+        raise RuntimeError("the exact search lost the beam's candidate of a tone")
+    return path[first]
+
+
+def exhaustive_decisions(h, y, nv, modulation, streams=N_STREAM, ap=None, chunk=1024, beam=K_BEST):
+    """Label bits (T, streams, bits) of the candidate with the least max-log metric (Euclidean distance over
+    sigma^2 plus the a priori penalty), which are the signs of exhaustive max-log's a posteriori LLRs.
+
+    h: complex (T, rows, >= streams), y: complex (T, rows), ap as for exhaustive_maxlog. A beam search
+    bounds the metric, and a breadth-first search keeps every partial path within that bound, so the least
+    metric is found exactly at a fraction of the cost of visiting every candidate. The strongest column is
+    detected first.
+    """
+    h = np.asarray(h)[:, :, :streams]
+    y = np.asarray(y)
+    tones = h.shape[0]
+    points, labels = stream_points(modulation)
+    width = labels.shape[1]
+    ap = _apriori(ap, tones, streams, width)
+    sigma = sigma_lsb(nv) * np.ones(tones)
+    out = np.zeros((tones, streams, width), dtype=np.int64)
+    for start in range(0, tones, chunk):
+        part = slice(start, min(start + chunk, tones))
+        rows = np.arange(part.stop - part.start)
+        hp = h[part] / sigma[part, None, None]
+        order = np.argsort((np.abs(hp) ** 2).sum(axis=1), axis=1, kind="stable")
+        hp = np.take_along_axis(hp, order[:, None, :], axis=2)
+        path = _least_metric_paths(hp, y[part] / sigma[part, None], ap[part][rows[:, None], order], points, labels, beam)
+        out[part][rows[:, None], order] = labels[path]
+    return out
+
+
 def kbest(h, y, nv, modulation, streams=N_STREAM, k_best=K_BEST, perm=None, ap=None):
     """Float K-best on the sorted MMSE real tree. modulation (T, 4) per original stream.
 

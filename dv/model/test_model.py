@@ -1306,6 +1306,27 @@ def accuracy_trial_at_the_build():
     assert accuracy.ber(trial, low, accuracy.exhaustive_llr) > 1e-3
 
 
+@test
+def exhaustive_decisions_match_brute_force():
+    # the least-metric bits against the signs of brute-force max-log a posteriori LLRs
+    rng = np.random.default_rng(16)
+    for modulation, streams, count, noise in ((0, 4, 100, 300.0), (1, 4, 200, 200.0), (2, 4, 150, 100.0), (2, 3, 100, 80.0), (3, 2, 150, 40.0)):
+        rows = max(N_RX, 4)
+        h = (rng.standard_normal((count, rows, 4)) + 1j * rng.standard_normal((count, rows, 4))) * 200
+        points, labels = float_ref.stream_points(modulation)
+        x = points[rng.integers(0, len(points), size=(count, streams))]
+        noise *= np.sqrt(rows / 4)
+        y = np.einsum("trc,tc->tr", h[:, :, :streams], x) + (rng.standard_normal((count, rows)) + 1j * rng.standard_normal((count, rows))) * noise
+        nv = np.full(count, int(noise**2 / 16))
+        for ap in (None, float_ref.apriori_natural(rng.integers(-128, 128, size=(count, 4, 12)), rng.integers(0, 1 << 13, size=count))):
+            width = labels.shape[1]
+            post = float_ref.exhaustive_maxlog(h, y, nv, modulation, streams, ap=ap) + (0 if ap is None else ap[:, :streams, :width])
+            decided = float_ref.exhaustive_decisions(h, y, nv, modulation, streams, ap=ap, chunk=64)
+            assert decided.shape == post.shape and np.array_equal(decided, (post < 0).astype(np.int64)), (modulation, streams)
+            errors = (decided != labels[np.argmin(np.abs(x[:, :, None] - points[None, None, :]), axis=2)]).mean()
+            assert 0.005 < errors < (0.3 if ap is None else 1.0), (modulation, streams, errors)
+
+
 # block
 def small_table(block, entries, shadow=True):
     for n, value in enumerate(entries):
