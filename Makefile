@@ -191,25 +191,27 @@ $(MUTANT_STATUS): $(MUTANT_RESULTS)
 ACCURACY_BUILD ?= full
 ACCURACY_RX8 := $(filter rx8,$(ACCURACY_BUILD))
 ACCURACY_DIR := $(BUILD)/accuracy$(if $(ACCURACY_RX8),-rx8)
-ACCURACY_CASES := qam16 qam64 qam1k
 ACCURACY_MODEL := env HSD_REDUCED_BUILD= HSD_RX8_BUILD=$(if $(ACCURACY_RX8),1) python3 -m dv.model.accuracy
 
-# the model searches the SNRs and writes the vectors while the testbench builds
+# the model searches the SNRs and writes the vectors while the testbench builds, and it names the build's cases
 accuracy:
 	if [ "$(ACCURACY_BUILD)" != full ] && [ "$(ACCURACY_BUILD)" != rx8 ]; then
 	  echo "accuracy: FAILED, ACCURACY_BUILD is full or rx8, not '$(ACCURACY_BUILD)'"; exit 1
 	fi
 	rm -rf $(ACCURACY_DIR)
 	mkdir -p $(ACCURACY_DIR)
-	$(ACCURACY_MODEL) --write $(ACCURACY_DIR) &
+	cases=$$($(ACCURACY_MODEL) --cases)
+	start=$$(date +%s)
+	{ rc=0; $(ACCURACY_MODEL) --write $(ACCURACY_DIR) || rc=$$?; echo $$(($$(date +%s) - start)) >$(ACCURACY_DIR)/writer.seconds; exit $$rc; } &
 	writer=$$!
 	built=0
 	verilator $(VERILATOR_FLAGS) $$(cat dv/tb/accuracy/verilator.flags) $(if $(ACCURACY_RX8),+define+HSD_RX8_BUILD) \
 	  --top-module tb -Mdir $(ACCURACY_DIR)/verilator -o Vtb -f dv/tb/accuracy/tb.f \
 	  >$(ACCURACY_DIR)/verilator.build.log 2>&1 && built=1
-	wait $$writer
+	echo $$(($$(date +%s) - start)) >$(ACCURACY_DIR)/build.seconds
+	wait $$writer || echo "accuracy: the model's vector writer failed"
 	if [ $$built = 1 ]; then
-	  for name in $(ACCURACY_CASES); do
+	  for name in $$cases; do
 	    $(call classify_run,$(ACCURACY_DIR)/verilator/Vtb +vecdir=$(ACCURACY_DIR)/$$name $(VERILATOR_RUN_FLAGS),$(ACCURACY_DIR)/$$name/verilator)
 	    echo "$$name: simulation $$(cat $(ACCURACY_DIR)/$$name/verilator.status)"
 	  done

@@ -1300,10 +1300,33 @@ def accuracy_trial_at_the_build():
     trial = accuracy.Trial(hm.MOD_QAM16, 200, 5)
     assert trial.h.shape == (200, N_RX, 4, 2) and trial.noise.shape == (200, N_RX)
     snr = accuracy.SEARCH_RANGES[N_RX]["qam16"][1]
-    for detector in (accuracy.model_llr, accuracy.exhaustive_llr, accuracy.kbest_llr):
+    for detector in (accuracy.model_soft, accuracy.exhaustive_soft, accuracy.kbest_soft):
         assert accuracy.ber(trial, snr, detector) < 1e-3, (detector.__name__, snr)
     low = accuracy.SEARCH_RANGES[N_RX]["qam16"][0]
-    assert accuracy.ber(trial, low, accuracy.exhaustive_llr) > 1e-3
+    assert accuracy.ber(trial, low, accuracy.exhaustive_soft) > 1e-3
+
+    # with a priori bytes at the consistent gains, near the mutual information asked for
+    trial = accuracy.Trial(hm.MOD_QAM16, 400, 6, apriori=True)
+    assert abs(trial.byte_information() - accuracy.MUTUAL_INFORMATION) < 0.02, trial.byte_information()
+    assert trial.ap_gain * trial.gain == 1 << (pkg.GAIN_A_FRAC + 8)
+    assert ((trial.apriori_bytes() > 0) == (trial.bits == 0)).mean() > 0.75 and (trial.ap_bytes[:, :, trial.width:] == 0).all()
+    snr = accuracy.SEARCH_RANGES[N_RX]["ap_qam16"][1]
+    for detector in (accuracy.model_soft, accuracy.exhaustive_soft, accuracy.kbest_soft):
+        assert accuracy.ber(trial, snr, detector) < 1e-3, (detector.__name__, snr)
+    low = accuracy.SEARCH_RANGES[N_RX]["ap_qam16"][0]
+    assert accuracy.ber(trial, low, accuracy.kbest_soft) > 1e-3
+
+
+@test
+def consistent_gaussian_apriori():
+    # the quadrature of the mutual information against a Monte Carlo estimate, and the mean at 0.5 per bit
+    rng = np.random.default_rng(17)
+    for mean in (0.5, 2.0, 6.0):
+        llr = mean + np.sqrt(2 * mean) * rng.standard_normal(400000)
+        estimate = 1 - np.logaddexp(0, -llr).mean() / np.log(2)
+        assert abs(accuracy.apriori_information(mean) - estimate) < 0.005, (mean, estimate)
+    mean = accuracy.consistent_mean(0.5)
+    assert abs(accuracy.apriori_information(mean) - 0.5) < 1e-9 and 2.0 < mean < 2.2, mean
 
 
 @test

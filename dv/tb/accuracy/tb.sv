@@ -17,9 +17,18 @@ module tb;
 
   assign pprot = 3'b000;
 
+  typedef struct {
+    logic [AP_TDATA_W-1:0] tdata;
+    logic [AP_TKEEP_W-1:0] tkeep;
+    logic [AP_TUSER_W-1:0] tuser;
+    logic tlast;
+  } ap_beat_t;
+
   int passed;
   int failed;
   int captured;
+  int ap_taken;
+  ap_beat_t ap_pending[$];
   int capture_fd;
   longint unsigned cycle;
   longint unsigned last_progress;
@@ -40,9 +49,27 @@ module tb;
       $fwrite(capture_fd, "%h %h %h %h\n", llr_tdata, llr_tkeep, llr_tuser, llr_tlast);
       captured <= captured + 1;
     end
-    if (rst_n && ((ch_tvalid && ch_tready) || (data_tvalid && data_tready) || (llr_tvalid && llr_tready) ||
-                  (psel && penable && pready)))
+    if (rst_n && ap_tvalid && ap_tready) ap_taken <= ap_taken + 1;
+    if (rst_n && ((ch_tvalid && ch_tready) || (data_tvalid && data_tready) || (ap_tvalid && ap_tready) ||
+                  (llr_tvalid && llr_tready) || (psel && penable && pready)))
       last_progress <= cycle;
+  end
+
+  // a priori source, beside the command list, so that the data beats can join the beats queued ahead of them
+  initial begin
+    ap_beat_t beat;
+    forever begin
+      while (ap_pending.size() == 0) @(posedge clk);
+      beat = ap_pending.pop_front();
+      ap_tvalid <= 1;
+      ap_tdata  <= beat.tdata;
+      ap_tkeep  <= beat.tkeep;
+      ap_tuser  <= beat.tuser;
+      ap_tlast  <= beat.tlast;
+      @(posedge clk);
+      while (!ap_tready) @(posedge clk);
+      if (ap_pending.size() == 0) ap_tvalid <= 0;
+    end
   end
 
   // every tone against the model's latency
@@ -66,7 +93,7 @@ module tb;
 
   task automatic finish_run();
     $fclose(capture_fd);
-    $display("%0d llr beats captured", captured);
+    $display("%0d llr beats captured, %0d a priori beats taken", captured, ap_taken);
     $display("latency %0d cycles on %0d tones (measured %0d to %0d), %0d symbols at full rate", meter.latency,
              meter.tones_measured, meter.latency_min, meter.latency_max, meter.symbols_timed);
     $display("%0d passed, %0d failed", passed, failed);
@@ -157,6 +184,28 @@ module tb;
     end
   endtask
 
+  // TUSER and TLAST are taken from the model's file as they are, and a value wider than the port fails
+  task automatic queue_apriori(input int fd, input int count, inout int line_number);
+    string line;
+    logic [AP_TUSER_W+31:0] tuser;
+    logic [31:0] tlast;
+    ap_beat_t beat;
+    for (int n = 0; n < count; n++) begin
+      line_number++;
+      if ($fgets(line, fd) <= 0 || $sscanf(line, "%h %h %h %h", tuser, tlast, beat.tkeep, beat.tdata) != 4) begin
+        check(0, $sformatf("ap_beats.hex:%0d: missing or unparsed", line_number));
+        finish_run();
+      end
+      if ((tuser >> AP_TUSER_W) != 0 || tlast > 1) begin
+        check(0, $sformatf("ap_beats.hex:%0d: TUSER %0h or TLAST %0h wider than the port", line_number, tuser, tlast));
+        finish_run();
+      end
+      beat.tuser = tuser[AP_TUSER_W-1:0];
+      beat.tlast = tlast[0];
+      ap_pending.push_back(beat);
+    end
+  endtask
+
   function automatic int open_file(input string path, input string mode);
     int fd;
     fd = $fopen(path, mode);
@@ -180,9 +229,9 @@ module tb;
   // the model's command list is replayed strictly in order, each command finishing before the next starts
   initial begin
     string vecdir, out, line, command;
-    int commands_fd, ch_fd, data_fd;
-    int ch_line, data_line, command_line, expected;
-    int count, strobe, slverr;
+    int commands_fd, ch_fd, data_fd, ap_fd;
+    int ch_line, data_line, ap_line, command_line, expected;
+    int count, strobe, slverr, gap, wait_for;
     logic [31:0] address, value, mask;
     bit ended;
     value_list_t latency;
@@ -193,6 +242,7 @@ module tb;
     commands_fd = open_file({vecdir, "/apb.txt"}, "r");
     ch_fd = open_file({vecdir, "/ch_beats.hex"}, "r");
     data_fd = open_file({vecdir, "/data_beats.hex"}, "r");
+    ap_fd = open_file({vecdir, "/ap_beats.hex"}, "r");
     capture_fd = open_file(out, "w");
     expected = count_lines({vecdir, "/llr_expected.hex"});
     latency = read_values({vecdir, "/latency.txt"});
@@ -202,6 +252,7 @@ module tb;
     passed = 0;
     failed = 0;
     captured = 0;
+    ap_taken = 0;
     cycle = 0;
     last_progress = 0;
     rst_n = 0;
@@ -217,6 +268,7 @@ module tb;
 
     ch_line = 0;
     data_line = 0;
+    ap_line = 0;
     command_line = 0;
     ended = 0;
     while (!ended && $fgets(
@@ -248,6 +300,14 @@ module tb;
           void'($sscanf(line, "%s %d", command, count));
           send_data(data_fd, count, data_line);
         end
+        // the beats are queued for the a priori source, which presents them as soon as the port takes them
+        "apriori": begin
+          if ($sscanf(line, "%s %d %d %d", command, count, gap, wait_for) != 4 || gap != 0 || wait_for != 0) begin
+            check(0, $sformatf("apb.txt:%0d: only an a priori command without gap or wait is replayed", command_line));
+            finish_run();
+          end
+          queue_apriori(ap_fd, count, ap_line);
+        end
         // the accuracy runs drain once, after the last symbol, so drain waits for every expected beat
         "drain": begin
           while (captured < expected) @(posedge clk);
@@ -267,10 +327,13 @@ module tb;
     check($fgets(line, ch_fd) <= 0, $sformatf("ch_beats.hex holds beats past line %0d that no command sends", ch_line));
     check($fgets(line, data_fd) <= 0, $sformatf(
           "data_beats.hex holds beats past line %0d that no command sends", data_line));
+    check($fgets(line, ap_fd) <= 0, $sformatf("ap_beats.hex holds beats past line %0d that no command sends", ap_line));
 
     // any beat past the expected count is caught here and by the comparison afterwards
     repeat (2 * LATENCY_MAX + 64) @(posedge clk);
     check(captured == expected, $sformatf("%0d llr beats captured, the model emits %0d", captured, expected));
+    check(ap_taken == ap_line && ap_pending.size() == 0, $sformatf(
+          "%0d of %0d a priori beats taken, %0d never presented", ap_taken, ap_line, ap_pending.size()));
     check(meter.tones_measured == captured && captured > 0, $sformatf(
           "latency measured on %0d tones of %0d llr beats", meter.tones_measured, captured));
     finish_run();
