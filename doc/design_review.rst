@@ -509,7 +509,7 @@ five faults AP-1 to AP-5.
      - medium
      - The nearest symbol is a one-element ray, and each list emits the
        least of the nearest symbol and the two ray fronts.
-     - top and top_rx8 scenario ap_strong, kbest testbench (BPSK and QPSK lists with strong disagreeing a priori values give exactly the K least children), model self-tests
+     - top and top_rx8 scenario ap_strong, kbest testbench (BPSK and QPSK lists with strong disagreeing a priori values give exactly the K least children), model self-tests, ``make accuracy`` cases ``ap_qam16`` and ``ap_qam64`` (a posteriori bit error rate within 10 percent of float K-best)
 
 The team's specification of the a priori input (the interface chapter and
 the formats of the numerics and tree chapters) was then given, with the

@@ -1051,33 +1051,131 @@ Detection accuracy
 ------------------
 
 ``make accuracy`` measures the detection accuracy of the acceptance criteria
-on the RTL. The model writes one PPDU per constellation (16-QAM, 64-QAM and
-1024-QAM) of 20,000 tones over i.i.d. Rayleigh 4x4 channels with uniform
-symbols and noise at the operating SNR. The PPDU has five symbols, each
-with its own channel set and a marked start beat, and the tones past 20,000
-in the last symbol are skipped. The SNR is the ratio of the received power
-of the four unit-energy streams to the noise power at each receive chain.
-The operating SNR is the one at which the
-reference reaches a bit error rate of 1e-3 on the same draw. It is found by
-bisection with the reference given in the table below.
+on the RTL. The model writes one PPDU per case, of 20,000 tones over i.i.d.
+Rayleigh 4x4 channels with uniform symbols and noise at the operating SNR.
+The PPDU has five symbols, each with its own channel set and a marked start
+beat, and the tones past 20,000 in the last symbol are skipped. The SNR is
+the ratio of the received power of the four unit-energy streams to the noise
+power at each receive chain. The operating SNR is the one at which the
+case's reference reaches a bit error rate of 1e-3 on the same draw. It is
+found by bisection over a fixed bracket, seven halvings and a final
+log-linear step.
 
 ``make accuracy ACCURACY_BUILD=rx8`` makes the same run on the 8-chain
 build, over 8x4 channels, in ``build/accuracy-rx8`` instead of
 ``build/accuracy``. The testbench is then compiled with
 ``+define+HSD_RX8_BUILD`` and the model runs with ``HSD_RX8_BUILD=1``.
+The model names the cases of the build (``python3 -m dv.model.accuracy
+--cases``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - builds
+     - constellation
+     - a priori LLRs
+     - reference that sets the SNR
+     - limit on the RTL's bit error rate
+   * - ``qam16``
+     - both
+     - 16-QAM
+     - none
+     - exhaustive max-log
+     - at most 1.6e-3
+   * - ``qam64``, ``qam1k``
+     - both
+     - 64-QAM, 1024-QAM
+     - none
+     - floating-point K-best, K = 16, same sorted QR order
+     - at most 1.1 times the reference's bit error rate
+   * - ``ap_qam16``
+     - both
+     - 16-QAM
+     - mutual information 0.5
+     - floating-point K-best with the same a priori rule
+     - at most 1.1 times the reference's bit error rate
+   * - ``ap_qam64``
+     - 4-chain
+     - 64-QAM
+     - mutual information 0.5
+     - floating-point K-best with the same a priori rule
+     - at most 1.1 times the reference's bit error rate
+
+The bit error rate counts every used bit of the 20,000 tones (four streams,
+all label bits) against the transmitted label bits. A positive value decides
+0 and a negative one decides 1. In a case without a priori LLRs the value is
+the LLR, and a zero LLR, which the design must never emit for a tone with a
+channel, counts as an error.
+
+A priori cases
+^^^^^^^^^^^^^^
+
+Every used bit of an a priori case carries an a priori LLR drawn from the
+consistent Gaussian model ``L_A = mu * x + n``, with ``x = +1`` for bit 0
+(the port's sign convention) and ``n`` Gaussian with variance ``2 mu``. The
+mean ``mu = 2.0880`` (standard deviation 2.0435) gives a mutual information
+of 0.5 between ``L_A`` and the bit. The model computes it by Gauss-Hermite
+quadrature and bisection, and prints it beside the mutual information of
+the quantized values that the detector reads.
+
+The case sets the LLR gain to 8 (GAIN 0x0800), so that an a priori byte is
+``8 L_A`` rounded and limited to 127 in magnitude, a limit 6.7 standard
+deviations above the mean. APRIORI holds AP_ENABLE and a gain_A of 1/8
+(AP_GAIN 0x200), the inverse of the LLR gain, as software sets it for a
+consistent loop, and both are committed with the RU table before the PPDU.
+TKEEP is set on the used bytes, and the beats of the skipped tones carry
+zero bytes. The floating-point references take each byte times gain_A as
+``L_A`` in natural units and apply the design's rule: a label bit against
+the sign of its ``L_A`` adds ``|L_A|`` to the metric, and float K-best keeps
+the 16 least path metrics at every level.
+
+The figure of an a priori case is the bit error rate of the signs of the a
+posteriori LLRs. For the RTL and the model these are the LLR port's
+extrinsic byte plus the a priori byte, which is the a posteriori LLR at a
+consistent gain_A (see *Numerics*, *LLRs*). For float K-best they are its
+extrinsic LLR plus ``L_A``, and for exhaustive max-log the bits of the
+candidate of least metric. A sum of 0 counts as half an error, because an
+extrinsic and an a priori byte can cancel. Exhaustive max-log is reported
+beside the figure and sets no limit.
+
+Exhaustive max-log
+^^^^^^^^^^^^^^^^^^
+
+Only the signs of exhaustive max-log's a posteriori LLRs enter the figures,
+and they are the label bits of the candidate with the least metric
+(Euclidean distance over the noise variance plus the a priori penalty). The
+model finds that candidate exactly without visiting every candidate. A beam
+search of 16 candidates gives a metric that bounds the least one, and a
+breadth-first search over the streams, strongest first, keeps every partial
+path within that bound, so the least candidate's path is never dropped.
+Every case that uses exhaustive max-log compares these bits with
+brute-force max-log over every candidate at its operating SNR, on its first
+500 tones at 16-QAM and 32 tones at 64-QAM, and fails on any difference. A
+model self-test (``exhaustive_decisions_match_brute_force``) makes the same
+comparison from BPSK to 64-QAM with and without a priori LLRs.
+
+Testbench and checks
+^^^^^^^^^^^^^^^^^^^^
 
 The accuracy testbench (``dv/tb/accuracy``) drives ``hsd_top`` in Verilator.
 It replays the model's command list strictly in order, each command
 finishing before the next starts, holds ``i_llr_tready`` high and writes
-every accepted LLR beat to ``llr_rtl.hex``. It fails on a PSLVERR other
-than the model's, on a beat count other than the model's and after 60,000
-cycles without a transfer. It also makes the latency and throughput checks
-of the top-level testbench (see *Checks*) on every tone, against the
-model's ``L``, which the vector folder holds in ``latency.txt``. The model's
-command list reads the LATENCY register before the first symbol, so the
-register is compared with the same value.
+every accepted LLR beat to ``llr_rtl.hex``. An ``apriori`` command queues the
+symbol's a priori beats from ``ap_beats.hex`` (TUSER, TLAST, TKEEP and
+TDATA in hex), and a source beside the command list presents them as the
+port takes them, so the data beats that follow join them. TUSER and TLAST
+are taken from the file as the model packs them, never built in the
+testbench, and a value wider than ``AP_TUSER_W`` bits fails the run. The
+testbench fails on a PSLVERR other than the model's, on a beat count other
+than the model's, on an a priori beat left over and after 60,000 cycles
+without a transfer. It also makes the latency and throughput checks of the
+top-level testbench (see *Checks*) on every tone, against the model's
+``L``, which the vector folder holds in ``latency.txt``. The model's command
+list reads the LATENCY register before the first symbol, so the register is
+compared with the same value.
 
-``dv/model/accuracy.py`` then makes two checks per constellation.
+``dv/model/accuracy.py`` then makes these checks per case.
 
 .. list-table::
    :header-rows: 1
@@ -1089,30 +1187,20 @@ register is compared with the same value.
        LLR bytes, TKEEP and TLAST, and in TUSER under the model's mask, with
        no beat missing or extra
    * - figure
-     - the bit error rate of the RTL's LLR signs is within the limit below
-
-The bit error rate counts every used LLR of the 20,000 tones (four streams,
-all label bits) against the transmitted label bits. A positive LLR decides 0
-and a negative one decides 1. A zero LLR, which the design must never emit
-for a tone with a channel, counts as an error.
-
-.. list-table::
-   :header-rows: 1
-
-   * - constellation
-     - reference that sets the SNR
-     - limit on the RTL's bit error rate
-   * - 16-QAM
-     - exhaustive max-log
-     - at most 1.6e-3
-   * - 64-QAM, 1024-QAM
-     - floating-point K-best, K = 16, same sorted QR order
-     - at most 1.1 times the reference's bit error rate
+     - the RTL's bit error rate is within the case's limit
+   * - latency
+     - the simulation log reports the latency line once
+   * - reference
+     - where the case uses exhaustive max-log, its bits equal brute-force
+       max-log on the compared tones
 
 The figures printed are those of the RTL run, with the model's bit error
 rate on the same tones beside them. The two are equal whenever the match
-check passes. The run ends with ``N passed, M failed`` and fails when any
-check fails, when a file is missing or when the testbench does not build.
+check passes. The run ends with a summary of every case (SNR, reference,
+float K-best, exhaustive max-log where computed, model, RTL, limit and
+verdict, then the beat counts, latency and run times) and with ``N passed,
+M failed``. It fails when any check fails, when a file is missing or when
+the testbench does not build.
 
 Formal proofs
 -------------
@@ -1387,77 +1475,122 @@ In the same run the QR testbench (``sqr``) timed a full refresh of 4,096
 tones in consecutive cycles at 4,214 cycles from the first beat to the last
 record, both included, which is ``4096 + 118``.
 
-``make accuracy`` and ``make accuracy ACCURACY_BUILD=rx8`` were run on
-release 1.1's RTL, and every check of both passed. They have not been run
-on the RTL with the a priori input, and they have no a priori case yet. In each of the six runs all
-20,480 LLR beats matched the model, every one of the 20,480 tones gave a
-latency of 322 cycles, equal to the model's ``L`` and the LATENCY register,
-and the five symbols passed at full rate. The bit error rates count the
-first 20,000 tones (320,000, 480,000 and 800,000 bits for 16-QAM, 64-QAM
-and 1024-QAM). The RTL's figure equals the model's in every run. For
-16-QAM the reference is exhaustive max-log, and for 64-QAM and 1024-QAM it is
-the floating-point K-best itself.
+``make accuracy`` and ``make accuracy ACCURACY_BUILD=rx8`` were run on the
+RTL with the a priori input, and every check of both passed (18 at four
+chains, 14 at eight). In each of the nine case runs all 20,480 LLR beats
+matched the model, every one of the 20,480 tones gave a latency of 360
+cycles, equal to the model's ``L`` and the LATENCY register, and the five
+symbols passed at full rate. The bit error rates count the first 20,000
+tones (320,000, 480,000 and 800,000 bits for 16-QAM, 64-QAM and 1024-QAM).
+The RTL's figure equals the model's in every run. The cases without a priori LLRs gave the
+figures of release 1.1 to the last digit, at the same SNRs, and the exact
+search and brute-force max-log agreed on every compared bit. For ``qam16``
+the reference is exhaustive max-log, and for the other cases it is the
+floating-point K-best itself. The a priori bytes had a measured mutual
+information of 0.5005 and 0.5018 per bit at four chains (16-QAM and 64-QAM)
+and 0.5002 at eight.
 
 .. list-table::
    :header-rows: 1
 
    * - target
      - build
-     - constellation
+     - case
      - SNR (dB)
      - reference BER
      - float K-best BER
+     - exhaustive max-log BER
      - RTL BER
      - limit
    * - ``accuracy``
      - 4-chain
-     - 16-QAM
+     - ``qam16``
      - 21.92
      - 9.906e-4
      - 1.175e-3
+     - 9.906e-4
      - 1.178e-3
      - 1.6e-3
    * - ``accuracy ACCURACY_BUILD=rx8``
      - 8-chain
-     - 16-QAM
+     - ``qam16``
      - 15.35
      - 1.009e-3
      - 1.134e-3
+     - 1.009e-3
      - 1.134e-3
      - 1.6e-3
    * - ``accuracy``
      - 4-chain
-     - 64-QAM
+     - ``qam64``
      - 28.96
      - 9.958e-4
      - 9.958e-4
+     - not computed
      - 1.004e-3
      - 1.095e-3
    * - ``accuracy ACCURACY_BUILD=rx8``
      - 8-chain
-     - 64-QAM
+     - ``qam64``
      - 21.53
      - 9.979e-4
      - 9.979e-4
+     - not computed
      - 9.896e-4
      - 1.098e-3
    * - ``accuracy``
      - 4-chain
-     - 1024-QAM
+     - ``qam1k``
      - 42.37
      - 9.862e-4
      - 9.862e-4
+     - not computed
      - 9.725e-4
      - 1.085e-3
    * - ``accuracy ACCURACY_BUILD=rx8``
      - 8-chain
-     - 1024-QAM
+     - ``qam1k``
      - 33.25
      - 9.875e-4
      - 9.875e-4
+     - not computed
      - 1.002e-3
      - 1.086e-3
+   * - ``accuracy``
+     - 4-chain
+     - ``ap_qam16``
+     - 20.19
+     - 9.594e-4
+     - 9.594e-4
+     - 8.125e-4
+     - 9.969e-4
+     - 1.055e-3
+   * - ``accuracy ACCURACY_BUILD=rx8``
+     - 8-chain
+     - ``ap_qam16``
+     - 14.75
+     - 9.844e-4
+     - 9.844e-4
+     - 9.375e-4
+     - 1.005e-3
+     - 1.083e-3
+   * - ``accuracy``
+     - 4-chain
+     - ``ap_qam64``
+     - 26.05
+     - 9.854e-4
+     - 9.854e-4
+     - 9.458e-4
+     - 1.006e-3
+     - 1.084e-3
 
-Each target ran on two cores shared with a synthesis job and took 24
-minutes of wall time at four chains and 30 minutes at eight. The testbench
-build (12 and 19 minutes) ran beside the model's SNR search.
+In the a priori cases 34 and 46 a posteriori sums of the RTL were 0 at four
+chains (16-QAM and 64-QAM) and 23 at eight, each counted as half an error.
+Counted as whole errors they would give 1.050e-3, 1.054e-3 and 1.041e-3,
+still within the limits.
+
+Each target ran on two cores of a machine shared with other runs and took
+21 minutes of wall time at four chains and 19 minutes at eight. The model's
+SNR search and vector writing (4.4 and 7.3 minutes) ran beside the
+testbench build (10.9 and 15.4 minutes), and the simulations took 0.7 to
+3.5 minutes a case.
