@@ -104,10 +104,12 @@ on its own. Lint and the elaboration check cover all three builds. `make mutants
 it.
 
 Three targets run outside CI. `make accuracy` runs 20,000 tones per
-constellation through the RTL in Verilator and compares every LLR beat with
-the model bit for bit, on the 4-chain build or, with `ACCURACY_BUILD=rx8`,
-on the 8-chain build (24 and 30 minutes on two cores shared with other runs,
-most of it the model's SNR search).
+case through the RTL in Verilator, at three constellations without a priori
+LLRs and with a priori LLRs at a mutual information of 0.5 per bit, and
+compares every LLR beat with the model bit for bit, on the 4-chain build
+or, with `ACCURACY_BUILD=rx8`, on the 8-chain build (21 and 19 minutes on
+two cores shared with other runs, most of it the testbench build). It ends
+with a summary block of every figure below.
 `make synth` synthesizes the 4-chain build flat, or one unit with
 `SYNTH_TOP=NAME`. `make synth-rx8` synthesizes the 8-chain build as two
 jobs, the QR alone and then the rest of the top with the QR as a box whose
@@ -132,10 +134,11 @@ the model.
 Release 1.1 is the 4-chain build of release 1.0 and the 8-chain build
 beside it, from the same RTL. This version adds the a priori LLR input to
 both builds and is not a release. CI (`make lint test elab coverage formal
-mutants`) passes on it. `make accuracy` with a priori information, `make
-synth`, `make synth-rx8` and `make pnr` have not been run on its RTL, so the
-accuracy, synthesis and layout figures below are release 1.1's and are
-listed apart. The known issues below say what remains before a release.
+mutants`) passes on it, and so do `make accuracy` and `make accuracy
+ACCURACY_BUILD=rx8`. `make synth`, `make synth-rx8` and `make pnr` have not
+been run on its RTL, so the synthesis and layout figures below are release
+1.1's and are listed apart. The known issues below say what remains before
+a release.
 
 ## Measured results
 
@@ -159,7 +162,8 @@ Figures of this version, from a clean-clone `.ci/run` with an empty HOME:
 | data wait behind a channel set, QR depth D | 4-chain | worst D + 4 at D = 41 and 301, bound W = D + 8 | about the QR depth | `test` (chstore) |
 | reduced build against the model at its own sizes | reduced | top_reduced (latency 200), regs_reduced and model_reduced pass | pass | `test` |
 
-Figures of release 1.1's RTL, not run again on this version:
+Accuracy figures of this version's RTL, from `make accuracy` on each build
+beside other runs on the machine:
 
 | figure | build | result | requirement | make target |
 | --- | --- | --- | --- | --- |
@@ -169,6 +173,19 @@ Figures of release 1.1's RTL, not run again on this version:
 | 64-QAM BER at 21.53 dB against float K-best 9.98e-4 | 8-chain | RTL 9.896e-4 (model 9.896e-4) | within 10 percent | `accuracy ACCURACY_BUILD=rx8` |
 | 1024-QAM BER at 42.37 dB against float K-best 9.86e-4 | 4-chain | RTL 9.725e-4 (model 9.725e-4) | within 10 percent | `accuracy` |
 | 1024-QAM BER at 33.25 dB against float K-best 9.88e-4 | 8-chain | RTL 1.002e-3 (model 1.002e-3) | within 10 percent | `accuracy ACCURACY_BUILD=rx8` |
+| 16-QAM a posteriori BER with a priori LLRs at mutual information 0.5, at 20.19 dB against float K-best 9.59e-4 | 4-chain | RTL 9.969e-4 (model 9.969e-4, exhaustive max-log 8.13e-4) | within 10 percent | `accuracy` |
+| 16-QAM a posteriori BER with a priori LLRs at mutual information 0.5, at 14.75 dB against float K-best 9.84e-4 | 8-chain | RTL 1.005e-3 (model 1.005e-3, exhaustive max-log 9.38e-4) | within 10 percent | `accuracy ACCURACY_BUILD=rx8` |
+| 64-QAM a posteriori BER with a priori LLRs at mutual information 0.5, at 26.05 dB against float K-best 9.85e-4 | 4-chain | RTL 1.006e-3 (model 1.006e-3, exhaustive max-log 9.46e-4) | within 10 percent | `accuracy` |
+| accuracy runs, every LLR beat against the model and every tone's latency | 4-chain and 8-chain | 20,480 beats bit for bit in each of the nine cases, 360 cycles on every tone | model matches RTL, one latency | `accuracy`, `accuracy ACCURACY_BUILD=rx8` |
+
+The figures without a priori LLRs equal release 1.1's to the last digit.
+The a priori cases count a zero sum of an extrinsic and an a priori byte
+as half an error (see *Verification*, *Detection accuracy*).
+
+Figures of release 1.1's RTL, not run again on this version:
+
+| figure | build | result | requirement | make target |
+| --- | --- | --- | --- | --- |
 | whole design at the ASAP7 slow corner, 1,876 ps | 4-chain | worst setup slack +149 ps by the synthesis layout estimate | 533 MHz | `synth` |
 | whole design size | 4-chain | 5.54 million cells, 1.16 million flip-flops, 1.08 mm2 with 82 + 4 macros | about 1.2 million flip-flops planned | `synth` |
 | whole design at the ASAP7 slow corner, 1,876 ps, as two jobs | 8-chain | worst setup slack +147 ps (rest of the top, QR as a box) and +129 ps (QR alone) by the synthesis layout estimate, every QR pin at least +636 ps on the top's side | 533 MHz | `synth-rx8` |
@@ -177,10 +194,6 @@ Figures of release 1.1's RTL, not run again on this version:
 | layout of the reduced build at 533 MHz, slow and fast corners | reduced | setup +81.9 and +677.8 ps, hold +38.3 and +17.0 ps, no router DRC violation, no unrouted net, 598,387 cells on 488 x 488 um | no negative slack, no violation | `pnr` |
 | equivalence of the routed reduced netlist with its RTL | reduced | all 17 jobs equal | an answer, equal | `pnr` |
 | synthesized reduced netlist from X in the four-state simulator | reduced | reset leaves every control output known; `reduced_ppdu` matches the model | pass | `pnr` |
-
-In release 1.1's accuracy runs every LLR beat matched the model and every
-tone left 322 cycles after its data beat, equal to that version's LATENCY
-register (`accuracy`, `accuracy ACCURACY_BUILD=rx8`).
 
 Flip-flops by unit in release 1.1 (`synth` for the 4-chain build,
 `synth-rx8` for the 8-chain build, where the QR comes from its own job):
@@ -297,10 +310,13 @@ were not run there again.
 - The gate-level run of the reduced netlist leaves out the latency check
   that binds to nets inside `hsd_top`, which a flat netlist does not keep.
   Latency is still checked at the ports. It runs one scenario.
-- `make accuracy` has no case with a priori information yet, and the
-  accuracy, synthesis, layout and equivalence runs of release 1.1 have not
-  been repeated on this version's RTL.
-- `make accuracy` takes 24 to 30 minutes a build and does not run in CI, and
+- The synthesis, layout and equivalence runs of release 1.1 have not been
+  repeated on this version's RTL.
+- Exhaustive max-log in `make accuracy` is an exact search bounded by a beam
+  candidate, not a visit of every candidate, which at 64-QAM would take
+  about 45 minutes a case. Each run compares it with brute-force max-log on
+  the first 500 tones at 16-QAM and 32 tones at 64-QAM only.
+- `make accuracy` takes about 20 minutes a build and does not run in CI, and
   neither does the random soak of `dv/tb/top/soak.py`. The soak never puts
   a set's first beat one cycle before a marked start, nor a start inside a
   symbol on a set whose first pair may not be written yet, because their
