@@ -314,8 +314,9 @@ were not run there again.
   repeated on this version's RTL.
 - Exhaustive max-log in `make accuracy` is an exact search bounded by a beam
   candidate, not a visit of every candidate, which at 64-QAM would take
-  about 45 minutes a case. Each run compares it with brute-force max-log on
-  the first 500 tones at 16-QAM and 32 tones at 64-QAM only.
+  about 50 minutes a case (extrapolated from 32 tones). Each run compares
+  it with brute-force max-log on the first 500 tones at 16-QAM and 32
+  tones at 64-QAM only.
 - `make accuracy` takes about 20 minutes a build and does not run in CI, and
   neither does the random soak of `dv/tb/top/soak.py`. The soak never puts
   a set's first beat one cycle before a marked start, nor a start inside a
