@@ -27,29 +27,27 @@ def extended(h, nv):
 
 def sorted_order(ext):
     """Weakest-first column order with downdated norms, ties to the lower index (float)."""
-    tones = ext.shape[0]
-    perms = np.zeros((tones, N_STREAM), dtype=np.int64)
-    for t in range(tones):
-        a = ext[t].copy()
-        order = list(range(N_STREAM))
-        norms = [np.vdot(a[:, c], a[:, c]).real for c in range(N_STREAM)]
-        q = np.zeros_like(a)
-        for k in range(N_STREAM):
-            pick = min(range(k, N_STREAM), key=lambda p: (norms[p], p))
-            new = [pick] + [p for p in range(k, N_STREAM) if p != pick]
-            index = list(range(k)) + new
-            a = a[:, index]
-            order = [order[i] for i in index]
-            norms = [norms[i] for i in index]
-            q = q[:, index]
-            r_kk = np.linalg.norm(a[:, k])
-            q[:, k] = a[:, k] / r_kk
-            for j in range(k + 1, N_STREAM):
-                r_kj = np.vdot(q[:, k], a[:, j])
-                a[:, j] -= r_kj * q[:, k]
-                norms[j] -= abs(r_kj) ** 2
-        perms[t] = order
-    return perms
+    a = np.array(ext, dtype=complex)
+    tones, _, streams = a.shape
+    order = np.tile(np.arange(streams), (tones, 1))
+    norms = np.einsum("trc,trc->tc", a.conj(), a).real
+    q = np.zeros_like(a)
+    position = np.arange(streams)[None, :]
+    for k in range(streams):
+        # the pick moves to position k and the columns from k up to it move one place on
+        pick = k + np.argmin(norms[:, k:], axis=1)
+        index = np.where((position > k) & (position <= pick[:, None]), position - 1, position)
+        index[:, k] = pick
+        a = np.take_along_axis(a, index[:, None, :], axis=2)
+        q = np.take_along_axis(q, index[:, None, :], axis=2)
+        order = np.take_along_axis(order, index, axis=1)
+        norms = np.take_along_axis(norms, index, axis=1)
+        q[:, :, k] = a[:, :, k] / np.linalg.norm(a[:, :, k], axis=1)[:, None]
+        for j in range(k + 1, streams):
+            r_kj = np.einsum("tr,tr->t", q[:, :, k].conj(), a[:, :, j])
+            a[:, :, j] -= r_kj[:, None] * q[:, :, k]
+            norms[:, j] -= np.abs(r_kj) ** 2
+    return order
 
 
 def numpy_qr(h, nv, perm=None):
@@ -58,17 +56,12 @@ def numpy_qr(h, nv, perm=None):
     if perm is None:
         perm = sorted_order(ext)
     perm = np.asarray(perm)
-    tones = ext.shape[0]
-    r_out = np.zeros((tones, N_STREAM, N_STREAM), dtype=complex)
-    qh_out = np.zeros((tones, N_STREAM, N_RX + N_STREAM), dtype=complex)
-    for t in range(tones):
-        q, r = np.linalg.qr(ext[t][:, perm[t]])
-        phase = np.diag(r) / np.abs(np.diag(r))
-        r = r / phase[:, None]
-        q = q * phase[None, :]
-        r_out[t] = r
-        qh_out[t] = q.conj().T
-    return r_out, qh_out, perm
+    q, r = np.linalg.qr(np.take_along_axis(ext, perm[:, None, :], axis=2))
+    diagonal = np.diagonal(r, axis1=1, axis2=2)
+    phase = diagonal / np.abs(diagonal)
+    r = r / phase[:, :, None]
+    q = q * phase[:, None, :]
+    return r, q.conj().transpose(0, 2, 1), perm
 
 
 def record_r(records):
@@ -255,6 +248,87 @@ def exhaustive_maxlog(h, y, nv, modulation, streams=N_STREAM, chunk=256, ap=None
     return out
 
 
+def _level_metrics(metric, path, level, z, r, penalty, points):
+    """Path metrics (N, M) of every child of N nodes at one level, whose paths hold the levels above it."""
+    interference = (r[:, level, level + 1 :] * points[path[:, level + 1 :]]).sum(axis=1)
+    center = z[:, level] - interference
+    step = np.abs(center[:, None] - r[:, level, level][:, None] * points[None, :]) ** 2
+    return metric[:, None] + step + penalty[:, level]
+
+
+def _least_metric_paths(h, y, ap, points, labels, beam):
+    """Point indices (T, S) of the least metric per tone, in the given column order, with h and y over sigma."""
+    tones, _, streams = h.shape
+    count, width = labels.shape
+    q, r = np.linalg.qr(h)
+    z = np.einsum("tki,tk->ti", q.conj(), y)
+    against = labels[None, None, :, :] != (ap < 0)[:, :, None, :]
+    penalty = np.where(against, np.abs(ap)[:, :, None, :], 0.0).sum(axis=3)
+
+    # beam search for a candidate, whose metric bounds every partial path of the least one
+    tone = np.arange(tones)
+    metric = np.zeros(tones)
+    path = np.zeros((tones, streams), dtype=np.int64)
+    for level in range(streams - 1, -1, -1):
+        children = _level_metrics(metric, path, level, z[tone], r[tone], penalty[tone], points)
+        kept = children.shape[0] // tones
+        flat = children.reshape(tones, kept * count)
+        keep = min(beam, flat.shape[1])
+        pick = np.argpartition(flat, keep - 1, axis=1)[:, :keep]
+        parent = (np.arange(tones)[:, None] * kept + pick // count).ravel()
+        metric = np.take_along_axis(flat, pick, axis=1).ravel()
+        path = path[parent].copy()
+        path[:, level] = (pick % count).ravel()
+        tone = np.repeat(np.arange(tones), keep)
+    bound = metric.reshape(tones, -1).min(axis=1)
+    bound = bound * (1 + 1e-9) + 1e-9
+
+    # every partial path within the bound, which the least metric's path never leaves
+    tone = np.arange(tones)
+    metric = np.zeros(tones)
+    path = np.zeros((tones, streams), dtype=np.int64)
+    for level in range(streams - 1, -1, -1):
+        children = _level_metrics(metric, path, level, z[tone], r[tone], penalty[tone], points)
+        node, child = np.nonzero(children <= bound[tone][:, None])
+        metric = children[node, child]
+        path = path[node].copy()
+        path[:, level] = child
+        tone = tone[node]
+    order = np.lexsort((metric, tone))
+    first = order[np.r_[True, tone[order][1:] != tone[order][:-1]]]
+    if not np.array_equal(tone[first], np.arange(tones)):
+        raise RuntimeError("the exact search lost the beam's candidate of a tone")
+    return path[first]
+
+
+def exhaustive_decisions(h, y, nv, modulation, streams=N_STREAM, ap=None, chunk=1024, beam=K_BEST):
+    """Label bits (T, streams, bits) of the candidate with the least max-log metric (Euclidean distance over
+    sigma^2 plus the a priori penalty), which are the signs of exhaustive max-log's a posteriori LLRs.
+
+    h: complex (T, rows, >= streams), y: complex (T, rows), ap as for exhaustive_maxlog. A beam search
+    bounds the metric, and a breadth-first search keeps every partial path within that bound, so the least
+    metric is found exactly at a fraction of the cost of visiting every candidate. The strongest column is
+    detected first.
+    """
+    h = np.asarray(h)[:, :, :streams]
+    y = np.asarray(y)
+    tones = h.shape[0]
+    points, labels = stream_points(modulation)
+    width = labels.shape[1]
+    ap = _apriori(ap, tones, streams, width)
+    sigma = sigma_lsb(nv) * np.ones(tones)
+    out = np.zeros((tones, streams, width), dtype=np.int64)
+    for start in range(0, tones, chunk):
+        part = slice(start, min(start + chunk, tones))
+        rows = np.arange(part.stop - part.start)
+        hp = h[part] / sigma[part, None, None]
+        order = np.argsort((np.abs(hp) ** 2).sum(axis=1), axis=1, kind="stable")
+        hp = np.take_along_axis(hp, order[:, None, :], axis=2)
+        path = _least_metric_paths(hp, y[part] / sigma[part, None], ap[part][rows[:, None], order], points, labels, beam)
+        out[part][rows[:, None], order] = labels[path]
+    return out
+
+
 def kbest(h, y, nv, modulation, streams=N_STREAM, k_best=K_BEST, perm=None, ap=None):
     """Float K-best on the sorted MMSE real tree. modulation (T, 4) per original stream.
 
@@ -299,10 +373,11 @@ def kbest(h, y, nv, modulation, streams=N_STREAM, k_best=K_BEST, perm=None, ap=N
         b = b.imag if imag else b.real
         rr = reff[:, column, column].real[:, None, None]
         pam = 1 << level_bits[:, level]
-        # a single-symbol axis keeps only slot 0, set to symbol 0
-        grid = np.arange(-63, 64, 2)[None, None, :]
+        # the grid spans the widest PAM of the level, and a single-symbol axis keeps only slot 0, set to symbol 0
+        width = int(pam.max())
+        grid = np.arange(1 - width, width, 2)[None, None, :]
         single = (pam == 1)[:, None, None]
-        inside = np.where(single, grid == -63, np.abs(grid) <= (pam - 1)[:, None, None])
+        inside = np.where(single, grid == 1 - width, np.abs(grid) <= (pam - 1)[:, None, None])
         points = np.where(single, 0, grid)
         cost = (b[:, :, None] - rr * points) ** 2
 

@@ -1300,10 +1300,54 @@ def accuracy_trial_at_the_build():
     trial = accuracy.Trial(hm.MOD_QAM16, 200, 5)
     assert trial.h.shape == (200, N_RX, 4, 2) and trial.noise.shape == (200, N_RX)
     snr = accuracy.SEARCH_RANGES[N_RX]["qam16"][1]
-    for detector in (accuracy.model_llr, accuracy.exhaustive_llr, accuracy.kbest_llr):
+    for detector in (accuracy.model_soft, accuracy.exhaustive_soft, accuracy.kbest_soft):
         assert accuracy.ber(trial, snr, detector) < 1e-3, (detector.__name__, snr)
     low = accuracy.SEARCH_RANGES[N_RX]["qam16"][0]
-    assert accuracy.ber(trial, low, accuracy.exhaustive_llr) > 1e-3
+    assert accuracy.ber(trial, low, accuracy.exhaustive_soft) > 1e-3
+
+    # with a priori bytes at the consistent gains, near the mutual information asked for
+    trial = accuracy.Trial(hm.MOD_QAM16, 400, 6, apriori=True)
+    assert abs(trial.byte_information() - accuracy.MUTUAL_INFORMATION) < 0.02, trial.byte_information()
+    assert trial.ap_gain * trial.gain == 1 << (pkg.GAIN_A_FRAC + 8)
+    assert ((trial.apriori_bytes() > 0) == (trial.bits == 0)).mean() > 0.75 and (trial.ap_bytes[:, :, trial.width:] == 0).all()
+    snr = accuracy.SEARCH_RANGES[N_RX]["ap_qam16"][1]
+    for detector in (accuracy.model_soft, accuracy.exhaustive_soft, accuracy.kbest_soft):
+        assert accuracy.ber(trial, snr, detector) < 1e-3, (detector.__name__, snr)
+    low = accuracy.SEARCH_RANGES[N_RX]["ap_qam16"][0]
+    assert accuracy.ber(trial, low, accuracy.kbest_soft) > 1e-3
+
+
+@test
+def consistent_gaussian_apriori():
+    # the quadrature of the mutual information against a Monte Carlo estimate, and the mean at 0.5 per bit
+    rng = np.random.default_rng(17)
+    for mean in (0.5, 2.0, 6.0):
+        llr = mean + np.sqrt(2 * mean) * rng.standard_normal(400000)
+        estimate = 1 - np.logaddexp(0, -llr).mean() / np.log(2)
+        assert abs(accuracy.apriori_information(mean) - estimate) < 0.005, (mean, estimate)
+    mean = accuracy.consistent_mean(0.5)
+    assert abs(accuracy.apriori_information(mean) - 0.5) < 1e-9 and 2.0 < mean < 2.2, mean
+
+
+@test
+def exhaustive_decisions_match_brute_force():
+    # the least-metric bits against the signs of brute-force max-log a posteriori LLRs
+    rng = np.random.default_rng(16)
+    for modulation, streams, count, noise in ((0, 4, 100, 300.0), (1, 4, 200, 200.0), (2, 4, 150, 100.0), (2, 3, 100, 80.0), (3, 2, 150, 40.0)):
+        rows = max(N_RX, 4)
+        h = (rng.standard_normal((count, rows, 4)) + 1j * rng.standard_normal((count, rows, 4))) * 200
+        points, labels = float_ref.stream_points(modulation)
+        x = points[rng.integers(0, len(points), size=(count, streams))]
+        noise *= np.sqrt(rows / 4)
+        y = np.einsum("trc,tc->tr", h[:, :, :streams], x) + (rng.standard_normal((count, rows)) + 1j * rng.standard_normal((count, rows))) * noise
+        nv = np.full(count, int(noise**2 / 16))
+        for ap in (None, float_ref.apriori_natural(rng.integers(-128, 128, size=(count, 4, 12)), rng.integers(0, 1 << 13, size=count))):
+            width = labels.shape[1]
+            post = float_ref.exhaustive_maxlog(h, y, nv, modulation, streams, ap=ap) + (0 if ap is None else ap[:, :streams, :width])
+            decided = float_ref.exhaustive_decisions(h, y, nv, modulation, streams, ap=ap, chunk=64)
+            assert decided.shape == post.shape and np.array_equal(decided, (post < 0).astype(np.int64)), (modulation, streams)
+            errors = (decided != labels[np.argmin(np.abs(x[:, :, None] - points[None, None, :]), axis=2)]).mean()
+            assert 0.005 < errors < (0.3 if ap is None else 1.0), (modulation, streams, errors)
 
 
 # block
