@@ -77,13 +77,13 @@ Ports
      - in
      - one bit per a priori byte
    * - ``i_ap_tuser``
-     - 1
+     - 32
      - in
-     - first beat of an a priori symbol
+     - tag of the data beat that the a priori beat belongs to
    * - ``i_ap_tlast``
      - 1
      - in
-     - beat 4,095 of an a priori symbol
+     - not used
    * - ``o_llr_tvalid``, ``i_llr_tready``
      - 1
      - out, in
@@ -256,16 +256,43 @@ value favours 0). A byte whose ``i_ap_tkeep`` bit is low is read as 0, and
 the value -128 is read as -127, so the magnitudes used are at most 127.
 Bytes of bits that the tone does not carry are ignored.
 
-An a priori symbol is 4,096 beats, one for every data beat of the data
-symbol it belongs to, skipped tones included. Bit 0 of ``i_ap_tuser`` (start)
-is set on its first beat and ``i_ap_tlast`` on its 4,096th. Beat ``t`` of
-an a priori symbol is joined with tone ``t`` of its data symbol, as given in
-*A priori framing*.
+Every a priori beat carries in ``i_ap_tuser`` the tag of the data beat it
+belongs to. The tone and symbol fields lie where the LLR port's TUSER has
+them, so in a data stream without framing errors the a priori beat of a
+tone carries the tone and symbol fields of that tone's LLR beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TUSER bits
+     - name
+     - meaning
+   * - 11:0
+     - tone
+     - tone index in the symbol
+   * - 27:12
+     - symbol
+     - symbol number in the PPDU, 0 for the PPDU-start symbol
+   * - 31:28
+     - PPDU
+     - PPDU number, 0 for the first PPDU started at the data port after
+       reset and one more, modulo 16, for each later one
+
+The reduced layout build has an 8-bit tone field, so its symbol field lies
+in bits 23:8 and its PPDU field in bits 27:24. The a priori stream of a
+PPDU has one beat for every data beat of its symbols, skipped tones
+included, in ascending order of symbol and tone. ``i_ap_tlast`` is not
+used. How a data beat finds its a priori beat is given in *A priori
+pairing*.
 
 The port takes beats only while a priori information can be used, that is
 while AP_ENABLE is set in the active configuration, or a commit is pending
 with AP_ENABLE set in the shadow register. With neither, ``o_ap_tready``
-stays low and every tone is detected as in release 1.1.
+stays low and every tone is detected as in release 1.1. Reset clears
+AP_ENABLE, so after a reset the port takes nothing until software has set
+it. The a priori source must then begin with the stream of PPDU 0. Beats
+of a stream cut by the reset that are still presented are paired by their
+tags like any others, so software discards them before it sets AP_ENABLE.
 
 Timing at the ports
 -------------------
@@ -436,9 +463,9 @@ in the first entry is the head.
 
 * A beat accepted in cycle ``a`` is the head from cycle ``a + 1`` if the slice
   was empty, or from the cycle after the beat before it leaves.
-* The head leaves in a cycle in which a data beat is accepted that takes it
-  (joined or discarded, see *A priori framing*), or in which the hunt drops
-  it.
+* The head leaves in a cycle in which a data beat is accepted that joins it,
+  or in which it is dropped (see *A priori pairing*). At most one beat
+  leaves in a cycle.
 * ``o_ap_tready`` is high in cycle ``c + 1`` exactly when ``i_rst_n`` is high
   in ``c + 1``, fewer than two beats are in the slice at the end of cycle
   ``c``, and the a priori enable term holds in cycle ``c + 1``.
@@ -448,24 +475,24 @@ configuration or a commit is pending with AP_ENABLE set in the shadow
 register, both as they are in that cycle. An APRIORI or COMMIT write that
 completes in cycle ``c``, and a PPDU-start beat accepted in ``c`` that
 applies a commit, change them from cycle ``c + 1`` on, and
-``o_ap_tready`` follows in ``c + 1``. While hunt is set, a head without the
-start bit is dropped in every cycle in which the enable term holds, whether
-or not a data beat is presented. Beats in the slice while the enable term
-does not hold stay there.
+``o_ap_tready`` follows in ``c + 1``. Heads are dropped only in cycles in
+which the enable term holds. Beats in the slice while it does not hold stay
+there.
 
-A data beat needs an a priori beat when it belongs to a symbol, the enable
-that applies to it is set (see *Joining the two streams*), and the rest of
-its symbol is not zeroed. It can take any head beat, with one exception: a
-start beat that finds hunt set or the a priori position ``p`` other than 0
-can take only a head with the start bit. The a priori readiness of cycle
-``c`` is true when the beat considered needs no a priori beat, or when the
-slice holds at the end of ``c`` a head that it can take. The beat considered
-is
+A data beat needs an a priori beat when it belongs to a symbol that is not
+cut in and the enable that applies to it is set (see *Joining the two
+streams*). The head decides such a beat when its tag is equal to or above
+the beat's tag, in the order of *A priori pairing*. The a priori readiness
+of cycle ``c`` is true when the beat considered needs no a priori beat, or
+when the head at the end of ``c`` decides it. The beat considered is
 
 * the refused beat, when a data beat is presented and refused in ``c``,
 * otherwise, while a symbol is open, the next tone of that symbol,
-* otherwise a start beat, for which the enable set in either place (active,
-  or shadow while a commit is pending) counts as the enable that applies.
+* otherwise a start beat, which may be an ordinary start or a PPDU start.
+  For it the enable set in either place (active, or shadow while a commit
+  is pending) counts as the enable that applies, and the head must decide
+  both kinds of start, so its tag must be equal to or above the tag that a
+  PPDU start would take.
 
 The enables and the pending commit are taken as they are in cycle ``c + 1``,
 after the writes and the commit of ``c``. A COMMIT write that completes while
@@ -473,11 +500,15 @@ a PPDU-start beat waits at the data port, or in the cycle before that beat
 is presented, therefore already applies to it, and the beat is joined with
 its own a priori beat. As with the data readiness, the decision is exact for
 a beat from its second cycle of waiting. A data beat that waits only for its
-a priori beat is accepted in the cycle after the one in which a head that it
-can take is in the slice at the end of the cycle. A start beat inside an
-open data symbol is considered only from its second cycle, so in its first
-cycle it can be accepted on the readiness of the next tone, and *A priori
-framing* gives the outcome.
+a priori beat is accepted in the cycle after the one at whose end the head
+decides it.
+
+Inside a PPDU with AP_ENABLE set, the head after the last tone of a symbol
+is the first beat of the next symbol, which does not decide a PPDU start.
+Each ordinary start beat of such a PPDU is therefore refused in its first
+cycle, and consecutive symbols with a priori information take one cycle more
+each than without. A start beat inside an open symbol needs no a priori beat,
+so it can be accepted on the readiness of the next tone.
 
 Symbol framing
 --------------
@@ -517,166 +548,128 @@ register applies to it, which is the value that becomes active with that
 beat. Each tone captures the active AP_GAIN at acceptance, and a PPDU-start
 beat that applies a commit captures the new value.
 
-A data beat that belongs to a symbol is joined with an a priori beat exactly
-when the enable that applies to it is set. It is accepted only in a cycle in
-which its a priori beat is at the head of the a priori slice, and that beat
-leaves the slice in the same cycle, so a late a priori stream holds the
-data port as a slow data source would. The only exception is a start beat
-that *A priori framing* lets through before its a priori beat. A data beat
-whose enable is clear takes no a priori beat and carries zero a priori
-information. Beats dropped by the data framing (outside any symbol) take no
-a priori beat.
+A data beat that needs an a priori beat is accepted only in a cycle in which
+the head decides it. When the head carries the beat's own tag, the two are
+joined and the head leaves the slice in that cycle, so a late a priori stream
+holds the data port as a slow data source would. A joined beat's bytes are
+used as they are, with TKEEP applied. Every other data beat that belongs to
+a symbol carries zero a priori information: a beat whose enable is clear, a
+beat of a cut-in symbol, and a beat that the head decides with a higher tag.
+Beats dropped by the data framing (outside any symbol) take no a priori
+beat.
 
-A joined beat's bytes are used as they are, with TKEEP applied. The data
-beats of the error cases in *A priori framing* use zero bytes.
-
-A priori framing
+A priori pairing
 ----------------
 
-The a priori side keeps the position ``p`` of its next beat within an a
-priori symbol (0 to 4,095) and a hunt flag. Reset sets ``p`` to 0 and clears
-hunt.
-Each data symbol has a zeroed-rest flag, cleared at its start beat, and a
-tone of a symbol with the flag set is accepted with zero a priori bytes and
-takes no a priori beat.
+Every data beat that belongs to a symbol has a tag of the same three fields
+as an a priori beat, and it is joined with the a priori beat that carries
+the same tag. The outcome of every case below depends only on the order of
+the beats at the data port and at the a priori port, never on when the a
+priori beats arrive.
 
-In normal operation hunt is clear and ``p`` is 0 at every data start beat.
-Tone 0 takes the head, which carries the start bit, and tone ``t`` takes the
-head as beat ``t`` of that a priori symbol, so ``p`` becomes ``t + 1`` (0
-after tone 4,095, whose a priori beat carries TLAST). The cases below apply
-to every data beat that needs an a priori beat. A case with an error raises
-one a priori framing error event in the cycle in which the data beat is
-accepted, which sets IRQ_STATUS bit 5 and increments counter 9. A data beat
-raises at most one such event, and the settling of an owed beat (below) one
-more.
+Tags are ordered by PPDU number, then symbol, then tone. PPDU numbers are
+compared modulo 16: a PPDU number from 1 to 7 above another is later, and
+one from 8 to 15 above it is earlier. The a priori source must therefore
+stay within seven PPDUs of the data port.
 
-While hunt is set, a head without the start bit is dropped (see *Timing at
-the ports*, *A priori port*), with no error event. A head with the start bit
-ends the hunt and stays at the head, which sets ``p`` to 0 and clears hunt.
-A start beat that finds hunt set waits for that, and a start beat that finds
-hunt clear and ``p`` other than 0 raises an error, sets hunt and waits in the
-same way. Either then continues with the rows for ``p`` 0 below, and the
-start beat that found ``p`` other than 0 raises no second event there.
+The PPDU number of the data side is set to 15 by reset and incremented,
+modulo 16, by every accepted PPDU-start beat, so the first PPDU after reset
+is PPDU 0. The symbol field of a data tag is the pairing number of its
+symbol, which follows the host's count of the PPDU's symbols also when a
+data symbol is misframed. The ingress keeps the next pairing number ``N``,
+which reset sets to 0.
+
+* A PPDU-start beat opens symbol 0 and sets ``N`` to 1.
+* Any other start beat that opens a symbol while no symbol is open takes
+  ``N``, and ``N`` is incremented.
+* A start beat inside an open symbol (a data framing error) takes its number
+  by the two rules above, and the symbol it opens is a cut-in symbol. When a
+  cut-in symbol that did not begin with a PPDU-start beat ends by a TLAST
+  before its last tone, ``N`` is decremented, so the next symbol takes the
+  number of the cut-in symbol. A start bit set by mistake on a tone of
+  symbol ``n`` thus leaves a cut-in symbol that ends at the TLAST of symbol
+  ``n``, and symbol ``n + 1`` keeps its number.
+* A beat with TLAST outside any symbol that is the 4,096th beat of a run of
+  beats outside a symbol (the 256th in the reduced layout build) increments
+  ``N``, because it ends a symbol whose start bit was lost. A run begins
+  after the end of a symbol, after a beat with TLAST outside any symbol,
+  and after reset.
+
+In a data stream without framing errors the pairing number equals the
+symbol field of the LLR port. The LLR port keeps its own count, which the
+rules above do not change.
+
+The floor of the data side is the least tag that a later data beat can
+carry. It is
+
+* the tag of the next tone, while a symbol that is not cut in is open,
+* the tag of tone 0 of the open symbol, while a cut-in symbol is open,
+* the tag of tone 0 of symbol ``N`` of the current PPDU, while no symbol is
+  open,
+* the tag of tone 0 of symbol 0 of the next PPDU, while a PPDU-start beat
+  that needs an a priori beat is presented and refused.
+
+In every cycle in which the enable term holds and the tag of the head is
+below the floor, the head is dropped. A dropped beat raises no event.
+
+A data beat that needs an a priori beat and finds the slice empty, or the
+head below its own tag, waits (the head is dropped in that cycle). The
+floor is never above the tag of the beat considered, so the outcome is
+decided by the first head whose tag is equal to or above it:
 
 .. list-table::
    :header-rows: 1
 
-   * - data beat
-     - head of the a priori slice
+   * - tag of the head
      - outcome
-     - error
-   * - start, hunt clear, ``p`` 0
-     - start bit, TLAST low
-     - joined, ``p`` becomes 1
-     - no
-   * - start, hunt clear, ``p`` 0
-     - start bit and TLAST
-     - head taken and discarded, hunt set, rest zeroed, zero bytes
-     - yes
-   * - start, hunt clear, ``p`` 0
-     - no start bit
-     - head taken and discarded, hunt set, rest zeroed, zero bytes
-     - yes
-   * - tone ``t`` above 0
-     - start bit
-     - head not taken (it stays as the next symbol's first beat), ``p`` set
-       to 0, rest zeroed, zero bytes
-     - yes
-   * - tone ``t`` from 1 to 4,094
-     - TLAST, no start bit
-     - head taken and discarded, hunt set, rest zeroed, zero bytes
-     - yes
-   * - tone 4,095
-     - neither start bit nor TLAST
-     - head taken and discarded, hunt set, zero bytes
-     - yes
-   * - tone ``t`` above 0, otherwise
-     - no start bit
-     - joined, ``p`` becomes ``t + 1`` (0 after 4,095)
-     - no
+   * - equal to the data beat's
+     - joined, the head leaves the slice
+   * - above the data beat's
+     - zero bytes, the head stays
 
-After reset the first data start beat whose enable is set takes the first a
-priori beat as the first beat of its a priori symbol. After a reset in the
-middle of an a priori stream that beat has no start bit, so the first data
-symbol uses zero bytes and raises one error event (the row for a missing
-start bit), the hunt drops the rest of the unfinished a priori symbol, and
-the next data symbol pairs with the next a priori symbol.
+A data symbol raises at most one a priori framing error event, which sets
+IRQ_STATUS bit 5 and increments counter 9: a cut-in symbol whose enable is
+set raises it in the cycle its start beat is accepted, and any other symbol
+in the cycle its first beat with zero bytes from a higher head is accepted.
 
-A data start beat inside an open data symbol (a data framing error) that is
-accepted in the first cycle it is presented takes no head, even one that it
-could take. It is accepted with zero bytes and one error event, and its a
-priori beat stays owed. The owed beat is settled by the framing rules above
-as if the start beat were still waiting (the hunt drops heads until a start
-head, and that head is taken and discarded, or handled as an error row,
-which raises an event of its own in the cycle the head is taken). No tone
-above 0 takes a head while a beat is owed, so the later tones of the symbol
-wait, and the next one is accepted at the earliest in the cycle after the
-owed head has left. The next data start beat that is presented cancels an
-owed beat. A start beat inside an open data symbol that is refused in its
-first cycle waits like any other start beat.
-
-After an error the next correctly framed a priori symbol pairs with the next
-data symbol, so one error costs one symbol and does not shift later
-symbols, except in the cases listed under *Limits of the pairing*.
-
-.. list-table::
-   :header-rows: 1
-
-   * - a priori symbol ``n``
-     - effect
-   * - no TLAST on its beat 4,095
-     - tone 4,095 of data symbol ``n`` uses zero bytes, and the next start
-       beat joins tone 0 of symbol ``n + 1``
-   * - no start bit on its first beat
-     - every tone of data symbol ``n`` uses zero bytes, the hunt drops the
-       rest of a priori symbol ``n``, and tone 0 of symbol ``n + 1`` waits
-       for the next start beat
-   * - TLAST early, on beat ``k``
-     - tones ``k`` to 4,095 of data symbol ``n`` use zero bytes
-   * - more than 4,096 beats
-     - tone 4,095 of data symbol ``n`` uses zero bytes (no TLAST there), and
-       the hunt drops the extra beats before symbol ``n + 1`` starts
-   * - start bit on beat ``k`` inside the symbol
-     - tones ``k`` to 4,095 of data symbol ``n`` use zero bytes, and the
-       beat with the start bit joins tone 0 of symbol ``n + 1``
-
-A data symbol ended early by TLAST leaves ``p`` other than 0, so the next
-data start beat raises an error, waits for the next a priori start beat and
-joins it, and the hunt drops the rest of the unfinished a priori symbol. A
-start beat inside a data symbol does the same when it is refused in its
-first cycle, and otherwise follows the owed-beat rule above.
-
-Limits of the pairing
-^^^^^^^^^^^^^^^^^^^^^
-
-The a priori side realigns on start beats only, so the cases below can leave
-every later data symbol paired with the a priori symbol next to its own,
-one symbol later or earlier. The shift lasts without a further a priori
-event.
+The cases of misframed streams then come out as below, each followed by
+well-framed symbols that are joined with their own a priori beats.
 
 .. list-table::
    :header-rows: 1
 
    * - case
      - effect
-   * - a data start that finds an unfinished a priori symbol (only after a
-       data framing error)
-     - one error event. Tone 0 joins the next a priori start beat when the
-       start waited for it, and uses zero bytes when the start was accepted
-       in its first cycle, which happens when the slice already held a beat.
-       A start bit set by mistake on tone ``k`` of data symbol ``n`` starts a
-       data symbol that takes a priori symbol ``n + 1`` and ends at the TLAST
-       of symbol ``n``, so data symbol ``n + 1`` pairs with a priori symbol
-       ``n + 2``.
-   * - data symbol ``n`` without a start bit
-     - its beats are dropped by the data framing and take no a priori beat,
-       so data symbol ``n + 1`` pairs with a priori symbol ``n``, without any
-       event.
-   * - two a priori framing errors in a row, a missing TLAST on symbol ``n``
-       followed by a missing start bit on symbol ``n + 1``
-     - the hunt set by the first error drops all of a priori symbol
-       ``n + 1`` without an event, so data symbol ``n + 1`` pairs with a
-       priori symbol ``n + 2``.
+   * - a priori beats missing (a short symbol, a lost beat, a missing
+       stream of some symbols)
+     - the data beats of the missing tags use zero bytes, one event for
+       every symbol that has such beats
+   * - extra a priori beats, repeated or out of order, or beats of a
+       symbol that the data side has passed
+     - dropped as they fall below the floor, no event
+   * - a priori stream of a PPDU shorter than its data
+     - the remaining data beats of the PPDU use zero bytes, one event a
+       symbol, and the next PPDU joins its own stream
+   * - a priori stream of a PPDU longer than its data
+     - the rest is dropped when the next PPDU starts
+   * - data symbol without its start bit
+     - its beats are dropped by the data framing, its TLAST on the 4,096th
+       beat counts it, and its a priori beats are dropped
+   * - start bit inside a data symbol
+     - the cut-in symbol uses zero bytes (one event), the a priori beats of
+       the rest of the cut symbol are dropped, and the next symbol is joined
+       by the rule for ``N`` above
+   * - data symbol ended early by TLAST
+     - its tones are joined, the rest of its a priori symbol is dropped, and
+       beats after the TLAST up to the next start are dropped by the data
+       framing without counting a symbol, unless they are 4,096
+   * - no TLAST on tone 4,095 of a data symbol
+     - none, the symbol ends after tone 4,095
+
+An a priori stream is identified by its PPDU field alone. A PPDU started
+while AP_ENABLE is clear takes no a priori beats, and beats of its number
+are dropped once the next PPDU starts. A start bit set by mistake that also
+carries mark and ppdu is taken as a PPDU start.
 
 Channel banks
 -------------

@@ -69,11 +69,14 @@ package hsd_pkg;
   localparam int LU_NO_CHANNEL = LU_PPDU + 1;
   localparam int LLR_TUSER_W = LU_NO_CHANNEL + 1;
 
-  // a priori port, the llr port's data layout with a start bit in tuser
+  // a priori port, the llr port's data layout with a tag in tuser
   localparam int AP_TDATA_W = LLR_TDATA_W;
   localparam int AP_TKEEP_W = LLR_TKEEP_W;
-  localparam int AU_START = 0;
-  localparam int AP_TUSER_W = 1;
+  localparam int PPDU_NUM_W = 4;
+  localparam int AU_TONE = 0;
+  localparam int AU_SYMBOL = AU_TONE + TONE_W;
+  localparam int AU_PPDU = AU_SYMBOL + SYMCNT_W;
+  localparam int AP_TUSER_W = AU_PPDU + PPDU_NUM_W;
   localparam int AP_SLOTS = 512;
   localparam int AP_SLOT_W = $clog2(AP_SLOTS);
 
