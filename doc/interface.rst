@@ -57,9 +57,9 @@ Ports
      - in
      - ``N_RX`` complex samples
    * - ``i_data_tuser``
-     - 36
+     - 56
      - in
-     - tone and symbol flags, phase and slope
+     - tone and symbol flags, phase and slope, symbol and PPDU numbers
    * - ``i_data_tlast``
      - 1
      - in
@@ -77,13 +77,13 @@ Ports
      - in
      - one bit per a priori byte
    * - ``i_ap_tuser``
-     - 32
+     - 32 (28 in the reduced build)
      - in
      - tag of the data beat that the a priori beat belongs to
    * - ``i_ap_tlast``
      - 1
      - in
-     - not used
+     - last beat of a PPDU's a priori stream
    * - ``o_llr_tvalid``, ``i_llr_tready``
      - 1
      - out, in
@@ -189,6 +189,13 @@ fields are:
    * - 35:20
      - slope
      - phase slope, signed, 2^-24 turn per tone (with start only)
+   * - 51:36
+     - symbol number
+     - symbol number in the PPDU, 0 for the PPDU-start symbol (tag of the
+       a priori pairing)
+   * - 55:52
+     - PPDU number
+     - the sender's PPDU count, modulo 16 (tag of the a priori pairing)
 
 Mark, ppdu, phase and slope are read only on a beat with start set. A PPDU
 start is a beat with start, mark and ppdu all set. A beat with ppdu set and
@@ -257,9 +264,8 @@ the value -128 is read as -127, so the magnitudes used are at most 127.
 Bytes of bits that the tone does not carry are ignored.
 
 Every a priori beat carries in ``i_ap_tuser`` the tag of the data beat it
-belongs to. The tone and symbol fields lie where the LLR port's TUSER has
-them, so in a data stream without framing errors the a priori beat of a
-tone carries the tone and symbol fields of that tone's LLR beat.
+belongs to, and ``i_ap_tlast`` marks the last beat of a PPDU's a priori
+stream.
 
 .. list-table::
    :header-rows: 1
@@ -272,27 +278,21 @@ tone carries the tone and symbol fields of that tone's LLR beat.
      - tone index in the symbol
    * - 27:12
      - symbol
-     - symbol number in the PPDU, 0 for the PPDU-start symbol
+     - symbol number, as on the data port
    * - 31:28
      - PPDU
-     - PPDU number, 0 for the first PPDU started at the data port after
-       reset and one more, modulo 16, for each later one
+     - PPDU number, as on the data port
 
 The reduced layout build has an 8-bit tone field, so its symbol field lies
-in bits 23:8 and its PPDU field in bits 27:24. The a priori stream of a
-PPDU has one beat for every data beat of its symbols, skipped tones
-included, in ascending order of symbol and tone. ``i_ap_tlast`` is not
-used. How a data beat finds its a priori beat is given in *A priori
-pairing*.
+in bits 23:8 and its PPDU field in bits 27:24 (28 bits in all). The a
+priori stream of a PPDU has one beat for every data beat of its symbols,
+skipped tones included, in ascending order of symbol and tone. How a data
+beat finds its a priori beat is given in *A priori pairing*.
 
 The port takes beats only while a priori information can be used, that is
 while AP_ENABLE is set in the active configuration, or a commit is pending
 with AP_ENABLE set in the shadow register. With neither, ``o_ap_tready``
-stays low and every tone is detected as in release 1.1. Reset clears
-AP_ENABLE, so after a reset the port takes nothing until software has set
-it. The a priori source must then begin with the stream of PPDU 0. Beats
-of a stream cut by the reset that are still presented are paired by their
-tags like any others, so software discards them before it sets AP_ENABLE.
+stays low and every tone is detected as in release 1.1.
 
 Timing at the ports
 -------------------
@@ -335,7 +335,9 @@ these holds:
 * a data beat accepted in ``c`` swaps the banks,
 * a data beat was presented and refused in ``c - 1`` while the data readiness
   that applied in ``c - 1`` (below, decided in ``c - 2``) was false, whatever
-  the stall and backlog terms were.
+  the stall and backlog terms were,
+* a start beat with mark set is presented and refused in ``c`` while the a
+  priori readiness that applies in ``c`` is false.
 
 The events of a channel beat fall in these cycles:
 
@@ -475,40 +477,37 @@ configuration or a commit is pending with AP_ENABLE set in the shadow
 register, both as they are in that cycle. An APRIORI or COMMIT write that
 completes in cycle ``c``, and a PPDU-start beat accepted in ``c`` that
 applies a commit, change them from cycle ``c + 1`` on, and
-``o_ap_tready`` follows in ``c + 1``. Heads are dropped only in cycles in
-which the enable term holds. Beats in the slice while it does not hold stay
-there.
+``o_ap_tready`` follows in ``c + 1``.
 
-A data beat needs an a priori beat when it belongs to a symbol that is not
-cut in and the enable that applies to it is set (see *Joining the two
-streams*). The head decides such a beat when its tag is equal to or above
-the beat's tag, in the order of *A priori pairing*. The a priori readiness
-of cycle ``c`` is true when the beat considered needs no a priori beat, or
-when the head at the end of ``c`` decides it. The beat considered is
+A data beat needs an a priori beat when it belongs to a symbol, the enable
+that applies to it is set (see *Joining the two streams*), and it is not a
+beat that *A priori pairing* gives zero bytes without looking at the slice.
+The a priori readiness of cycle ``c`` is true when the beat considered
+needs no a priori beat, or when the slice at the end of ``c`` decides it
+(see *A priori pairing*). The beat considered is
 
 * the refused beat, when a data beat is presented and refused in ``c``,
-* otherwise, while a symbol is open, the next tone of that symbol,
-* otherwise a start beat, which may be an ordinary start or a PPDU start.
-  For it the enable set in either place (active, or shadow while a commit
-  is pending) counts as the enable that applies, and the head must decide
-  both kinds of start, so its tag must be equal to or above the tag that a
-  PPDU start would take.
+* otherwise, while a symbol is open, the next tone of that symbol, with the
+  tag of that symbol,
+* otherwise a start beat, whose tag is not known before it is presented.
+  The readiness is then false when AP_ENABLE is set in the active
+  configuration, or in the shadow register while a commit is pending.
 
 The enables and the pending commit are taken as they are in cycle ``c + 1``,
 after the writes and the commit of ``c``. A COMMIT write that completes while
 a PPDU-start beat waits at the data port, or in the cycle before that beat
 is presented, therefore already applies to it, and the beat is joined with
-its own a priori beat. As with the data readiness, the decision is exact for
-a beat from its second cycle of waiting. A data beat that waits only for its
-a priori beat is accepted in the cycle after the one at whose end the head
-decides it.
+its own a priori beat. A sender that writes COMMIT while a PPDU-start beat
+may be waiting at the data port must expect either outcome. As with the data
+readiness, the decision is exact for a beat from its second cycle of
+waiting. A data beat that waits only for the slice is accepted in the cycle
+after the one at whose end the slice decides it.
 
-Inside a PPDU with AP_ENABLE set, the head after the last tone of a symbol
-is the first beat of the next symbol, which does not decide a PPDU start.
-Each ordinary start beat of such a PPDU is therefore refused in its first
-cycle, and consecutive symbols with a priori information take one cycle more
-each than without. A start beat inside an open symbol needs no a priori beat,
-so it can be accepted on the readiness of the next tone.
+While either enable is set, every start beat presented while no symbol is
+open is refused in its first cycle, so consecutive symbols take 4,097
+cycles each, and beats outside any symbol are taken at one every second
+cycle. A start beat inside an open symbol can be accepted on the readiness
+of the next tone, because its first tone takes zero bytes.
 
 Symbol framing
 --------------
@@ -549,127 +548,115 @@ beat. Each tone captures the active AP_GAIN at acceptance, and a PPDU-start
 beat that applies a commit captures the new value.
 
 A data beat that needs an a priori beat is accepted only in a cycle in which
-the head decides it. When the head carries the beat's own tag, the two are
+the slice decides it. When the head carries the beat's own tag, the two are
 joined and the head leaves the slice in that cycle, so a late a priori stream
 holds the data port as a slow data source would. A joined beat's bytes are
 used as they are, with TKEEP applied. Every other data beat that belongs to
-a symbol carries zero a priori information: a beat whose enable is clear, a
-beat of a cut-in symbol, and a beat that the head decides with a higher tag.
-Beats dropped by the data framing (outside any symbol) take no a priori
-beat.
+a symbol carries zero a priori information: a beat whose enable is clear,
+and a beat that *A priori pairing* gives zero bytes. Beats dropped by the
+data framing (outside any symbol) take no a priori beat.
 
 A priori pairing
 ----------------
 
 Every data beat that belongs to a symbol has a tag of the same three fields
-as an a priori beat, and it is joined with the a priori beat that carries
-the same tag. The outcome of every case below depends only on the order of
-the beats at the data port and at the a priori port, never on when the a
+as an a priori beat: the PPDU and symbol fields of its symbol's start beat
+and its own tone index. It is joined with the a priori beat that carries the
+same tag. A sender that uses the a priori port numbers the PPDUs in its own
+order, modulo 16, and the symbols of each PPDU from 0, and drives both fields
+on every data beat (not only on start beats), with the same values on every
+beat of a symbol. The outcome of every case below depends only on the order
+of the beats at the data port and at the a priori port, never on when the a
 priori beats arrive.
 
-Tags are ordered by PPDU number, then symbol, then tone. PPDU numbers are
-compared modulo 16: a PPDU number from 1 to 7 above another is later, and
-one from 8 to 15 above it is earlier. The a priori source must therefore
-stay within seven PPDUs of the data port.
+Tags are ordered by PPDU field, then symbol, then tone. PPDU fields are
+compared modulo 16: a PPDU field from 1 to 7 above another is later, and
+one from 8 to 15 above it is earlier. A sender keeps the a priori stream
+within seven PPDUs of the data port.
 
-The PPDU number of the data side is set to 15 by reset and incremented,
-modulo 16, by every accepted PPDU-start beat, so the first PPDU after reset
-is PPDU 0. The symbol field of a data tag is the pairing number of its
-symbol, which follows the host's count of the PPDU's symbols also when a
-data symbol is misframed. The ingress keeps the next pairing number ``N``,
-which reset sets to 0.
+The current PPDU is the PPDU field of the last start beat accepted at the
+data port, whatever its enable. In every cycle, a head whose PPDU field is
+earlier than the current PPDU is dropped, whether or not the enable term
+holds. A head is also dropped in cycle ``c`` when it is below the tag of
+the data beat presented in ``c``, or with none presented, below the tag of
+the next tone of the open symbol, while that beat needs an a priori beat.
+Both compare the head as it is at the start of ``c``. At most one head
+leaves in a cycle, and a dropped beat raises no event.
 
-* A PPDU-start beat opens symbol 0 and sets ``N`` to 1.
-* Any other start beat that opens a symbol while no symbol is open takes
-  ``N``, and ``N`` is incremented.
-* A start beat inside an open symbol (a data framing error) takes its number
-  by the two rules above, and the symbol it opens is a cut-in symbol. When a
-  cut-in symbol that did not begin with a PPDU-start beat ends by a TLAST
-  before its last tone, ``N`` is decremented, so the next symbol takes the
-  number of the cut-in symbol. A start bit set by mistake on a tone of
-  symbol ``n`` thus leaves a cut-in symbol that ends at the TLAST of symbol
-  ``n``, and symbol ``n + 1`` keeps its number.
-* A beat with TLAST outside any symbol that is the 4,096th beat of a run of
-  beats outside a symbol (the 256th in the reduced layout build) increments
-  ``N``, because it ends a symbol whose start bit was lost. A run begins
-  after the end of a symbol, after a beat with TLAST outside any symbol,
-  and after reset.
-
-In a data stream without framing errors the pairing number equals the
-symbol field of the LLR port. The LLR port keeps its own count, which the
-rules above do not change.
-
-The floor of the data side is the least tag that a later data beat can
-carry. It is
-
-* the tag of the next tone, while a symbol that is not cut in is open,
-* the tag of tone 0 of the open symbol, while a cut-in symbol is open,
-* the tag of tone 0 of symbol ``N`` of the current PPDU, while no symbol is
-  open,
-* the tag of tone 0 of symbol 0 of the next PPDU, while a PPDU-start beat
-  that needs an a priori beat is presented and refused.
-
-In every cycle in which the enable term holds and the tag of the head is
-below the floor, the head is dropped. A dropped beat raises no event.
-
-A data beat that needs an a priori beat and finds the slice empty, or the
-head below its own tag, waits (the head is dropped in that cycle). The
-floor is never above the tag of the beat considered, so the outcome is
-decided by the first head whose tag is equal to or above it:
+The slice decides a data beat with tag ``D`` that needs an a priori beat as
+follows:
 
 .. list-table::
    :header-rows: 1
 
-   * - tag of the head
+   * - slice
      - outcome
-   * - equal to the data beat's
+   * - head equal to ``D``
      - joined, the head leaves the slice
-   * - above the data beat's
+   * - head above ``D``
      - zero bytes, the head stays
+   * - head below ``D``
+     - not decided, the head is dropped
+   * - empty, and the last beat to leave it had TLAST, belongs to the PPDU
+       of ``D`` and lies below ``D``
+     - zero bytes
+   * - empty otherwise
+     - not decided
 
-A data symbol raises at most one a priori framing error event, which sets
-IRQ_STATUS bit 5 and increments counter 9: a cut-in symbol whose enable is
-set raises it in the cycle its start beat is accepted, and any other symbol
-in the cycle its first beat with zero bytes from a higher head is accepted.
+A start beat inside an open symbol (a data framing error) opens a cut-in
+symbol. Its first tone takes zero bytes without looking at the slice,
+because it may be accepted before its tag is known. When its PPDU and
+symbol fields equal those of the symbol it cuts, the start bit was set by
+mistake, and every tone of the cut-in symbol takes zero bytes. Otherwise its
+later tones are joined by their tags like those of any other symbol.
 
-The cases of misframed streams then come out as below, each followed by
-well-framed symbols that are joined with their own a priori beats.
+A data symbol whose enable is set raises at most one a priori framing error
+event, which sets IRQ_STATUS bit 5 and increments counter 9. It is raised in
+the cycle in which the first beat of the symbol with zero bytes is accepted.
+
+The cases of misframed streams come out as below. In each, the symbols
+that follow are joined with their own a priori beats.
 
 .. list-table::
    :header-rows: 1
 
    * - case
      - effect
-   * - a priori beats missing (a short symbol, a lost beat, a missing
-       stream of some symbols)
+   * - a priori beats missing (a lost beat, a short symbol, missing
+       symbols)
      - the data beats of the missing tags use zero bytes, one event for
        every symbol that has such beats
-   * - extra a priori beats, repeated or out of order, or beats of a
-       symbol that the data side has passed
-     - dropped as they fall below the floor, no event
-   * - a priori stream of a PPDU shorter than its data
+   * - a priori stream of a PPDU shorter than its data, with TLAST on its
+       last beat
      - the remaining data beats of the PPDU use zero bytes, one event a
-       symbol, and the next PPDU joins its own stream
+       symbol
+   * - extra a priori beats, repeated or out of order, or beats of tones
+       that the data side has passed
+     - dropped when a data beat above them is considered, no event
    * - a priori stream of a PPDU longer than its data
-     - the rest is dropped when the next PPDU starts
+     - the rest is dropped when the next PPDU's first start beat is accepted
    * - data symbol without its start bit
-     - its beats are dropped by the data framing, its TLAST on the 4,096th
-       beat counts it, and its a priori beats are dropped
-   * - start bit inside a data symbol
-     - the cut-in symbol uses zero bytes (one event), the a priori beats of
-       the rest of the cut symbol are dropped, and the next symbol is joined
-       by the rule for ``N`` above
+     - its beats are dropped by the data framing, and its a priori beats are
+       dropped when the next symbol is considered
+   * - start bit set by mistake inside a data symbol
+     - the cut-in symbol uses zero bytes (one event), and the rest of the a
+       priori beats of the cut symbol are dropped at the next symbol
+   * - data symbol cut short by a start beat of another symbol
+     - the cut symbol's remaining a priori beats are dropped, and the new
+       symbol uses zero bytes on tone 0 (one event) and is joined from tone 1
    * - data symbol ended early by TLAST
-     - its tones are joined, the rest of its a priori symbol is dropped, and
-       beats after the TLAST up to the next start are dropped by the data
-       framing without counting a symbol, unless they are 4,096
+     - its tones are joined, and the rest of its a priori symbol is dropped
+       at the next symbol
    * - no TLAST on tone 4,095 of a data symbol
      - none, the symbol ends after tone 4,095
 
-An a priori stream is identified by its PPDU field alone. A PPDU started
-while AP_ENABLE is clear takes no a priori beats, and beats of its number
-are dropped once the next PPDU starts. A start bit set by mistake that also
-carries mark and ppdu is taken as a PPDU start.
+A short a priori stream without TLAST on its last beat leaves the next data
+beat of that PPDU waiting until an a priori beat of a higher tag arrives,
+as a late stream would. Beats of a PPDU that no data start beat has reached
+stay in the slice while AP_ENABLE is clear. Reset clears AP_ENABLE, so after
+a reset the port takes nothing until software has set it, and beats of a
+stream cut by the reset that the source still presents are paired by their
+tags like any others, so software discards them first.
 
 Channel banks
 -------------
@@ -960,7 +947,7 @@ The counters are 32 bits wide and saturate. Counter ``k`` is at
      - an LLR beat accepted of a tone with at least one clipped LLR
    * - 9
      - a priori framing errors
-     - an a priori framing error event (see *A priori framing*)
+     - an a priori framing error event (see *A priori pairing*)
 
 Input-side counters (0, 2, 3, 4, 5 and 9) restart when the PPDU-start beat is
 accepted. Output-side counters (1, 6, 7 and 8) restart when the PPDU-start
@@ -1021,12 +1008,13 @@ LLRs, and its RU index and user fields are 0. The RU walk then stays at
 entry 0 and reads no entry, so no content of a copy that was never written
 reaches a tone.
 
-Reset empties the a priori slice, sets hunt and ``p`` to 0, and clears
-APRIORI in both its shadow and its active copy. ``o_ap_tready`` resets to 0
-and is low in the first cycle after reset, because the enable term holds
-only once AP_ENABLE is set in the shadow register and committed. It rises
-no earlier than the second cycle after the COMMIT write completes. A data
-beat that waited before the reset is taken without a priori information.
+Reset empties the a priori slice, forgets the last beat that left it and
+the current PPDU (taken as 0), and clears APRIORI in both its shadow and its
+active copy. ``o_ap_tready`` resets to 0 and is low in the first cycle after
+reset, because the enable term holds only once AP_ENABLE is set in the
+shadow register and a COMMIT is pending. It rises in the cycle after the
+COMMIT write completes, as given in *Timing at the ports*. A data beat that
+waited before the reset is taken without a priori information.
 
 Requests that meet
 ------------------
@@ -1067,22 +1055,14 @@ Requests that meet
        PPDU start
    * - a COMMIT write that switches AP_ENABLE on, and a PPDU-start beat
        presented in the next cycle
-     - the commit applies, and the beat can be accepted before its a priori
-       beat is at the head, as given in *A priori framing*
-   * - an a priori start beat at the head and a data beat above tone 0
-     - error, the start beat stays at the head for the next data symbol,
-       the rest of the data symbol uses zero bytes
-   * - an early data TLAST while an a priori symbol is open
-     - the next data start beat raises one a priori framing error, the hunt
-       drops the rest of the unfinished a priori symbol, and the start beat
-       joins the next a priori start beat
-   * - a data start beat inside a data symbol while an a priori symbol is
-       open
-     - one a priori framing error and the hunt drops the rest of the
-       unfinished a priori symbol. A refused beat waits for the next a priori
-       start beat and joins it. A beat accepted in its first cycle uses zero
-       bytes and its a priori beat is owed, so its later tones join the next
-       a priori symbol from beat 1 on.
+     - the commit applies, the beat is refused in its first cycle and then
+       waits for the slice to decide it
+   * - a head of an earlier PPDU and a data beat whose tag the head would
+       decide
+     - the head is dropped, the data beat waits
+   * - a marked start refused for the slice and a first beat at the
+       channel head
+     - the claim is held, as for a beat refused for its channel pair
    * - a data framing error and an a priori framing error of one beat
      - each is counted in its own counter (4 and 9) and sets its own flag
    * - an a priori framing error and a PPDU-start beat accepted

@@ -40,6 +40,8 @@ package hsd_pkg;
   localparam int CH_TUSER_W = 1;
   localparam int DATA_TDATA_W = N_RX * CPLX_W;
 
+  localparam int SYMCNT_W = 16;
+  localparam int PPDU_NUM_W = 4;
   localparam int PHASE_W = 16;
   localparam int SLOPE_W = 16;
   localparam int DU_SKIP = 0;
@@ -48,14 +50,15 @@ package hsd_pkg;
   localparam int DU_PPDU = 3;
   localparam int DU_PHASE = 4;
   localparam int DU_SLOPE = DU_PHASE + PHASE_W;
-  localparam int DATA_TUSER_W = DU_SLOPE + SLOPE_W;
+  localparam int DU_SYMBOL = DU_SLOPE + SLOPE_W;
+  localparam int DU_PPDU_NUM = DU_SYMBOL + SYMCNT_W;
+  localparam int DATA_TUSER_W = DU_PPDU_NUM + PPDU_NUM_W;
 
   localparam int LANE_LLR = BITS_STREAM_MAX;
   localparam int LANE_W = LANE_LLR * LLR_W;
   localparam int LLR_TDATA_W = N_STREAM * LANE_W;
   localparam int LLR_TKEEP_W = LLR_TDATA_W / 8;
 
-  localparam int SYMCNT_W = 16;
   localparam int USER_W = 8;
   localparam int RU_ENTRIES = 256;
   localparam int RU_IDX_W = $clog2(RU_ENTRIES);
@@ -72,7 +75,6 @@ package hsd_pkg;
   // a priori port, the llr port's data layout with a tag in tuser
   localparam int AP_TDATA_W = LLR_TDATA_W;
   localparam int AP_TKEEP_W = LLR_TKEEP_W;
-  localparam int PPDU_NUM_W = 4;
   localparam int AU_TONE = 0;
   localparam int AU_SYMBOL = AU_TONE + TONE_W;
   localparam int AU_PPDU = AU_SYMBOL + SYMCNT_W;
