@@ -1,6 +1,7 @@
 rtl/hsd_pkg.sv
 rtl/hsd_sqr_pkg.sv
 rtl/hsd_kbest_pkg.sv
+rtl/hsd_ingress_pkg.sv
 rtl/hsd_rsqrt_table.sv
 rtl/hsd_rsqrt_newton.sv
 rtl/hsd_sqr_delay.sv
@@ -22,6 +23,8 @@ rtl/hsd_ram_1r1w.sv
 rtl/hsd_chstore.sv
 rtl/hsd_ru_walk.sv
 rtl/hsd_ingress_channel.sv
+rtl/hsd_ingress_tag_compare.sv
+rtl/hsd_ingress_pairing.sv
 rtl/hsd_ingress_apriori.sv
 rtl/hsd_ingress_data.sv
 rtl/hsd_apriori_buffer.sv

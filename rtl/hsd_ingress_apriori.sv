@@ -1,5 +1,6 @@
 module hsd_ingress_apriori
   import hsd_pkg::*;
+  import hsd_ingress_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -20,14 +21,16 @@ module hsd_ingress_apriori
     input logic i_ap_enable_shadow_next,
     input logic i_commit_pending_next,
 
-    // data beat at the port in this cycle
-    input logic i_beat_valid,
-    input logic i_beat_tone,
-    input logic i_beat_start,
-    input logic i_beat_ppdu,
-    input logic i_beat_final,
-    input logic i_accept,
-    input logic i_symbol_open_next,
+    // data beat at the port in this cycle, and the framing around it
+    input logic                  i_beat_valid,
+    input logic                  i_beat_start,
+    input logic                  i_beat_ppdu,
+    input logic [PPDU_NUM_W-1:0] i_beat_ppdu_number,
+    input logic [  SYMCNT_W-1:0] i_beat_symbol_number,
+    input logic                  i_accept,
+    input logic                  i_symbol_open,
+    input logic                  i_symbol_open_next,
+    input logic [    TONE_W-1:0] i_tone,
 
     // join
     output logic                  o_ready_next,
@@ -39,71 +42,75 @@ module hsd_ingress_apriori
   localparam int SLICE_DEPTH = 2;
   localparam int SLICE_COUNT_W = $clog2(SLICE_DEPTH + 1);
 
+  // tags compared in every cycle: the head, the beat behind it, the beat at the port and the last one to leave
+  localparam int SOURCE_HEAD = 0;
+  localparam int SOURCE_SECOND = 1;
+  localparam int SOURCE_PORT = 2;
+  localparam int SOURCE_LAST = 3;
+  localparam int SOURCES = 4;
+
   typedef struct packed {
     logic [AP_TDATA_W-1:0] data;
-    logic                  start;
+    ap_tag_t               tag;
     logic                  last;
-  } beat_t;
+  } entry_t;
 
-  // register slice
-  beat_t [SLICE_DEPTH-1:0] slice_r;
-  beat_t [SLICE_DEPTH-1:0] slice_nxt;
+  // register slice, and the last beat that left it
+  entry_t [SLICE_DEPTH-1:0] slice_r;
+  entry_t [SLICE_DEPTH-1:0] slice_nxt;
   logic [SLICE_COUNT_W-1:0] count_r;
   logic [SLICE_COUNT_W-1:0] count_nxt;
   logic [SLICE_COUNT_W-1:0] count_popped;
   logic [AP_TDATA_W-1:0] kept;
+  logic left_valid_r;
+  ap_tag_t left_tag_r;
+  logic left_last_r;
   logic ready_r;
-  logic port_enabled;
+  logic port_enabled_next;
   logic push;
   logic pop;
-  beat_t head;
+  entry_t head;
   logic head_valid;
 
-  // framing state
-  logic hunt_r;
-  logic hunt_nxt;
-  logic open_r;
-  logic open_nxt;
-  logic owed_r;
-  logic owed_nxt;
-  logic zero_rest_r;
-  logic zero_rest_nxt;
-  logic open_seen_r;
-  logic open_seen_nxt;
-  logic foreseen_r;
-  logic foreseen_nxt;
+  // tag order against the data side
+  ap_tag_t [SOURCES-1:0] source_tag;
+  logic [SOURCES-1:0][AP_TARGETS-1:0] at_or_above;
+  logic [SOURCES-1:0][AP_CARRIED-1:0] equal;
+  logic [SOURCES-1:0][AP_TARGETS-1:0] below_in_ppdu;
+  logic [SOURCES-1:0] earlier;
+  logic [AP_TARGETS-1:0] head_equal_to;
+  logic [PPDU_NUM_W-1:0] symbol_ppdu;
+  logic [SYMCNT_W-1:0] symbol_number;
 
-  // the data beat and the enable that applies to it
-  logic commit_applies;
-  logic start_enable;
-  logic start_due;
-  logic owed_due;
-  logic due;
-  logic continue_due;
-  logic refused;
+  // the data side's view of this cycle
+  logic beat_belongs;
+  logic beat_enable;
+  logic beat_need;
+  ap_target_e beat_target;
+  logic drop_need;
+  ap_target_e drop_target;
+  logic considered_need;
+  logic considered_unknown;
+  ap_target_e considered_target;
 
   // decisions of this cycle
-  logic hunt_drop;
-  logic hunt_found;
-  logic open_error;
-  logic settle;
-  logic settle_now;
-  logic settle_join;
-  logic late_start;
-  logic continue_serve;
-  logic continue_now;
-  logic continue_join;
-  logic continue_error;
-  logic set_hunt;
+  logic head_old;
+  logic drop_old;
+  logic drop_below;
+  logic joined;
+  logic zero_bytes;
+  logic symbol_start;
+  logic event_done_r;
+  logic event_done_nxt;
 
-  // the state seen by the beat of the next cycle
-  logic port_enabled_next;
-  logic start_serve_next;
-  logic continue_serve_next;
-  logic continue_need_next;
-  logic start_need_next;
+  // the slice at the end of this cycle
+  logic next_valid;
+  logic next_old;
+  logic next_at_or_above;
+  logic next_ended_below;
+  logic next_decides;
 
-  assign port_enabled = i_ap_enable || (i_commit_pending && i_ap_enable_shadow);
+  assign port_enabled_next = i_ap_enable_next || (i_commit_pending_next && i_ap_enable_shadow_next);
   assign o_ap_tready = ready_r && i_rst_n;
   assign push = i_ap_tvalid && o_ap_tready;
 
@@ -123,136 +130,130 @@ module hsd_ingress_apriori
     end
     count_popped = count_r - SLICE_COUNT_W'(pop);
     if (push) begin
-      slice_nxt[count_popped[0]] = '{data: kept, start: i_ap_tuser[AU_START], last: i_ap_tlast};
+      slice_nxt[count_popped[0]] = '{data: kept, tag: ap_tag_t'(i_ap_tuser), last: i_ap_tlast};
     end
     count_nxt = count_popped + SLICE_COUNT_W'(push);
   end
 
-  // enable of the beat, a ppdu start that applies a commit already uses the shadow
-  assign commit_applies = i_beat_ppdu && i_commit_pending;
-  assign start_enable = commit_applies ? i_ap_enable_shadow : i_ap_enable;
-  assign refused = i_beat_valid && !i_accept;
+  hsd_ingress_pairing u_pairing (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_ap_enable            (i_ap_enable),
+      .i_ap_enable_shadow     (i_ap_enable_shadow),
+      .i_commit_pending       (i_commit_pending),
+      .i_ap_enable_next       (i_ap_enable_next),
+      .i_ap_enable_shadow_next(i_ap_enable_shadow_next),
+      .i_commit_pending_next  (i_commit_pending_next),
+      .i_beat_valid           (i_beat_valid),
+      .i_beat_start           (i_beat_start),
+      .i_beat_ppdu            (i_beat_ppdu),
+      .i_beat_ppdu_number     (i_beat_ppdu_number),
+      .i_beat_symbol_number   (i_beat_symbol_number),
+      .i_accept               (i_accept),
+      .i_symbol_open          (i_symbol_open),
+      .i_symbol_open_next     (i_symbol_open_next),
+      .o_symbol_ppdu          (symbol_ppdu),
+      .o_symbol_number        (symbol_number),
+      .o_beat_belongs         (beat_belongs),
+      .o_beat_enable          (beat_enable),
+      .o_beat_need            (beat_need),
+      .o_beat_target          (beat_target),
+      .o_drop_need            (drop_need),
+      .o_drop_target          (drop_target),
+      .o_considered_need      (considered_need),
+      .o_considered_unknown   (considered_unknown),
+      .o_considered_target    (considered_target)
+  );
 
-  // a start accepted without its beat leaves that beat owed, until the next start shows up
-  assign start_due = i_beat_valid && i_beat_tone && i_beat_start && start_enable;
-  assign owed_due = owed_r && !(i_beat_valid && i_beat_start);
-  assign due = start_due || owed_due;
-  assign continue_due = i_beat_valid && i_beat_tone && !i_beat_start && i_ap_enable && !zero_rest_r;
+  // Every place a head can come from is compared before it is known to be the head, so the decisions and the
+  // readiness below select single bits and never a 32-bit operand.
+  assign source_tag[SOURCE_HEAD]   = slice_r[0].tag;
+  assign source_tag[SOURCE_SECOND] = slice_r[1].tag;
+  assign source_tag[SOURCE_PORT]   = ap_tag_t'(i_ap_tuser);
+  assign source_tag[SOURCE_LAST]   = left_tag_r;
 
-  // hunt for a start beat, one dropped beat per cycle
-  assign hunt_drop = hunt_r && head_valid && !head.start && port_enabled;
-  assign hunt_found = hunt_r && head_valid && head.start && port_enabled;
-
-  // tone 0 after an unfinished a priori symbol starts a hunt at once and raises its error when it is accepted
-  assign open_error = due && !hunt_r && open_r;
-  assign open_seen_nxt = (open_seen_r || (open_error && start_due)) && !(i_accept && i_beat_start);
-
-  // tone 0 settles with the head: a join, an early tlast or a missing start bit
-  assign settle = due && head_valid && (hunt_r ? head.start : !open_r);
-  assign settle_now = settle && (owed_due || (i_accept && foreseen_r));
-  assign settle_join = head.start && !head.last;
-
-  // A start accepted on the readiness of the next tone is a start inside a data symbol in its first cycle. It
-  // never takes a head, even one that would fit, so its outcome does not depend on the fill of the slice.
-  assign late_start = start_due && i_accept && !(foreseen_r && settle);
-
-  // tones after 0 take the head, except a start beat that belongs to the next symbol
-  assign continue_serve = head_valid && !hunt_r && !owed_r;
-  assign continue_now = continue_due && i_accept && continue_serve;
-  assign continue_join = !head.start && (head.last == i_beat_final);
-  assign continue_error = continue_now && !continue_join;
-
-  assign pop = hunt_drop || settle_now || (continue_now && !head.start);
-
-  assign set_hunt = open_error || (settle_now && !settle_join) || (continue_error && !head.start);
-
-  always_comb begin
-    hunt_nxt = (hunt_r && !hunt_found) || set_hunt;
-
-    open_nxt = open_r;
-    if (hunt_found || open_error) begin
-      open_nxt = 1'b0;
-    end
-    if (settle_now) begin
-      open_nxt = settle_join;
-    end
-    if (continue_now) begin
-      open_nxt = continue_join && !i_beat_final;
-    end
-
-    owed_nxt = owed_r;
-    if (i_beat_valid && i_beat_start) begin
-      owed_nxt = 1'b0;
-    end
-    if (settle_now && owed_due) begin
-      owed_nxt = 1'b0;
-    end
-    if (late_start) begin
-      owed_nxt = 1'b1;
-    end
-
-    zero_rest_nxt = zero_rest_r;
-    if (i_accept && i_beat_tone && i_beat_start) begin
-      zero_rest_nxt = 1'b0;
-    end
-    if ((settle_now && !settle_join) || (continue_error && !(i_beat_final && !head.start))) begin
-      zero_rest_nxt = 1'b1;
-    end
+  for (genvar source = 0; source < SOURCES; source++) begin : g_compare
+    hsd_ingress_tag_compare u_compare (
+        .i_tag          (source_tag[source]),
+        .i_symbol_ppdu  (symbol_ppdu),
+        .i_symbol_number(symbol_number),
+        .i_tone         (i_tone),
+        .i_port_ppdu    (i_beat_ppdu_number),
+        .i_port_number  (i_beat_symbol_number),
+        .o_at_or_above  (at_or_above[source]),
+        .o_equal        (equal[source]),
+        .o_below_in_ppdu(below_in_ppdu[source]),
+        .o_earlier      (earlier[source])
+    );
   end
 
-  assign o_joined = (start_due && foreseen_r && settle && settle_join) ||
-      (continue_due && continue_serve && continue_join);
-  assign o_bytes = o_joined ? head.data : '0;
-  assign o_framing_error = (i_accept && i_beat_start && (open_error || open_seen_r)) || late_start ||
-      (settle_now && !settle_join) || continue_error;
+  // drops: a head of a ppdu before the current one, or below the beat that needs a head
+  assign head_old = earlier[SOURCE_HEAD];
+  assign drop_old = head_valid && head_old;
+  assign drop_below = head_valid && drop_need && !at_or_above[SOURCE_HEAD][drop_target];
 
-  // readiness for the next cycle from the registers after this cycle's write and commit, exact for a refused
-  // beat and for the next tone of an open symbol
-  assign port_enabled_next = i_ap_enable_next || (i_commit_pending_next && i_ap_enable_shadow_next);
-  assign start_serve_next = count_nxt != '0 && (hunt_nxt ? slice_nxt[0].start : !open_nxt);
-  assign continue_serve_next = count_nxt != '0 && !hunt_nxt && !owed_nxt;
-  assign continue_need_next = i_ap_enable_next && !zero_rest_nxt;
+  // The readiness takes a beat that needs a head only when the slice decides it, so an accepted beat is joined
+  // with an equal head and takes zero bytes otherwise, from a higher head or after its ppdu's tlast.
+  assign head_equal_to = AP_TARGETS'(equal[SOURCE_HEAD]);
+  assign joined = i_accept && beat_need && head_valid && head_equal_to[beat_target];
+  assign zero_bytes = i_accept && beat_belongs && beat_enable && !joined;
+  assign pop = joined || drop_old || drop_below;
 
+  // one event a data symbol, at its first beat with zero bytes
+  assign symbol_start = i_accept && i_beat_start;
+  assign o_framing_error = zero_bytes && (symbol_start || !event_done_r);
+  assign event_done_nxt = (event_done_r && !symbol_start) || o_framing_error;
+
+  assign o_joined = joined;
+  assign o_bytes = joined ? head.data : '0;
+
+  // Readiness for the beat considered in the next cycle, from the slice at the end of this one. A head at or
+  // above tone 1 of a start accepted now is not earlier than that start's ppdu, and with the a priori stream
+  // within seven ppdus of the data port not earlier than the current one either. The old check therefore keeps to
+  // the current ppdu of this cycle, and it matters only for a refused start whose ppdu field lies before it.
   always_comb begin
-    if (refused && i_beat_start) begin
-      start_need_next = (i_beat_ppdu && i_commit_pending_next) ? i_ap_enable_shadow_next : i_ap_enable_next;
-      o_ready_next = !start_need_next || start_serve_next;
-    end else if (refused || i_symbol_open_next) begin
-      start_need_next = 1'b0;
-      o_ready_next = !i_symbol_open_next || !continue_need_next || continue_serve_next;
+    next_valid = count_nxt != '0;
+    if (count_popped == '0) begin
+      next_old = earlier[SOURCE_PORT];
+      next_at_or_above = at_or_above[SOURCE_PORT][considered_target];
+    end else if (pop) begin
+      next_old = earlier[SOURCE_SECOND];
+      next_at_or_above = at_or_above[SOURCE_SECOND][considered_target];
     end else begin
-      start_need_next = port_enabled_next;
-      o_ready_next = !start_need_next || start_serve_next;
+      next_old = earlier[SOURCE_HEAD];
+      next_at_or_above = at_or_above[SOURCE_HEAD][considered_target];
     end
+    if (pop) begin
+      next_ended_below = head.last && below_in_ppdu[SOURCE_HEAD][considered_target];
+    end else begin
+      next_ended_below = left_valid_r && left_last_r && below_in_ppdu[SOURCE_LAST][considered_target];
+    end
+    next_decides = next_valid ? !next_old && next_at_or_above : next_ended_below;
   end
 
-  // whether that readiness was decided for a start
-  assign foreseen_nxt = refused ? i_beat_start : !i_symbol_open_next;
+  assign o_ready_next = !considered_need || (!considered_unknown && next_decides);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r     <= '0;
-      ready_r     <= 1'b0;
-      hunt_r      <= 1'b0;
-      open_r      <= 1'b0;
-      owed_r      <= 1'b0;
-      zero_rest_r <= 1'b0;
-      open_seen_r <= 1'b0;
-      foreseen_r  <= 1'b1;
+      count_r      <= '0;
+      left_valid_r <= 1'b0;
+      ready_r      <= 1'b0;
+      event_done_r <= 1'b0;
     end else begin
-      count_r     <= count_nxt;
-      ready_r     <= count_nxt != SLICE_COUNT_W'(SLICE_DEPTH) && port_enabled_next;
-      hunt_r      <= hunt_nxt;
-      open_r      <= open_nxt;
-      owed_r      <= owed_nxt;
-      zero_rest_r <= zero_rest_nxt;
-      open_seen_r <= open_seen_nxt;
-      foreseen_r  <= foreseen_nxt;
+      count_r      <= count_nxt;
+      left_valid_r <= left_valid_r || pop;
+      ready_r      <= count_nxt != SLICE_COUNT_W'(SLICE_DEPTH) && port_enabled_next;
+      event_done_r <= event_done_nxt;
     end
   end
 
+  // the tag and tlast of the last beat out count only once a beat has left
   always_ff @(posedge i_clk) begin
     slice_r <= slice_nxt;
+    if (pop) begin
+      left_tag_r  <= head.tag;
+      left_last_r <= head.last;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -260,6 +261,67 @@ module hsd_ingress_apriori
   endclocking
   default disable iff (!i_rst_n);
 
+  // Plain tag order and the targets as whole tags, a second form of the compare units. Two ppdu fields 8 apart
+  // are each 8 above the other, so the order is always taken from the tag's side: it is earlier at 8 to 15 ahead.
+  function automatic logic tag_below(input ap_tag_t tag, input ap_tag_t bound);
+    logic [PPDU_NUM_W-1:0] ahead;
+    ahead = tag.ppdu - bound.ppdu;
+    if (ahead != '0) begin
+      return ahead >= PPDU_NUM_W'(8);
+    end
+    return {tag.symbol, tag.tone} < {bound.symbol, bound.tone};
+  endfunction
+
+  function automatic logic ppdu_earlier(input logic [PPDU_NUM_W-1:0] ppdu, input logic [PPDU_NUM_W-1:0] bound);
+    logic [PPDU_NUM_W-1:0] ahead;
+    ahead = ppdu - bound;
+    return ahead >= PPDU_NUM_W'(8);
+  endfunction
+
+  function automatic logic order_holds(
+      input ap_tag_t tag, input ap_tag_t [AP_TARGETS-1:0] targets, input logic [AP_TARGETS-1:0] at_or_above_of,
+      input logic [AP_CARRIED-1:0] equal_of, input logic [AP_TARGETS-1:0] below_in_ppdu_of, input logic earlier_of);
+    for (int target = 0; target < AP_TARGETS; target++) begin
+      if (at_or_above_of[target] == tag_below(tag, targets[target])) return 1'b0;
+      if (target < AP_CARRIED && equal_of[target] != (tag == targets[target])) return 1'b0;
+      if (below_in_ppdu_of[target] != (tag.ppdu == targets[target].ppdu && tag_below(tag, targets[target])))
+        return 1'b0;
+    end
+    return earlier_of == ppdu_earlier(tag.ppdu, targets[AT_TONE].ppdu);
+  endfunction
+
+  ap_tag_t [AP_TARGETS-1:0] target_tags;
+
+  always_comb begin
+    target_tags[AT_TONE]        = '{ppdu: symbol_ppdu, symbol: symbol_number, tone: i_tone};
+    target_tags[AT_START]       = '{ppdu: i_beat_ppdu_number, symbol: i_beat_symbol_number, tone: '0};
+    target_tags[AT_TONE_AFTER]  = '{ppdu: symbol_ppdu, symbol: symbol_number, tone: i_tone + 1'b1};
+    target_tags[AT_START_AFTER] = '{ppdu: i_beat_ppdu_number, symbol: i_beat_symbol_number, tone: TONE_W'(1)};
+  end
+
+  // an empty slice decides a beat after the tlast of the beat's ppdu, when that last beat lies below it
+  logic ended_below;
+
+  assign ended_below = left_valid_r && left_last_r && below_in_ppdu[SOURCE_LAST][beat_target];
+
+  ap_tag_t beat_tag;
+  ap_tag_t drop_tag;
+  int events_in_symbol;
+
+  assign beat_tag = target_tags[beat_target];
+  assign drop_tag = target_tags[drop_target];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      events_in_symbol <= 0;
+    end else if (symbol_start) begin
+      events_in_symbol <= int'(o_framing_error);
+    end else begin
+      events_in_symbol <= events_in_symbol + int'(o_framing_error);
+    end
+  end
+
+  // handshake
   assert property (i_ap_tvalid && !o_ap_tready |=> i_ap_tvalid && $stable(
       {i_ap_tdata, i_ap_tkeep, i_ap_tuser, i_ap_tlast}
   ))
@@ -273,10 +335,11 @@ module hsd_ingress_apriori
 
   assert property (disable iff (1'b0) i_rst_n && $past(
       i_rst_n
-  ) |-> ready_r == (count_r != SLICE_COUNT_W'(SLICE_DEPTH) && port_enabled))
+  ) |-> ready_r ==
+      (count_r != SLICE_COUNT_W'(SLICE_DEPTH) && (i_ap_enable || (i_commit_pending && i_ap_enable_shadow))))
   else $error("hsd_ingress_apriori: ready flop does not follow the slice and the enables of its own cycle");
 
-  assert property (i_ap_enable_next == ((i_accept && commit_applies) ? i_ap_enable_shadow : i_ap_enable))
+  assert property (i_ap_enable_next == ((i_accept && i_beat_ppdu && i_commit_pending) ? i_ap_enable_shadow : i_ap_enable))
   else $error("hsd_ingress_apriori: next active enable is not the one the commit rule gives");
 
   // the pending flag only matters where an enable can be set, so a stand-in with both enables tied low may tie it
@@ -296,6 +359,7 @@ module hsd_ingress_apriori
   ))
   else $error("hsd_ingress_apriori: pending commit differs from its next value of the cycle before");
 
+  // slice
   assert property (push |-> count_popped != SLICE_COUNT_W'(SLICE_DEPTH))
   else $error("hsd_ingress_apriori: register slice overflow");
 
@@ -311,54 +375,113 @@ module hsd_ingress_apriori
   assert property (count_r == SLICE_COUNT_W'(SLICE_DEPTH) && !pop |=> $stable(slice_r[1]))
   else $error("hsd_ingress_apriori: skid beat lost behind a held head");
 
-  // the beats that could not be foreseen are starts, a later tone always finds its beat
-  assert property (continue_due && i_accept |-> continue_serve)
-  else $error("hsd_ingress_apriori: tone after 0 accepted without its a priori beat");
+  // compare units against whole tags
+  assert property (head_valid |-> order_holds(
+      source_tag[SOURCE_HEAD],
+      target_tags,
+      at_or_above[SOURCE_HEAD],
+      equal[SOURCE_HEAD],
+      below_in_ppdu[SOURCE_HEAD],
+      earlier[SOURCE_HEAD]
+  ))
+  else $error("hsd_ingress_apriori: head tag %h ordered wrongly", source_tag[SOURCE_HEAD]);
 
-  // only a start inside a data symbol, in its first cycle, is accepted without its a priori beat
-  assert property (late_start |-> !foreseen_r)
-  else $error("hsd_ingress_apriori: a start that was foreseen was accepted without its a priori beat");
+  assert property (count_r == SLICE_COUNT_W'(SLICE_DEPTH) |-> order_holds(
+      source_tag[SOURCE_SECOND],
+      target_tags,
+      at_or_above[SOURCE_SECOND],
+      equal[SOURCE_SECOND],
+      below_in_ppdu[SOURCE_SECOND],
+      earlier[SOURCE_SECOND]
+  ))
+  else $error("hsd_ingress_apriori: second tag %h ordered wrongly", source_tag[SOURCE_SECOND]);
 
-  assert property (late_start |-> $past(i_symbol_open_next) && !$past(i_beat_valid && !i_accept))
-  else $error("hsd_ingress_apriori: a start accepted without its beat outside a data symbol");
+  assert property (i_ap_tvalid |-> order_holds(
+      source_tag[SOURCE_PORT],
+      target_tags,
+      at_or_above[SOURCE_PORT],
+      equal[SOURCE_PORT],
+      below_in_ppdu[SOURCE_PORT],
+      earlier[SOURCE_PORT]
+  ))
+  else $error("hsd_ingress_apriori: port tag %h ordered wrongly", source_tag[SOURCE_PORT]);
 
-  assert property (owed_r && i_beat_valid && i_beat_tone && !i_beat_start |-> !i_accept || !i_ap_enable || zero_rest_r)
-  else $error("hsd_ingress_apriori: a tone after 0 accepted while a beat is owed");
+  assert property (left_valid_r |-> order_holds(
+      source_tag[SOURCE_LAST],
+      target_tags,
+      at_or_above[SOURCE_LAST],
+      equal[SOURCE_LAST],
+      below_in_ppdu[SOURCE_LAST],
+      earlier[SOURCE_LAST]
+  ))
+  else $error("hsd_ingress_apriori: tag %h of the last beat out ordered wrongly", source_tag[SOURCE_LAST]);
 
-  assert property (i_beat_valid && i_beat_tone && !i_beat_start && i_ap_enable && !zero_rest_r |-> !hunt_r || owed_r)
-  else $error("hsd_ingress_apriori: hunt inside a symbol that still joins");
+  // pairing
+  assert property (int'(beat_target) < AP_CARRIED)
+  else $error("hsd_ingress_apriori: data beat with a tag it cannot carry");
 
-  assert property (open_seen_r |-> i_beat_valid && i_beat_start)
-  else $error("hsd_ingress_apriori: error of a waiting start kept after the start left");
+  assert property (joined |-> head.tag == beat_tag && !head_old)
+  else $error("hsd_ingress_apriori: join of head %h with beat %h", head.tag, beat_tag);
 
-  assert property (hunt_r |-> !open_r)
-  else $error("hsd_ingress_apriori: hunt with an open a priori symbol");
+  assert property (pop && !joined |-> ppdu_earlier(
+      head.tag.ppdu, symbol_ppdu
+  ) || (drop_need && tag_below(
+      head.tag, drop_tag
+  )))
+  else $error("hsd_ingress_apriori: head %h dropped, neither old nor below %h", head.tag, drop_tag);
 
-  assert property (owed_r |-> !open_r)
-  else $error("hsd_ingress_apriori: owed beat with an open a priori symbol");
+  assert property (head_valid && (ppdu_earlier(
+      head.tag.ppdu, symbol_ppdu
+  ) || (drop_need && tag_below(
+      head.tag, drop_tag
+  ))) |-> pop)
+  else $error("hsd_ingress_apriori: head %h kept though old or below %h", head.tag, drop_tag);
 
-  assert property ((due || continue_due) |-> port_enabled)
-  else $error("hsd_ingress_apriori: a beat needs a priori data while the port is disabled");
+  assert property (i_accept && beat_need |-> head_valid ? !head_old && !tag_below(head.tag, beat_tag) : ended_below)
+  else $error("hsd_ingress_apriori: beat %h accepted without a slice that decides it", beat_tag);
 
-  assert property (o_joined && i_accept |-> pop)
-  else $error("hsd_ingress_apriori: join without taking the head");
+  assert property (events_in_symbol + int'(o_framing_error && !symbol_start) <= 1)
+  else $error("hsd_ingress_apriori: second a priori event in one data symbol");
 
-  cover property (o_joined && i_accept && i_beat_start);
-  cover property (o_joined && i_accept && i_beat_final);
-  cover property (hunt_drop && (start_due || owed_due));
-  cover property (hunt_found && start_due && i_accept);
-  cover property (open_error);
-  cover property (open_seen_r && i_accept && settle_now && !settle_join);
-  cover property (late_start);
-  cover property (settle_now && owed_due && settle_join);
-  cover property (settle_now && !settle_join);
-  cover property (continue_now && head.start);
-  cover property (continue_error && !head.start && !i_beat_final);
-  cover property (continue_error && i_beat_final);
-  cover property (refused && !$past(refused) && i_beat_start && start_enable);
-  cover property (refused && i_beat_ppdu && !i_commit_pending && i_commit_pending_next && i_ap_enable_shadow_next);
-  cover property (owed_r && i_beat_valid && i_beat_tone && !i_beat_start && !i_accept);
-  cover property (settle_now && owed_due && !i_accept);
+  assert property (o_framing_error |-> i_accept && beat_enable)
+  else $error("hsd_ingress_apriori: a priori event without an accepted data beat whose enable is set");
+
+  // decision rows
+  cover property (joined && !i_beat_start);
+  cover property (joined && i_beat_start && !i_beat_ppdu);
+  cover property (joined && i_beat_ppdu);
+  cover property (zero_bytes && beat_need && head_valid && !i_beat_start);
+  cover property (zero_bytes && beat_need && head_valid && i_beat_start);
+  cover property (zero_bytes && beat_need && !head_valid && !i_beat_start);
+  cover property (zero_bytes && beat_need && !head_valid && i_beat_start);
+  cover property (zero_bytes && !beat_need && i_beat_start);
+  cover property (zero_bytes && !beat_need && !i_beat_start);
+  cover property (zero_bytes && !o_framing_error);
+  cover property (i_beat_valid && !i_accept && beat_need && drop_below);
+  cover property (i_beat_valid && !i_accept && beat_need && !head_valid && !ended_below);
+
+  // drops of both kinds, with a full slice, and of an old head while the enable term does not hold
+  cover property (drop_old && !drop_below);
+  cover property (drop_old && !(i_ap_enable || (i_commit_pending && i_ap_enable_shadow)));
+  cover property (drop_below && i_beat_valid && beat_target == AT_TONE);
+  cover property (drop_below && i_beat_valid && beat_target == AT_START);
+  cover property (drop_below && !i_beat_valid);
+  cover property (pop && !joined && count_r == SLICE_COUNT_W'(SLICE_DEPTH));
+
+  // readiness for every kind of beat considered, from each place the next head can come from
+  cover property (considered_need && o_ready_next && considered_target == AT_TONE);
+  cover property (considered_need && o_ready_next && considered_target == AT_START);
+  cover property (considered_need && o_ready_next && considered_target == AT_TONE_AFTER);
+  cover property (considered_need && o_ready_next && considered_target == AT_START_AFTER);
+  cover property (considered_need && o_ready_next && count_popped == '0 && push);
+  cover property (considered_need && o_ready_next && pop && count_r == SLICE_COUNT_W'(SLICE_DEPTH));
+  cover property (considered_need && o_ready_next && !next_valid);
+  cover property (considered_need && !o_ready_next && next_valid && next_old);
+  cover property (considered_need && considered_unknown);
+
+  // commits applied by a ppdu start
+  cover property (joined && i_beat_ppdu && i_commit_pending && !i_ap_enable);
+  cover property (i_accept && i_beat_ppdu && i_commit_pending && i_ap_enable && !i_ap_enable_shadow);
   cover property (count_r == SLICE_COUNT_W'(SLICE_DEPTH));
 `endif
 

@@ -134,6 +134,7 @@ module hsd_ingress_data
   logic pair_ready_r;
   logic pair_ready_nxt;
   logic hold_r;
+  logic ap_ready_r;
   logic refused;
   logic wait_start;
   logic wait_marked;
@@ -254,15 +255,18 @@ module hsd_ingress_data
     if (!i_rst_n) begin
       tready_r     <= 1'b1;
       pair_ready_r <= 1'b1;
+      ap_ready_r   <= 1'b1;
       hold_r       <= 1'b0;
     end else begin
       tready_r     <= tready_nxt;
       pair_ready_r <= pair_ready_nxt;
+      ap_ready_r   <= ap_ready_next;
       hold_r       <= refused && !pair_ready_r;
     end
   end
 
-  assign o_hold = hold_r;
+  // a marked start that waits for the a priori slice holds the claims too, or a set could take the bank it swaps
+  assign o_hold = hold_r || (refused && marked && !ap_ready_r);
 
   hsd_ingress_apriori u_apriori (
       .i_clk                  (i_clk),
@@ -280,12 +284,14 @@ module hsd_ingress_data
       .i_ap_enable_shadow_next(i_ap_enable_shadow_next),
       .i_commit_pending_next  (i_commit_pending_next),
       .i_beat_valid           (i_data_tvalid),
-      .i_beat_tone            (is_tone),
       .i_beat_start           (start),
       .i_beat_ppdu            (ppdu),
-      .i_beat_final           (tone == LAST_TONE),
+      .i_beat_ppdu_number     (i_data_tuser[DU_PPDU_NUM+:PPDU_NUM_W]),
+      .i_beat_symbol_number   (i_data_tuser[DU_SYMBOL+:SYMCNT_W]),
       .i_accept               (accept),
+      .i_symbol_open          (in_symbol_r),
       .i_symbol_open_next     (in_symbol_nxt),
+      .i_tone                 (tone_r),
       .o_ready_next           (ap_ready_next),
       .o_joined               (ap_joined),
       .o_bytes                (ap_bytes),
@@ -513,6 +519,7 @@ module hsd_ingress_data
   cover property (tone_accept && swap_here);
   cover property (refused && !pair_ready_r && !i_stall_r);
   cover property (refused && $past(refused) && !pair_ready_r && hold_r);
+  cover property (refused && marked && !ap_ready_r && pair_ready_r);
   cover property (tone_accept && start && in_symbol_r && i_bank_live[bank] && !channel);
   cover property (tone_accept && tone[0] && i_bank_live[bank] && !channel);
   cover property (o_framing_error);

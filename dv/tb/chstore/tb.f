@@ -5,6 +5,9 @@ dv/formal/hsd_chstore_check.sv
 dv/formal/hsd_chstore_bind.sv
 rtl/hsd_ru_walk.sv
 rtl/hsd_ingress_channel.sv
+rtl/hsd_ingress_pkg.sv
+rtl/hsd_ingress_tag_compare.sv
+rtl/hsd_ingress_pairing.sv
 rtl/hsd_ingress_apriori.sv
 rtl/hsd_ingress_data.sv
 rtl/hsd_ingress.sv

@@ -1,4 +1,7 @@
 rtl/hsd_pkg.sv
+rtl/hsd_ingress_pkg.sv
+rtl/hsd_ingress_tag_compare.sv
+rtl/hsd_ingress_pairing.sv
 rtl/hsd_ingress_apriori.sv
 rtl/hsd_ram_1r1w.sv
 dv/models/fakeregfile_128x64.sv

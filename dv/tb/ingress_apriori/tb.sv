@@ -2,37 +2,101 @@ module tb;
   import hsd_pkg::*;
 
   localparam int TONES = 8;
-  localparam int SYMBOLS = 600;
-  localparam int CYCLE_LIMIT = 400000;
-  localparam int STALL_LIMIT = 2000;
+  localparam int STALL_LIMIT = 3000;
+  localparam int CYCLE_LIMIT = 3000000;
+  localparam int QUEUE_AHEAD = 16;
+  localparam int RANDOM_CASES = 4;
+  localparam int RANDOM_PPDUS = 48;
+  localparam int DIRECTED_CASES = 20;
+
+  typedef struct {
+    int ppdu;
+    int symbol;
+    int tone;
+  } tag_t;
 
   typedef enum int {
-    AP_GOOD,
-    AP_NO_TLAST,
-    AP_NO_START,
-    AP_SHORT,
-    AP_LONG,
-    AP_CUT
-  } ap_kind_e;
+    C_NONE,
+    C_IDLE,
+    C_PRESENT,
+    C_WAITING
+  } commit_e;
 
+  // a data beat carries the ppdu and symbol fields of its symbol on every beat
   typedef struct {
-    logic [AP_TDATA_W-1:0] data;
-    logic [AP_TKEEP_W-1:0] keep;
-    bit                    start;
-    bit                    last;
-  } ap_beat_t;
-
-  typedef struct {
-    bit start;
-    bit ppdu;
-    bit last;
+    bit      start;
+    bit      ppdu;
+    bit      last;
+    int      ppdu_number;
+    int      symbol_number;
+    int      id;
+    commit_e commit;
+    bit      enable;
+    int      wait_cycles;
   } data_beat_t;
 
+  typedef struct {
+    tag_t                  tag;
+    bit                    last;
+    logic [AP_TDATA_W-1:0] data;
+    logic [AP_TKEEP_W-1:0] keep;
+    int                    id;
+  } ap_beat_t;
+
+  // ap_id is the joined beat, ZERO for zero bytes and OUTSIDE for a beat outside any symbol
+  typedef struct {
+    int data_id;
+    int ap_id;
+    bit raised;
+  } outcome_t;
+
+  localparam int ZERO = -1;
+  localparam int OUTSIDE = -2;
+
+  // the data side as the pairing rules describe it: the open symbol's fields, its next tone, and the current ppdu
+  typedef struct {
+    int current;
+    int ppdu;
+    int symbol;
+    int tone;
+    bit open;
+    bit mistaken;
+  } side_t;
+
+  // the last beat to leave the slice
+  typedef struct {
+    bit   valid;
+    bit   last;
+    tag_t tag;
+  } left_t;
+
   typedef enum int {
-    DATA_FULL,
-    DATA_SHORT,
-    DATA_CUT
+    T_EARLY,
+    T_LEVEL,
+    T_LATE
+  } timing_e;
+
+  typedef enum int {
+    D_FULL,
+    D_NO_TLAST,
+    D_EARLY_TLAST,
+    D_NO_START,
+    D_STRAY,
+    D_STRAY_PPDU,
+    D_SHORT
   } data_kind_e;
+
+  typedef enum int {
+    A_GOOD,
+    A_NONE,
+    A_SHORT,
+    A_LOST,
+    A_REPEAT,
+    A_EARLIER,
+    A_SWAP,
+    A_LONG,
+    A_PASSED
+  } ap_kind_e;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -58,52 +122,83 @@ module tb;
   logic [AP_TUSER_W-1:0] ap_tuser = '0;
   logic ap_tlast = 1'b0;
   ap_beat_t ap_stream[$];
-  int ap_sent;
+  int ap_sent = 0;
+  int ap_gap_percent = 0;
+  int ap_pause_percent = 0;
+  int ap_pause_left = 0;
 
-  // data port stand-in with a registered ready
+  // data source and the framing of the data side, with a registered ready
   data_beat_t data_queue[$];
   logic data_valid = 1'b0;
+  data_beat_t beat = '{
+      start: 1'b0,
+      ppdu: 1'b0,
+      last: 1'b0,
+      ppdu_number: 0,
+      symbol_number: 0,
+      id: -1,
+      commit: C_NONE,
+      enable: 1'b0,
+      wait_cycles: 0
+  };
   bit data_hold = 1'b0;
-  bit ap_hold = 1'b0;
-  logic refused_before = 1'b0;
-  data_beat_t beat = '{default: 0};
+  bit data_forced = 1'b0;
+  int data_gap_percent = 0;
   logic tready_r = 1'b0;
+  bit gate_block = 1'b0;
+  int gate_percent = 100;
   logic in_symbol_r = 1'b0;
   logic [TONE_W-1:0] tone_r = '0;
   logic [TONE_W-1:0] tone;
-  logic is_tone;
+  logic [TONE_W-1:0] tone_nxt;
   logic final_tone;
   logic accept;
   logic in_symbol_nxt;
-  int gate_percent = 80;
-  bit gate_forced = 1'b0;
+  bit sources_off = 1'b1;
 
   logic ready_next;
   logic joined;
   logic [AP_TDATA_W-1:0] bytes;
   logic framing_error;
 
-  // reference state, from the framing rules
-  int ref_index;
-  bit ref_hunt;
-  bit ref_open;
-  bit ref_zero_rest;
-  int ref_errors;
-  int dut_errors;
-  int tones_checked;
-  int joins_seen;
+  // references
+  side_t side;
+  ap_beat_t slice_model[$];
+  left_t left_model;
+  bit cycle_event_done;
+  bit expected_ap_ready;
+  int order_index;
+  left_t order_left;
+  bit order_event_done;
+  outcome_t outcomes[$];
+  outcome_t first_outcomes[$];
+
   int passed;
   int failed;
   int cycle;
-  int idle_cycles;
-  int late_starts;
-  int late_waits;
-  int commit_joins;
-  int commit_clears;
-  bit after_late;
-  bit count_commits;
-  int resets;
-  bit trace = $test$plusargs("trace");
+  int run_events;
+  int run_joins;
+  int run_drops;
+  int total_tones;
+  int total_joins;
+  int total_events;
+  int total_drops;
+  int cases_run;
+
+  // scenario under construction
+  data_beat_t plan_data[$];
+  ap_beat_t plan_ap[$];
+  int host_ppdu;
+  int host_symbol;
+  bit host_enable;
+  bit host_tlast;
+  int ppdu_first_beat;
+  bit ppdu_first;
+  commit_e ppdu_commit;
+  bit ppdu_enable;
+  int ppdu_wait;
+  int next_data_id;
+  int next_ap_id;
 
   // the buffer's ram wrapper at the shipped shape, at the reduced width, and at a depth and width off the tiles
   logic [2:0] ram_done;
@@ -159,12 +254,14 @@ module tb;
       .i_ap_enable_shadow_next(ap_enable_shadow_next),
       .i_commit_pending_next  (commit_pending_next),
       .i_beat_valid           (data_valid),
-      .i_beat_tone            (is_tone),
       .i_beat_start           (beat.start),
       .i_beat_ppdu            (beat.ppdu),
-      .i_beat_final           (final_tone),
+      .i_beat_ppdu_number     (PPDU_NUM_W'(beat.ppdu_number)),
+      .i_beat_symbol_number   (SYMCNT_W'(beat.symbol_number)),
       .i_accept               (accept),
+      .i_symbol_open          (in_symbol_r),
       .i_symbol_open_next     (in_symbol_nxt),
+      .i_tone                 (tone_r),
       .o_ready_next           (ready_next),
       .o_joined               (joined),
       .o_bytes                (bytes),
@@ -180,6 +277,48 @@ module tb;
     end
   endfunction
 
+  // tag order: ppdu fields 1 to 7 ahead are later, 8 to 15 ahead earlier
+  function automatic int ppdu_order(input int ppdu, input int other);
+    int ahead;
+    ahead = (ppdu - other + 16) % 16;
+    if (ahead == 0) return 0;
+    return ahead < 8 ? 1 : -1;
+  endfunction
+
+  function automatic int tag_order(input tag_t tag, input tag_t other);
+    if (tag.ppdu != other.ppdu) return ppdu_order(tag.ppdu, other.ppdu);
+    if (tag.symbol != other.symbol) return tag.symbol > other.symbol ? 1 : -1;
+    if (tag.tone != other.tone) return tag.tone > other.tone ? 1 : -1;
+    return 0;
+  endfunction
+
+  function automatic bit same_outcome(input outcome_t outcome, input outcome_t other);
+    return outcome.data_id == other.data_id && outcome.ap_id == other.ap_id && outcome.raised == other.raised;
+  endfunction
+
+  function automatic bit same_outcomes(input outcome_t list[$], input outcome_t other[$]);
+    if (list.size() != other.size()) return 1'b0;
+    foreach (list[index]) if (!same_outcome(list[index], other[index])) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic string tag_text(input tag_t tag);
+    return $sformatf("%0d.%0d.%0d", tag.ppdu, tag.symbol, tag.tone);
+  endfunction
+
+  function automatic tag_t make_tag(input int ppdu, input int symbol, input int tone);
+    return '{ppdu: (ppdu + 16) % 16, symbol: symbol % 65536, tone: tone};
+  endfunction
+
+  function automatic logic [AP_TUSER_W-1:0] tuser_of(input tag_t tag);
+    logic [AP_TUSER_W-1:0] value;
+    value = '0;
+    value[AU_TONE+:TONE_W] = TONE_W'(tag.tone);
+    value[AU_SYMBOL+:SYMCNT_W] = SYMCNT_W'(tag.symbol);
+    value[AU_PPDU+:PPDU_NUM_W] = PPDU_NUM_W'(tag.ppdu);
+    return value;
+  endfunction
+
   function automatic logic [AP_TDATA_W-1:0] masked(input ap_beat_t ap_beat);
     logic [AP_TDATA_W-1:0] value;
     for (int lane_byte = 0; lane_byte < AP_TKEEP_W; lane_byte++) begin
@@ -188,248 +327,455 @@ module tb;
     return value;
   endfunction
 
-  // a beat carries its stream index in its low word, so a join names the beat it took
-  function automatic ap_beat_t make_beat(input bit start, input bit last);
-    ap_beat_t ap_beat;
-    for (int word = 0; word < AP_TDATA_W / 32; word++) ap_beat.data[32*word+:32] = $urandom;
-    ap_beat.data[31:0] = ap_stream.size();
-    ap_beat.keep = {AP_TKEEP_W{1'b1}};
-    if ($urandom_range(0, 3) == 0) begin
-      for (int lane_byte = 4; lane_byte < AP_TKEEP_W; lane_byte++) ap_beat.keep[lane_byte] = 1'($urandom_range(0, 1));
-    end
-    ap_beat.start = start;
-    ap_beat.last  = last;
-    return ap_beat;
+  // data side rules
+  function automatic side_t side_reset();
+    return '{current: 0, ppdu: 0, symbol: 0, tone: 0, open: 1'b0, mistaken: 1'b0};
   endfunction
 
-  task automatic add_ap_symbol(input ap_kind_e kind, input int short_length = 0);
-    int length;
-    length = kind == AP_SHORT || kind == AP_CUT ? $urandom_range(1, TONES - 1) :
-        kind == AP_LONG ? TONES + $urandom_range(1, 3) : TONES;
-    if (short_length > 0) length = short_length;
-    for (int position = 0; position < length; position++) begin
-      ap_stream.push_back(
-          make_beat(
-          position == 0 && kind != AP_NO_START, position == length - 1 && kind != AP_NO_TLAST && kind != AP_CUT));
-    end
-  endtask
-
-  // the framing rules for the data tone accepted now, in acceptance order and independent of timing
-  function automatic logic [AP_TDATA_W-1:0] reference_tone(input bit start, input int position, input bit enable);
-    ap_beat_t head;
-    bit open_error;
-    if (start) ref_zero_rest = 1'b0;
-    if (!enable || !start && ref_zero_rest) return '0;
-    if (ref_index >= ap_stream.size()) begin
-      check(1'b0, "reference ran out of a priori beats");
-      return '0;
-    end
-    if (start) begin
-      // a start that found an unfinished symbol raises one error, whatever head it then meets
-      open_error = !ref_hunt && ref_open;
-      if (open_error) begin
-        ref_errors++;
-        ref_hunt = 1'b1;
-      end
-      if (ref_hunt) begin
-        while (ref_index < ap_stream.size() - 1 && !ap_stream[ref_index].start) ref_index++;
-        ref_hunt = 1'b0;
-        ref_open = 1'b0;
-      end
-      head = ap_stream[ref_index];
-      ref_index++;
-      if (head.start && !head.last) begin
-        ref_open = 1'b1;
-        return masked(head);
-      end
-      if (!open_error) ref_errors++;
-      ref_hunt = 1'b1;
-      ref_open = 1'b0;
-      ref_zero_rest = 1'b1;
-      return '0;
-    end
-    head = ap_stream[ref_index];
-    if (head.start) begin
-      ref_errors++;
-      ref_open = 1'b0;
-      ref_zero_rest = 1'b1;
-      return '0;
-    end
-    ref_index++;
-    if (head.last && position != TONES - 1) begin
-      ref_errors++;
-      ref_hunt = 1'b1;
-      ref_open = 1'b0;
-      ref_zero_rest = 1'b1;
-      return '0;
-    end
-    if (position == TONES - 1 && !head.last) begin
-      ref_errors++;
-      ref_hunt = 1'b1;
-      ref_open = 1'b0;
-      return '0;
-    end
-    ref_open = position != TONES - 1;
-    return masked(head);
+  function automatic bit belongs(input side_t state, input data_beat_t data_beat);
+    return data_beat.start || state.open;
   endfunction
 
-  // A start inside a data symbol in its first cycle is accepted with zero bytes and one event, and its a priori
-  // beat is owed: it is settled like a waiting start and discarded, or judged as an error of its own.
-  function automatic void reference_late_start();
-    ap_beat_t head;
-    ref_zero_rest = 1'b0;
-    ref_errors++;
-    if (!ref_hunt && ref_open) ref_hunt = 1'b1;
-    if (ref_hunt) begin
-      while (ref_index < ap_stream.size() - 1 && !ap_stream[ref_index].start) ref_index++;
-      ref_hunt = 1'b0;
-      ref_open = 1'b0;
-    end
-    if (ref_index >= ap_stream.size()) begin
-      check(1'b0, "reference ran out of a priori beats");
-      return;
-    end
-    head = ap_stream[ref_index];
-    ref_index++;
-    if (head.start && !head.last) begin
-      ref_open = 1'b1;
-      return;
-    end
-    ref_errors++;
-    ref_hunt = 1'b1;
-    ref_open = 1'b0;
-    ref_zero_rest = 1'b1;
+  // the first tone of a cut-in symbol, and every tone of one whose start bit was set by mistake
+  function automatic bit zero_unlooked(input side_t state, input data_beat_t data_beat);
+    return data_beat.start ? state.open : state.open && state.mistaken;
   endfunction
 
-  // data side decode, every input of the dut comes from a register of this testbench
+  function automatic tag_t tag_of(input side_t state, input data_beat_t data_beat);
+    if (data_beat.start) return make_tag(data_beat.ppdu_number, data_beat.symbol_number, 0);
+    return make_tag(state.ppdu, state.symbol, state.tone);
+  endfunction
+
+  function automatic bit applying_enable(input data_beat_t data_beat, input bit enable, input bit shadow,
+                                         input bit pending);
+    return (data_beat.start && data_beat.ppdu && pending) ? shadow : enable;
+  endfunction
+
+  function automatic bit needs(input side_t state, input data_beat_t data_beat, input bit enable, input bit shadow,
+                               input bit pending);
+    return belongs(state, data_beat) && !zero_unlooked(state, data_beat) &&
+        applying_enable(data_beat, enable, shadow, pending);
+  endfunction
+
+  function automatic side_t side_after(input side_t state, input data_beat_t data_beat);
+    side_t after;
+    int position;
+    after = state;
+    if (data_beat.start) begin
+      after.mistaken = state.open && data_beat.ppdu_number == state.ppdu && data_beat.symbol_number == state.symbol;
+      after.current = data_beat.ppdu_number;
+      after.ppdu = data_beat.ppdu_number;
+      after.symbol = data_beat.symbol_number;
+      after.open = 1'b1;
+      after.tone = 0;
+    end
+    if (after.open) begin
+      position   = after.tone;
+      after.tone = position + 1;
+      if (data_beat.last || position == TONES - 1) begin
+        after.open = 1'b0;
+        after.mistaken = 1'b0;
+      end
+    end
+    return after;
+  endfunction
+
+  // an empty slice decides a beat after the tlast of its ppdu, when that last beat lies below it
+  function automatic bit ended_below(input left_t left, input tag_t tag);
+    return left.valid && left.last && left.tag.ppdu == tag.ppdu && tag_order(left.tag, tag) < 0;
+  endfunction
+
+  // order-only reference: outcome of an accepted beat from the order of the two streams alone
+  function automatic outcome_t order_outcome(input data_beat_t data_beat, input bit enable);
+    outcome_t outcome;
+    tag_t tag;
+    outcome = '{data_id: data_beat.id, ap_id: OUTSIDE, raised: 1'b0};
+    if (!belongs(side, data_beat)) return outcome;
+    outcome.ap_id = ZERO;
+    if (data_beat.start) order_event_done = 1'b0;
+    if (enable && !zero_unlooked(side, data_beat)) begin
+      tag = tag_of(side, data_beat);
+      while (order_index < ap_stream.size() && (ppdu_order(
+          ap_stream[order_index].tag.ppdu, side.current
+      ) < 0 || tag_order(
+          ap_stream[order_index].tag, tag
+      ) < 0)) begin
+        order_left = '{valid: 1'b1, last: ap_stream[order_index].last, tag: ap_stream[order_index].tag};
+        order_index++;
+      end
+      if (order_index < ap_stream.size() && tag_order(ap_stream[order_index].tag, tag) == 0) begin
+        outcome.ap_id = ap_stream[order_index].id;
+        order_left = '{valid: 1'b1, last: ap_stream[order_index].last, tag: ap_stream[order_index].tag};
+        order_index++;
+      end else if (order_index >= ap_stream.size() && !ended_below(order_left, tag)) begin
+        check(1'b0, $sformatf("order reference ran out of a priori beats at %s", tag_text(tag)));
+      end
+    end
+    outcome.raised = enable && outcome.ap_id == ZERO && !order_event_done;
+    if (outcome.raised) order_event_done = 1'b1;
+    return outcome;
+  endfunction
+
+  // framing stand-in, every input of the dut comes from a register of this testbench
   assign tone = beat.start ? '0 : tone_r;
-  assign is_tone = beat.start || in_symbol_r;
   assign final_tone = tone == TONE_W'(TONES - 1);
   assign accept = data_valid && tready_r && rst_n;
 
   always_comb begin
     in_symbol_nxt = in_symbol_r;
-    if (accept && is_tone) in_symbol_nxt = !(beat.last || final_tone);
+    tone_nxt = tone_r;
+    if (accept && (beat.start || in_symbol_r)) begin
+      in_symbol_nxt = !(beat.last || final_tone);
+      tone_nxt = tone + 1'b1;
+    end
   end
 
-  // register block rules: writes are refused while a commit is pending, a ppdu start applies the commit
-  assign commit_apply = accept && beat.ppdu && commit_pending;
+  // register rules: writes are refused while a commit is pending, a ppdu start applies the commit
+  assign commit_apply = accept && beat.start && beat.ppdu && commit_pending;
   assign commit_pending_next = (commit_write && !commit_pending) || (commit_pending && !commit_apply);
   assign ap_enable_next = commit_apply ? ap_enable_shadow : ap_enable;
   assign ap_enable_shadow_next = shadow_write && !commit_pending ? shadow_value : ap_enable_shadow;
 
   always @(posedge clk) begin
-    logic [AP_TDATA_W-1:0] expected;
     bit enable;
-    bit late;
+    bit refused;
+    bit need;
+    bit head_valid;
+    bit head_old;
+    bit decided;
+    bit expected_join;
+    bit expected_event;
+    bit drop_need;
+    bit expected_drop;
+    bit considered_need;
+    bit considered_known;
+    bit decides;
+    bit expected_ready;
     bit more;
+    tag_t tag;
+    tag_t drop_tag;
+    tag_t considered;
+    side_t after;
+    ap_beat_t head;
+    outcome_t expected;
+    outcome_t seen;
     cycle++;
     if (!rst_n) begin
       commit_pending <= 1'b0;
       ap_enable <= 1'b0;
       ap_enable_shadow <= 1'b0;
       tready_r <= 1'b1;
-      refused_before <= 1'b0;
-      after_late = 1'b0;
       in_symbol_r <= 1'b0;
       tone_r <= '0;
-      data_valid <= 1'b0;
-      if (ap_sent >= ap_stream.size()) ap_tvalid <= 1'b0;
+      side = side_reset();
+      slice_model.delete();
+      left_model = '{valid: 1'b0, last: 1'b0, tag: make_tag(0, 0, 0)};
+      cycle_event_done = 1'b0;
+      order_event_done = 1'b0;
+      order_index = ap_sent;
+      order_left = left_model;
+      expected_ap_ready = 1'b0;
+      if (sources_off) begin
+        data_valid <= 1'b0;
+        ap_tvalid  <= 1'b0;
+      end
     end else begin
-      // checks of the tone accepted now
-      check(!$isunknown(framing_error), "unknown framing error");
-      check(!ap_tready || ap_enable || commit_pending && ap_enable_shadow, "a priori ready while disabled");
-      if (framing_error) dut_errors++;
-      if (trace && (u_dut.pop || accept || framing_error))
-        $display(
-            "%0d: pop %b head %0d start %b last %b | accept %b start %b tone %0d joined %b | hunt %b open %b owed %b zero %b | err %b | en %b sh %b pend %b",
-            cycle,
-            u_dut.pop,
-            u_dut.head.data[31:0],
-            u_dut.head.start,
-            u_dut.head.last,
-            accept && is_tone,
-            beat.start,
-            tone,
-            joined,
-            u_dut.hunt_r,
-            u_dut.open_r,
-            u_dut.owed_r,
-            u_dut.zero_rest_r,
-            framing_error,
-            ap_enable,
-            ap_enable_shadow,
-            commit_pending
-        );
-      if (data_valid && !accept && is_tone && !beat.start && after_late) late_waits++;
-      if (accept && is_tone) begin
-        enable = beat.start && beat.ppdu && commit_pending ? ap_enable_shadow : ap_enable;
-        // the readiness of a start inside a data symbol in its first cycle was decided for the next tone
-        late = beat.start && enable && in_symbol_r && !refused_before;
-        after_late = late;
-        if (late) begin
-          late_starts++;
-          reference_late_start();
-          expected = '0;
-        end else begin
-          expected = reference_tone(beat.start, int'(tone), enable);
-        end
-        tones_checked++;
-        if (joined) joins_seen++;
-        check(bytes === expected, $sformatf("tone %0d: bytes %h, expected %h", tone, bytes[31:0], expected[31:0]));
-        check(joined === (expected != '0), $sformatf("tone %0d: joined flag %b", tone, joined));
-        if (count_commits && beat.ppdu && commit_pending && ap_enable_shadow) begin
-          commit_joins++;
-          check(joined === 1'b1 && framing_error === 1'b0, "ppdu start that applies a commit not joined");
-        end
-        if (count_commits && beat.ppdu && commit_pending && !ap_enable_shadow && ap_enable) begin
-          commit_clears++;
-          check(joined === 1'b0, "ppdu start that clears the enable joined");
-        end
+      enable = applying_enable(beat, ap_enable, ap_enable_shadow, commit_pending);
+      refused = data_valid && !accept;
+      need = data_valid && needs(side, beat, ap_enable, ap_enable_shadow, commit_pending);
+      tag = tag_of(side, beat);
+      head_valid = slice_model.size() > 0;
+      if (head_valid) head = slice_model[0];
+      head_old = head_valid && ppdu_order(head.tag.ppdu, side.current) < 0;
+
+      // outputs of this cycle against the cycle reference
+      check(ap_tready === expected_ap_ready, $sformatf("a priori ready %b, expected %b", ap_tready, expected_ap_ready));
+      check(!$isunknown({joined, framing_error, ready_next}), "unknown join, event or readiness");
+      decided = head_valid ? !head_old && tag_order(head.tag, tag) >= 0 : ended_below(left_model, tag);
+      if (accept && need) begin
+        check(decided, $sformatf(
+              "beat %s accepted without a slice that decides it (head %s)",
+              tag_text(
+                  tag
+              ),
+              head_valid ? tag_text(
+                  head.tag
+              ) : "none"
+              ));
+      end
+      expected_join  = accept && need && head_valid && !head_old && tag_order(head.tag, tag) == 0;
+      expected_event = accept && belongs(side, beat) && enable && !expected_join && (beat.start || !cycle_event_done);
+      check(joined === expected_join, $sformatf("beat %s joined %b, expected %b", tag_text(tag), joined, expected_join
+            ));
+      check(bytes === (expected_join ? masked(head) : '0), $sformatf("beat %s bytes %h", tag_text(tag), bytes[31:0]));
+      check(framing_error === expected_event, $sformatf(
+            "beat %s event %b, expected %b", tag_text(tag), framing_error, expected_event));
+      if (accept && belongs(side, beat)) begin
+        cycle_event_done = (cycle_event_done && !beat.start) || expected_event;
       end
 
-      // register stand-in
+      // drops: a head of a ppdu before the current one, or below the beat at the port, or with none there the
+      // next tone, that needs a head
+      if (data_valid) begin
+        drop_need = need;
+        drop_tag  = tag;
+      end else begin
+        drop_need = side.open && !side.mistaken && ap_enable;
+        drop_tag  = make_tag(side.ppdu, side.symbol, side.tone);
+      end
+      expected_drop = head_old || (head_valid && drop_need && tag_order(head.tag, drop_tag) < 0);
+
+      // outcomes of an accepted beat against the order-only reference
+      if (accept) begin
+        expected = order_outcome(beat, enable);
+        seen = '{
+            data_id: beat.id,
+            ap_id: joined ? int'(bytes[31:0]) : belongs(side, beat) ? ZERO : OUTSIDE,
+            raised: framing_error
+        };
+        check(same_outcome(seen, expected), $sformatf(
+              "data beat %0d (%s): a priori beat %0d event %b, order reference gives %0d event %b",
+              beat.id,
+              tag_text(
+                  tag
+              ),
+              seen.ap_id,
+              seen.raised,
+              expected.ap_id,
+              expected.raised
+              ));
+        outcomes.push_back(seen);
+        if (belongs(side, beat)) total_tones++;
+        if (joined) run_joins++;
+        if (framing_error) run_events++;
+      end
+      if (expected_drop) run_drops++;
+
+      // the slice after this cycle
+      if (expected_join || expected_drop) begin
+        left_model = '{valid: 1'b1, last: head.last, tag: head.tag};
+        void'(slice_model.pop_front());
+      end
+      if (ap_tvalid && ap_tready) slice_model.push_back(ap_stream[ap_sent]);
+      after = accept ? side_after(side, beat) : side;
+
+      // readiness for the beat considered in the next cycle, with the registers of the next cycle
+      considered_known = 1'b1;
+      if (refused) begin
+        considered = tag;
+        considered_need = needs(side, beat, ap_enable_next, ap_enable_shadow_next, commit_pending_next);
+      end else if (after.open) begin
+        considered = make_tag(after.ppdu, after.symbol, after.tone);
+        considered_need = !after.mistaken && ap_enable_next;
+      end else begin
+        considered_known = 1'b0;
+        considered = make_tag(0, 0, 0);
+        considered_need = ap_enable_next || (commit_pending_next && ap_enable_shadow_next);
+      end
+      if (slice_model.size() > 0) begin
+        decides = ppdu_order(slice_model[0].tag.ppdu, after.current) >= 0 &&
+            tag_order(slice_model[0].tag, considered) >= 0;
+      end else begin
+        decides = ended_below(left_model, considered);
+      end
+      expected_ready = !considered_need || (considered_known && decides);
+      check(ready_next === expected_ready, $sformatf(
+            "readiness %b for %s, expected %b", ready_next, tag_text(considered), expected_ready));
+      expected_ap_ready = slice_model.size() < 2 && (ap_enable_next || (commit_pending_next && ap_enable_shadow_next));
+      side = after;
+
+      // register and framing stand-ins
       commit_pending <= commit_pending_next;
       ap_enable <= ap_enable_next;
       ap_enable_shadow <= ap_enable_shadow_next;
-
-      // data port stand-in
-      tready_r <= ready_next && (gate_forced || $urandom_range(1, 100) <= gate_percent);
+      tready_r <= ready_next && !gate_block && (data_forced || $urandom_range(1, 100) <= gate_percent);
       in_symbol_r <= in_symbol_nxt;
-      if (accept && is_tone) tone_r <= tone + 1'b1;
+      tone_r <= tone_nxt;
 
-      // sources, a data beat and an a priori beat stay until taken
+      // sources, a beat stays presented until it is taken
       if (accept) void'(data_queue.pop_front());
-      refused_before <= data_valid && !accept;
       more = data_queue.size() > 0 &&
-          (data_valid && !accept || !data_hold && (gate_forced || $urandom_range(0, 3) != 0));
+          ((data_valid && !accept) || (!data_hold && (data_forced || $urandom_range(0, 99) >= data_gap_percent)));
       data_valid <= more;
       if (more) beat <= data_queue[0];
+
       if (ap_tvalid && ap_tready) ap_sent++;
-      if (ap_sent < ap_stream.size() && (ap_tvalid && !ap_tready || !ap_hold && (gate_forced || $urandom_range(
-              0, 4
-          ) != 0))) begin
-        ap_tvalid <= 1'b1;
-        ap_tdata  <= ap_stream[ap_sent].data;
-        ap_tkeep  <= ap_stream[ap_sent].keep;
-        ap_tuser  <= AP_TUSER_W'(ap_stream[ap_sent].start);
-        ap_tlast  <= ap_stream[ap_sent].last;
-      end else begin
-        ap_tvalid <= 1'b0;
+      if (ap_pause_left > 0) begin
+        ap_pause_left--;
+      end else if ($urandom_range(0, 99) < ap_pause_percent) begin
+        ap_pause_left = $urandom_range(5, 20);
+      end
+      more = ap_sent < ap_stream.size() &&
+          ((ap_tvalid && !ap_tready) || (ap_pause_left == 0 && $urandom_range(0, 99) >= ap_gap_percent));
+      ap_tvalid <= more;
+      if (more && !(ap_tvalid && !ap_tready)) begin
+        ap_tdata <= ap_stream[ap_sent].data;
+        ap_tkeep <= ap_stream[ap_sent].keep;
+        ap_tuser <= tuser_of(ap_stream[ap_sent].tag);
+        ap_tlast <= ap_stream[ap_sent].last;
       end
     end
   end
 
-  // a data symbol ends at its TLAST, which comes early on a short symbol, and a cut symbol has none, so the next
-  // start comes inside it
-  task automatic push_symbol(input bit ppdu, input int length = TONES, input bit with_last = 1'b1);
-    for (int position = 0; position < length; position++) begin
-      data_queue.push_back('{start: position == 0, ppdu: ppdu && position == 0,
-                           last: with_last && position == length - 1});
-    end
+  // scenario building: a host that numbers its ppdus and symbols, and the a priori beats it sends
+  task automatic new_plan();
+    plan_data.delete();
+    plan_ap.delete();
+    host_ppdu = -1;
+    host_symbol = 0;
+    host_enable = 1'b0;
+    host_tlast = 1'b1;
+    ppdu_first_beat = 0;
+    ppdu_first = 1'b0;
   endtask
 
-  // register writes, each one cycle long
+  // the last a priori beat of a ppdu carries tlast unless the host leaves it off
+  task automatic end_ppdu_stream();
+    if (host_tlast && plan_ap.size() > ppdu_first_beat) plan_ap[$].last = 1'b1;
+    ppdu_first_beat = plan_ap.size();
+    host_tlast = 1'b1;
+  endtask
+
+  task automatic begin_ppdu(input commit_e commit, input bit enable = 1'b1, input int wait_cycles = 0);
+    end_ppdu_stream();
+    host_ppdu++;
+    host_symbol = 0;
+    ppdu_first  = 1'b1;
+    ppdu_commit = commit;
+    ppdu_enable = enable;
+    ppdu_wait   = wait_cycles;
+    if (commit != C_NONE) host_enable = enable;
+  endtask
+
+  task automatic push_data(input bit start, input bit ppdu, input bit last, input int ppdu_number,
+                           input int symbol_number);
+    data_beat_t data_beat;
+    data_beat = '{
+        start: start,
+        ppdu: ppdu,
+        last: last,
+        ppdu_number: (ppdu_number + 16) % 16,
+        symbol_number: symbol_number % 65536,
+        id: next_data_id,
+        commit: C_NONE,
+        enable: 1'b0,
+        wait_cycles: 0
+    };
+    next_data_id++;
+    if (start && ppdu && ppdu_first) begin
+      data_beat.commit = ppdu_commit;
+      data_beat.enable = ppdu_enable;
+      data_beat.wait_cycles = ppdu_wait;
+      ppdu_first = 1'b0;
+    end
+    plan_data.push_back(data_beat);
+  endtask
+
+  // a beat carries its own id in its low word, which stays kept, so a join names the beat it took
+  task automatic push_ap(input int ppdu, input int symbol, input int tone_index);
+    ap_beat_t ap_beat;
+    for (int word = 0; word < AP_TDATA_W / 32; word++) ap_beat.data[32*word+:32] = $urandom;
+    ap_beat.data[31:0] = next_ap_id;
+    ap_beat.keep = {AP_TKEEP_W{1'b1}};
+    if ($urandom_range(0, 3) == 0) begin
+      for (int lane_byte = 4; lane_byte < AP_TKEEP_W; lane_byte++) ap_beat.keep[lane_byte] = 1'($urandom_range(0, 1));
+    end
+    ap_beat.tag  = make_tag(ppdu, symbol, tone_index);
+    ap_beat.last = 1'b0;
+    ap_beat.id   = next_ap_id;
+    next_ap_id++;
+    plan_ap.push_back(ap_beat);
+  endtask
+
+  // Data beats of one host symbol with the host's fields, the ppdu start flag on the first symbol of a ppdu. A
+  // stray start carries the fields of the symbol it cuts, so it is a start bit set by mistake.
+  task automatic data_symbol(input data_kind_e kind, input int position = 0);
+    data_symbol_of(kind, position, host_ppdu, host_symbol);
+  endtask
+
+  task automatic data_symbol_of(input data_kind_e kind, input int position, input int ppdu_number,
+                                input int symbol_number);
+    bit first;
+    first = ppdu_first;
+    if (first && kind == D_NO_START) $fatal(1, "a ppdu cannot begin with a symbol without its start bit");
+    case (kind)
+      D_SHORT: begin
+        for (int index = 0; index < position; index++) begin
+          push_data(index == 0, first && index == 0, 1'b0, ppdu_number, symbol_number);
+        end
+      end
+      default: begin
+        for (int index = 0; index < TONES; index++) begin
+          bit start;
+          bit ppdu;
+          bit last;
+          start = (index == 0 && kind != D_NO_START) || ((kind == D_STRAY || kind == D_STRAY_PPDU) && index == position);
+          ppdu = (first && index == 0) || (kind == D_STRAY_PPDU && index == position);
+          last = (index == TONES - 1 && kind != D_NO_TLAST) || (kind == D_EARLY_TLAST && index == position);
+          push_data(start, ppdu, last, ppdu_number, symbol_number);
+        end
+      end
+    endcase
+  endtask
+
+  // beats outside any symbol, with tlast on the last one when asked
+  task automatic data_outside(input int count, input bit with_last);
+    for (int index = 0; index < count; index++) push_data(1'b0, 1'b0, with_last && index == count - 1, host_ppdu, 0);
+  endtask
+
+  task automatic ap_symbol(input ap_kind_e kind, input int ppdu, input int symbol, input int position = 0);
+    case (kind)
+      A_NONE:  ;
+      A_SHORT: for (int index = 0; index < position; index++) push_ap(ppdu, symbol, index);
+      A_LOST:  for (int index = 0; index < TONES; index++) if (index != position) push_ap(ppdu, symbol, index);
+      A_REPEAT: begin
+        for (int index = 0; index < TONES; index++) begin
+          push_ap(ppdu, symbol, index);
+          if (index == position) push_ap(ppdu, symbol, index);
+        end
+      end
+      A_EARLIER: begin
+        for (int index = 0; index < TONES; index++) begin
+          push_ap(ppdu, symbol, index);
+          if (index == position) push_ap(ppdu, symbol, $urandom_range(0, index));
+        end
+      end
+      A_SWAP: begin
+        for (int index = 0; index < TONES; index++) begin
+          if (index == position && index < TONES - 1) push_ap(ppdu, symbol, index + 1);
+          else if (index == position + 1) push_ap(ppdu, symbol, index - 1);
+          else push_ap(ppdu, symbol, index);
+        end
+      end
+      A_LONG:  for (int index = 0; index < TONES + position; index++) push_ap(ppdu, symbol, index);
+      A_PASSED: begin
+        for (int index = 0; index < TONES; index++) begin
+          if (index == position && symbol > 0) push_ap(ppdu, symbol - 1, $urandom_range(0, TONES - 1));
+          push_ap(ppdu, symbol, index);
+        end
+      end
+      default: for (int index = 0; index < TONES; index++) push_ap(ppdu, symbol, index);
+    endcase
+  endtask
+
+  // one host symbol: its data beats, and its a priori beats when the host sends them
+  task automatic host_symbol_of(input data_kind_e data_kind, input int data_position, input ap_kind_e ap_kind,
+                                input int ap_position = 0, input bit send_anyway = 1'b0);
+    data_symbol(data_kind, data_position);
+    if (host_enable || send_anyway) ap_symbol(ap_kind, host_ppdu, host_symbol, ap_position);
+    host_symbol++;
+  endtask
+
+  task automatic good_symbols(input int count);
+    repeat (count) host_symbol_of(D_FULL, 0, A_GOOD);
+  endtask
+
+  // a priori beats beyond the data, or of a ppdu whose enable is clear
+  task automatic ap_only_symbol(input ap_kind_e kind = A_GOOD);
+    ap_symbol(kind, host_ppdu, host_symbol);
+    host_symbol++;
+  endtask
+
   task automatic write_commit();
     @(negedge clk);
     commit_write = 1'b1;
@@ -446,13 +792,15 @@ module tb;
   endtask
 
   task automatic drain();
+    int idle_cycles;
     idle_cycles = 0;
     while (data_queue.size() > 0 && idle_cycles < STALL_LIMIT) begin
-      @(posedge clk);
+      @(negedge clk);
       idle_cycles = accept ? 0 : idle_cycles + 1;
     end
     check(data_queue.size() == 0, $sformatf(
-          "data port stuck: beat start %b ppdu %b tone %0d, enable %b shadow %b pending %b, a priori sent %0d of %0d",
+          "data port stuck at beat %0d start %b ppdu %b tone %0d, enable %b shadow %b pending %b, a priori sent %0d of %0d",
+          beat.id,
           beat.start,
           beat.ppdu,
           tone,
@@ -462,185 +810,537 @@ module tb;
           ap_sent,
           ap_stream.size()
           ));
+    if (data_queue.size() > 0) data_queue.delete();
   endtask
 
-  // a ppdu start that switches the enable through a commit made while the port is idle
-  task automatic commit_ppdu(input bit enable);
+  // A ppdu start with a commit: the commit is made with the port idle, completes in the cycle before the beat is
+  // first presented, or completes while the beat waits at the port.
+  task automatic present_commit(input data_beat_t data_beat);
     drain();
-    write_shadow(enable);
-    write_commit();
-    repeat (2) @(posedge clk);
-    push_symbol(1'b1);
+    write_shadow(data_beat.enable);
+    case (data_beat.commit)
+      C_PRESENT: begin
+        data_hold   = 1'b1;
+        data_forced = 1'b1;
+        data_queue.push_back(data_beat);
+        @(negedge clk);
+        commit_write = 1'b1;
+        data_hold = 1'b0;
+        @(negedge clk);
+        commit_write = 1'b0;
+        check(data_valid && beat.id == data_beat.id, "ppdu start not presented right after its commit");
+        data_forced = 1'b0;
+      end
+      C_WAITING: begin
+        gate_block = 1'b1;
+        data_queue.push_back(data_beat);
+        do @(negedge clk); while (!data_valid);
+        repeat (data_beat.wait_cycles) @(negedge clk);
+        check(data_valid && !tready_r && beat.id == data_beat.id, "ppdu start not waiting at its commit");
+        commit_write = 1'b1;
+        @(negedge clk);
+        commit_write = 1'b0;
+        gate_block   = 1'b0;
+      end
+      default: begin
+        write_commit();
+        repeat (2) @(negedge clk);
+        data_queue.push_back(data_beat);
+      end
+    endcase
   endtask
 
-  // The commit completes while the ppdu start waits at the data port (refused for wait cycles, then released after
-  // open more cycles), or with wait -1 in the cycle right before the start is first presented. The a priori beats
-  // are held back for ap_delay cycles from the commit.
-  task automatic commit_at_waiting_start(input bit enable, input int wait_cycles, input int open_cycles,
-                                         input int ap_delay);
-    drain();
-    write_shadow(enable);
-    gate_percent = 0;
-    gate_forced = 1'b0;
-    ap_hold = 1'b1;
-    if (enable) add_ap_symbol(AP_GOOD);
-    if (wait_cycles < 0) begin
-      data_hold = 1'b1;
-      push_symbol(1'b1);
-      gate_forced = 1'b1;
-      @(negedge clk);
-      commit_write = 1'b1;
-      data_hold = 1'b0;
-      @(negedge clk);
-      commit_write = 1'b0;
-    end else begin
-      push_symbol(1'b1);
-      do @(negedge clk); while (!data_valid);
-      repeat (wait_cycles) @(negedge clk);
-      check(data_valid && !tready_r, "ppdu start not waiting at the commit");
-      commit_write = 1'b1;
-      @(negedge clk);
-      commit_write = 1'b0;
-      repeat (open_cycles) @(negedge clk);
-      gate_forced = 1'b1;
-    end
-    repeat (ap_delay) @(negedge clk);
-    ap_hold = 1'b0;
-    drain();
-    gate_forced  = 1'b0;
-    gate_percent = 100;
+  task automatic set_timing(input timing_e timing);
+    case (timing)
+      T_EARLY: begin
+        ap_gap_percent = 0;
+        ap_pause_percent = 0;
+        data_gap_percent = 50;
+        gate_percent = 80;
+      end
+      T_LATE: begin
+        ap_gap_percent = 40;
+        ap_pause_percent = 6;
+        data_gap_percent = 0;
+        gate_percent = 100;
+      end
+      default: begin
+        ap_gap_percent = 25;
+        ap_pause_percent = 0;
+        data_gap_percent = 25;
+        gate_percent = 85;
+      end
+    endcase
   endtask
 
-  // reset between two data beats while both ports carry traffic, the reference restarts at the next beat sent
-  task automatic reset_in_traffic();
-    repeat ($urandom_range(0, 20)) @(posedge clk);
-    while (data_valid || !ap_tvalid) @(posedge clk);
-    gate_forced = 1'b1;
-    check(ref_errors == dut_errors, $sformatf(
-          "framing errors %0d before the reset, expected %0d", dut_errors, ref_errors));
-    rst_n <= 1'b0;
-    @(posedge clk);
-    resets++;
+  task automatic reset_dut(input int cycles = 3);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+
+  // a beat above every data tag of the scenario ends the a priori stream, so no data beat waits for ever
+  task automatic push_sentinel();
+    ap_beat_t last_beat;
+    last_beat = '{tag: make_tag(host_ppdu + 3, 0, 0), last: 1'b1, data: '0, keep: '1, id: next_ap_id};
+    last_beat.data[31:0] = next_ap_id;
+    next_ap_id++;
+    ap_stream.push_back(last_beat);
+  endtask
+
+  task automatic start_streams();
+    end_ppdu_stream();
     data_queue.delete();
-    repeat (2) @(posedge clk);
-    check(!ap_tready, "a priori ready in reset");
-    ref_index = ap_sent;
-    ref_hunt = 1'b0;
-    ref_open = 1'b0;
-    ref_zero_rest = 1'b0;
-    rst_n <= 1'b1;
-    @(posedge clk);
-    check(!ap_tready && ap_tvalid, "a priori beat taken in the first cycle after reset, or none presented");
-    gate_forced = 1'b0;
+    ap_stream = plan_ap;
+    push_sentinel();
+    ap_sent = 0;
+    order_index = 0;
+    outcomes.delete();
+    run_events = 0;
+    run_joins  = 0;
+    run_drops  = 0;
   endtask
 
-  bit plan_commit[SYMBOLS];
-  bit plan_ppdu  [SYMBOLS];
-  bit plan_enable[SYMBOLS];
-  int plan_length[SYMBOLS];
-  bit plan_cut   [SYMBOLS];
+  task automatic feed(input int first, input int count);
+    for (int index = first; index < first + count; index++) begin
+      if (plan_data[index].commit != C_NONE) begin
+        present_commit(plan_data[index]);
+      end else begin
+        while (data_queue.size() > QUEUE_AHEAD) @(negedge clk);
+        data_queue.push_back(plan_data[index]);
+      end
+    end
+  endtask
+
+  // one run of the plan from reset; every timing of a plan must give the outcomes of its first run
+  task automatic run_plan(input string name, input timing_e timing, input int joins, input int events);
+    sources_off = 1'b1;
+    reset_dut();
+    sources_off = 1'b0;
+    set_timing(timing);
+    start_streams();
+    feed(0, plan_data.size());
+    drain();
+    repeat (4) @(negedge clk);
+    check(outcomes.size() == plan_data.size(), $sformatf(
+          "%s: %0d data beats accepted of %0d", name, outcomes.size(), plan_data.size()));
+    if (joins >= 0) begin
+      check(run_joins == joins, $sformatf("%s: %0d joins, expected %0d", name, run_joins, joins));
+    end
+    if (events >= 0) begin
+      check(run_events == events, $sformatf("%s: %0d events, expected %0d", name, run_events, events));
+    end
+    if (timing == T_EARLY) begin
+      first_outcomes = outcomes;
+    end else begin
+      check(same_outcomes(outcomes, first_outcomes), $sformatf(
+            "%s: outcomes with timing %s differ from the early run", name, timing.name()));
+    end
+    $display("%s %s: %0d beats, %0d joins, %0d events, %0d drops", name, timing.name(), outcomes.size(), run_joins,
+             run_events, run_drops);
+    total_joins += run_joins;
+    total_events += run_events;
+    total_drops += run_drops;
+    cases_run++;
+  endtask
+
+  task automatic run_all_timings(input string name, input int joins = -1, input int events = -1);
+    run_plan(name, T_EARLY, joins, events);
+    run_plan(name, T_LEVEL, joins, events);
+    run_plan(name, T_LATE, joins, events);
+  endtask
+
+  // random plan, with every data and a priori fault, enables switched by commits of every kind, and at most four
+  // disabled ppdus in a row so that the a priori source stays within seven ppdus of the data port
+  task automatic random_plan(input int ppdus);
+    int disabled_run;
+    int symbols;
+    int draw;
+    data_kind_e data_kind;
+    ap_kind_e ap_kind;
+    new_plan();
+    disabled_run = 0;
+    for (int ppdu = 0; ppdu < ppdus; ppdu++) begin
+      draw = $urandom_range(0, 99);
+      if (ppdu == 0) begin
+        begin_ppdu(commit_e'($urandom_range(1, 3)), 1'b1, $urandom_range(0, 2));
+      end else if (draw < 35 || (disabled_run >= 4 && !host_enable)) begin
+        begin_ppdu(commit_e'($urandom_range(1, 3)), disabled_run >= 4 ? 1'b1 : 1'($urandom_range(0, 2) != 0),
+                   $urandom_range(0, 2));
+      end else begin
+        begin_ppdu(C_NONE);
+      end
+      disabled_run = host_enable ? 0 : disabled_run + 1;
+      host_tlast = $urandom_range(0, 4) != 0;
+      symbols = $urandom_range(1, 4);
+      for (int symbol = 0; symbol < symbols; symbol++) begin
+        draw = $urandom_range(0, 99);
+        data_kind = draw < 70 ? D_FULL : draw < 75 ? D_NO_TLAST : draw < 81 ? D_EARLY_TLAST : draw < 86 ? D_NO_START :
+            draw < 90 ? D_STRAY : draw < 93 ? D_STRAY_PPDU : D_SHORT;
+        if (symbol == 0 && data_kind == D_NO_START) data_kind = D_FULL;
+        draw = $urandom_range(0, 99);
+        ap_kind = draw < 60 ? A_GOOD : ap_kind_e'($urandom_range(1, 8));
+        if (symbol == symbols - 1 && $urandom_range(0, 9) == 0) ap_kind = A_NONE;
+        host_symbol_of(data_kind, $urandom_range(1, TONES - 1), ap_kind, $urandom_range(0, TONES - 2), $urandom_range(
+                       0, 3) == 0);
+        if ($urandom_range(0, 11) == 0) data_outside($urandom_range(1, 2 * TONES), 1'($urandom_range(0, 1)));
+      end
+      if (host_enable && $urandom_range(0, 9) == 0) ap_only_symbol();
+    end
+  endtask
+
+  // Reset while both ports present a beat in ppdu 10 or 11. The data beat is taken in the first cycle after reset
+  // and the a priori beat is not. What is left of the cut a priori stream keeps coming and is dropped by the
+  // rules, because its ppdu fields lie 8 or more below the new ppdu 0.
+  task automatic run_reset_in_traffic(input timing_e timing);
+    int first_id;
+    int ppdus_seen;
+    int reset_id;
+    int joins_before;
+    int events_before;
+    int waited;
+    sources_off = 1'b1;
+    reset_dut();
+    sources_off = 1'b0;
+    set_timing(timing);
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    for (int ppdu = 1; ppdu < 12; ppdu++) begin
+      begin_ppdu(C_NONE);
+      good_symbols(2);
+    end
+    ppdus_seen = 0;
+    first_id   = 0;
+    foreach (plan_data[index]) begin
+      if (plan_data[index].start && plan_data[index].ppdu) begin
+        if (ppdus_seen == 10) first_id = plan_data[index].id;
+        ppdus_seen++;
+      end
+    end
+    start_streams();
+    feed(0, plan_data.size() - TONES);
+    waited = 0;
+    while (!(data_valid && !beat.start && beat.id > first_id && ap_tvalid && ap_stream[ap_sent].tag.ppdu >= 8) &&
+           waited < STALL_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < STALL_LIMIT, "no cycle in ppdu 10 or 11 with both ports presenting");
+
+    reset_id = beat.id;
+    data_hold = 1'b1;
+    rst_n = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    check(data_valid && ap_tvalid && tready_r && !ap_tready && beat.id == reset_id,
+          "beats not presented across the reset, or the wrong readiness in the first cycle after it");
+    @(negedge clk);
+    check(outcomes.size() > 0 && outcomes[$].data_id == reset_id && outcomes[$].ap_id == OUTSIDE,
+          "data beat not taken alone in the first cycle after reset");
+    data_queue.delete();
+    data_hold = 1'b0;
+
+    // the stream after reset, behind what is left of the cut one
+    new_plan();
+    begin_ppdu(C_WAITING, 1'b1, 1);
+    good_symbols(2);
+    begin_ppdu(C_NONE);
+    good_symbols(1);
+    end_ppdu_stream();
+    foreach (plan_ap[index]) ap_stream.push_back(plan_ap[index]);
+    push_sentinel();
+    joins_before  = run_joins;
+    events_before = run_events;
+    feed(0, plan_data.size());
+    drain();
+    repeat (4) @(negedge clk);
+    check(run_joins - joins_before == 3 * TONES && run_events == events_before, $sformatf(
+          "%0d joins and %0d events after the reset, expected %0d and none",
+          run_joins - joins_before,
+          run_events - events_before,
+          3 * TONES
+          ));
+    $display("reset in traffic %s: %0d beats, %0d joins, %0d events, %0d drops", timing.name(), outcomes.size(),
+             run_joins, run_events, run_drops);
+    total_joins += run_joins;
+    total_events += run_events;
+    total_drops += run_drops;
+    cases_run++;
+  endtask
+
+  // A reset forgets the last beat that left the slice. Before it, a ppdu's stream ends with tlast on tone 7 of
+  // symbol 0, and after it a symbol 1 of the same ppdu field must wait for its own late beats and join them.
+  task automatic run_reset_forgets_last();
+    sources_off = 1'b1;
+    reset_dut();
+    sources_off = 1'b0;
+    set_timing(T_LEVEL);
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    start_streams();
+    feed(0, plan_data.size());
+    drain();
+    repeat (4) @(negedge clk);
+    check(run_joins == TONES, $sformatf("%0d joins before the reset, expected %0d", run_joins, TONES));
+
+    sources_off = 1'b1;
+    reset_dut();
+    sources_off = 1'b0;
+    new_plan();
+    begin_ppdu(C_IDLE);
+    data_symbol_of(D_FULL, 0, 0, 1);
+    ap_symbol(A_GOOD, 0, 1);
+    start_streams();
+    ap_pause_left = 80;
+    feed(0, plan_data.size());
+    drain();
+    repeat (4) @(negedge clk);
+    check(run_joins == TONES && run_events == 0, $sformatf(
+          "%0d joins and %0d events after the reset, expected %0d and none", run_joins, run_events, TONES));
+    $display("reset forgets the last beat: %0d joins, %0d events", run_joins, run_events);
+    total_joins += run_joins;
+    cases_run++;
+  endtask
 
   initial begin
-    ap_kind_e kind;
-    bit enabled;
-    int draw;
-    ref_hunt = 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    repeat (4) @(negedge clk);
 
-    // random framing with the enable switched at some ppdu starts, the whole a priori stream written ahead
-    enabled = 1'b0;
-    for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
-      draw = $urandom_range(0, 99);
-      plan_commit[symbol] = draw < 6 || symbol == 1;
-      plan_ppdu[symbol] = draw < 12;
-      plan_length[symbol] = draw >= 12 && draw < 20 && !(symbol > 0 && plan_cut[symbol-1]) ?
-          $urandom_range(1, TONES - 1) : TONES;
-      plan_cut[symbol] = draw >= 16 && plan_length[symbol] < TONES;
-      if (plan_commit[symbol]) enabled = symbol == 1 ? 1'b1 : !enabled;
-      plan_enable[symbol] = enabled;
-      if (enabled) begin
-        draw = $urandom_range(0, 99);
-        kind = draw < 66 ? AP_GOOD : draw < 73 ? AP_NO_TLAST : draw < 80 ? AP_NO_START : draw < 87 ? AP_SHORT :
-            draw < 94 ? AP_LONG : AP_CUT;
-        add_ap_symbol(kind);
-      end
+    // well framed streams over two ppdus, no commit at the second
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(3);
+    begin_ppdu(C_NONE);
+    good_symbols(2);
+    run_all_timings("good", 5 * TONES, 0);
+
+    // a priori beats missing: the end of a symbol, one beat, a whole symbol
+    new_plan();
+    begin_ppdu(C_PRESENT);
+    good_symbols(1);
+    host_symbol_of(D_FULL, 0, A_SHORT, 5);
+    host_symbol_of(D_FULL, 0, A_LOST, 3);
+    host_symbol_of(D_FULL, 0, A_NONE);
+    good_symbols(1);
+    run_all_timings("missing", 4 * TONES - 4, 3);
+
+    // extra a priori beats: repeated, earlier than the beat before, of a passed symbol, past the last tone
+    new_plan();
+    begin_ppdu(C_WAITING, 1'b1, 0);
+    host_symbol_of(D_FULL, 0, A_REPEAT, 2);
+    host_symbol_of(D_FULL, 0, A_EARLIER, 5);
+    host_symbol_of(D_FULL, 0, A_PASSED, 3);
+    host_symbol_of(D_FULL, 0, A_LONG, 2);
+    good_symbols(1);
+    run_all_timings("extra", 5 * TONES, 0);
+
+    // two beats in swapped order, the first one's data beat takes zero bytes from the higher head
+    new_plan();
+    begin_ppdu(C_IDLE);
+    host_symbol_of(D_FULL, 0, A_SWAP, 3);
+    good_symbols(1);
+    run_all_timings("swapped", 2 * TONES - 1, 1);
+
+    // a priori stream of a ppdu shorter than its data and ended by tlast, then one longer than its data
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(2);
+    host_symbol_of(D_FULL, 0, A_NONE);
+    begin_ppdu(C_NONE);
+    good_symbols(2);
+    ap_only_symbol();
+    ap_only_symbol();
+    begin_ppdu(C_NONE);
+    good_symbols(1);
+    run_all_timings("ppdu_short_long", 5 * TONES, 1);
+
+    // a short stream without tlast, whose data beats wait for the next ppdu's first beat
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(2);
+    host_symbol_of(D_FULL, 0, A_NONE);
+    host_tlast = 1'b0;
+    begin_ppdu(C_NONE);
+    good_symbols(1);
+    run_all_timings("ppdu_short_no_tlast", 3 * TONES, 1);
+
+    // a data symbol without its start bit, whose a priori beats are dropped at the next symbol
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    host_symbol_of(D_NO_START, 0, A_GOOD);
+    good_symbols(2);
+    run_all_timings("no_start", 3 * TONES, 0);
+
+    // runs of beats outside a symbol, with and without tlast
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    data_outside(TONES + 1, 1'b1);
+    good_symbols(1);
+    data_outside(TONES, 1'b0);
+    data_outside(TONES, 1'b1);
+    good_symbols(1);
+    data_outside(TONES - 1, 1'b1);
+    good_symbols(1);
+    run_all_timings("outside_runs", 4 * TONES, 0);
+
+    // a start bit set by mistake inside a symbol, which zeroes the cut-in symbol
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    host_symbol_of(D_STRAY, 3, A_GOOD);
+    good_symbols(2);
+    run_all_timings("stray_start", 3 * TONES + 3, 1);
+
+    // a stray start with tlast, a cut-in symbol of one beat
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    host_symbol_of(D_STRAY, TONES - 1, A_GOOD);
+    good_symbols(2);
+    run_all_timings("stray_last", 4 * TONES - 1, 1);
+
+    // a stray start that also carries mark and ppdu is a start bit set by mistake all the same
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    host_symbol_of(D_STRAY_PPDU, 3, A_GOOD);
+    good_symbols(1);
+    begin_ppdu(C_NONE);
+    good_symbols(2);
+    run_all_timings("stray_ppdu_start", 4 * TONES + 3, 1);
+
+    // a short data symbol cut by the next symbol's start, which takes zero bytes on tone 0 only
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    host_symbol_of(D_SHORT, 5, A_GOOD);
+    good_symbols(2);
+    run_all_timings("short_data", 3 * TONES + 4, 1);
+
+    // data symbols ended early by tlast, and one without tlast
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    host_symbol_of(D_EARLY_TLAST, 4, A_GOOD);
+    host_symbol_of(D_NO_TLAST, 0, A_GOOD);
+    host_symbol_of(D_EARLY_TLAST, 0, A_GOOD);
+    good_symbols(1);
+    run_all_timings("early_and_no_tlast", 3 * TONES + 6, 0);
+
+    // a ppdu start with tlast, a one-beat symbol
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    begin_ppdu(C_NONE);
+    host_symbol_of(D_EARLY_TLAST, 0, A_GOOD);
+    good_symbols(1);
+    begin_ppdu(C_NONE);
+    good_symbols(1);
+    run_all_timings("one_beat_ppdu", 3 * TONES + 1, 0);
+
+    // the enable off for six ppdus, while the next enabled ppdu's first beats wait in the slice seven ahead
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    begin_ppdu(C_IDLE, 1'b0);
+    good_symbols(1);
+    for (int ppdu = 2; ppdu < 7; ppdu++) begin
+      begin_ppdu(C_NONE);
+      good_symbols(1);
     end
-    // a missing start bit met by a hunt moves every later join one symbol on, so the stream carries spares
-    repeat (SYMBOLS / 10) add_ap_symbol(AP_GOOD);
-    for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
-      if (symbol == SYMBOLS / 2) reset_in_traffic();
-      if (plan_commit[symbol]) commit_ppdu(plan_enable[symbol]);
-      else push_symbol(plan_ppdu[symbol], plan_length[symbol], !plan_cut[symbol]);
-      gate_percent = symbol % 100 < 50 ? 100 : 70;
-      while (data_queue.size() > 2 * TONES) @(posedge clk);
+    begin_ppdu(C_WAITING, 1'b1, 2);
+    good_symbols(2);
+    run_all_timings("disabled_ppdus", 3 * TONES, 0);
+
+    // a priori beats sent for a ppdu whose enable is clear, dropped once the next ppdu starts
+    new_plan();
+    begin_ppdu(C_PRESENT);
+    good_symbols(1);
+    begin_ppdu(C_WAITING, 1'b0, 1);
+    data_symbol(D_FULL);
+    ap_only_symbol();
+    data_symbol(D_FULL);
+    ap_only_symbol();
+    begin_ppdu(C_WAITING, 1'b1, 1);
+    good_symbols(1);
+    run_all_timings("disabled_with_beats", 2 * TONES, 0);
+
+    // the rest of a long stream waits in the slice while the enable is cleared, and goes as soon as the next
+    // ppdu starts, with the enable term off
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    ap_only_symbol();
+    ap_only_symbol();
+    begin_ppdu(C_IDLE, 1'b0);
+    good_symbols(2);
+    begin_ppdu(C_WAITING, 1'b1, 0);
+    good_symbols(1);
+    run_all_timings("old_ppdu_dropped", 2 * TONES, 0);
+
+    // a start whose ppdu field lies before the current ppdu: heads with its own tags are dropped as old
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    begin_ppdu(C_NONE);
+    good_symbols(1);
+    data_symbol_of(D_FULL, 0, host_ppdu - 1, 1);
+    ap_symbol(A_GOOD, host_ppdu - 1, 1);
+    run_all_timings("stale_ppdu", 2 * TONES, 1);
+
+    // the enable switched at ppdu starts by commits of every kind, and kept by a commit and without one
+    new_plan();
+    begin_ppdu(C_PRESENT);
+    good_symbols(1);
+    begin_ppdu(C_WAITING, 1'b0, 0);
+    good_symbols(1);
+    begin_ppdu(C_NONE);
+    good_symbols(1);
+    begin_ppdu(C_WAITING, 1'b1, 2);
+    good_symbols(2);
+    begin_ppdu(C_PRESENT, 1'b1);
+    good_symbols(1);
+    begin_ppdu(C_PRESENT, 1'b0);
+    good_symbols(1);
+    begin_ppdu(C_IDLE, 1'b1);
+    good_symbols(1);
+    begin_ppdu(C_WAITING, 1'b0, 2);
+    good_symbols(1);
+    begin_ppdu(C_PRESENT, 1'b1);
+    good_symbols(1);
+    run_all_timings("enable_switch", 6 * TONES, 0);
+
+    // ppdu fields past 15
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    for (int ppdu = 1; ppdu < 20; ppdu++) begin
+      begin_ppdu(C_NONE);
+      good_symbols(1 + ppdu % 2);
     end
-    drain();
-    repeat (20) @(posedge clk);
-    check(ref_errors == dut_errors, $sformatf("framing errors %0d, expected %0d", dut_errors, ref_errors));
+    run_all_timings("ppdu_wrap", 30 * TONES, 0);
 
-    // reset with an empty slice, then a first a priori symbol without its start bit, which costs only itself
-    rst_n <= 1'b0;
-    @(posedge clk);
-    data_queue.delete();
-    ap_sent = ap_stream.size();
-    repeat (2) @(posedge clk);
-    check(!ap_tready && !ap_tvalid, "a priori ready or beat left in reset");
-    ref_index = ap_stream.size();
-    ref_hunt = 1'b0;
-    ref_open = 1'b0;
-    ref_zero_rest = 1'b0;
-    rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
-    draw = dut_errors;
-    commit_ppdu(1'b1);
-    add_ap_symbol(AP_NO_START);
-    push_symbol(1'b0);
-    add_ap_symbol(AP_GOOD);
-    push_symbol(1'b0);
-    add_ap_symbol(AP_GOOD);
-    drain();
-    check(dut_errors == draw + 1, $sformatf(
-          "%0d events for a first a priori symbol without start bit, expected 1", dut_errors - draw));
-
-    // a start after an unfinished symbol whose hunt finds a one-beat symbol raises one error, not two
-    push_symbol(1'b0, 3);
-    add_ap_symbol(AP_GOOD);
-    push_symbol(1'b0);
-    add_ap_symbol(AP_SHORT, 1);
-    push_symbol(1'b0);
-    add_ap_symbol(AP_GOOD);
-    commit_ppdu(1'b0);
-    drain();
-    check(ref_errors == dut_errors, $sformatf("framing errors %0d, expected %0d", dut_errors, ref_errors));
-
-    // commits that complete while the ppdu start waits, or in the cycle before it is presented
-    draw = dut_errors;
-    count_commits = 1'b1;
-    for (int wait_cycles = -1; wait_cycles < 3; wait_cycles++) begin
-      for (int ap_delay = 0; ap_delay < 4; ap_delay += 3) begin
-        commit_at_waiting_start(1'b1, wait_cycles, wait_cycles + 1, ap_delay);
-        push_symbol(1'b0);
-        add_ap_symbol(AP_GOOD);
-        commit_at_waiting_start(1'b0, wait_cycles, 1, ap_delay);
-      end
+    // random mixes
+    for (int index = 0; index < RANDOM_CASES; index++) begin
+      random_plan(RANDOM_PPDUS);
+      run_all_timings($sformatf("random_%0d", index));
     end
-    count_commits = 1'b0;
-    check(dut_errors == draw, $sformatf("%0d framing errors around commits at a waiting start", dut_errors - draw));
-    check(commit_joins == 8 && commit_clears == 8, $sformatf(
-          "%0d ppdu starts joined and %0d cleared by their commit, expected 8 each", commit_joins, commit_clears));
 
-    gate_percent = 80;
-    repeat (20) @(posedge clk);
-    check(late_starts > 0 && late_waits > 0, $sformatf(
-          "%0d starts inside a symbol taken before their beat, %0d later tones held", late_starts, late_waits));
-    check(resets == 1, "reset in traffic not reached");
-    check(ref_errors == dut_errors, $sformatf("framing errors %0d, expected %0d", dut_errors, ref_errors));
+    run_reset_in_traffic(T_LEVEL);
+    run_reset_in_traffic(T_LATE);
+    run_reset_forgets_last();
 
-    $display("%0d tones checked, %0d joined, %0d framing errors, %0d starts taken before their beat", tones_checked,
-             joins_seen, dut_errors, late_starts);
-    check(tones_checked > SYMBOLS * TONES / 2 && joins_seen > SYMBOLS * TONES / 4, "too few tones or joins");
+    sources_off = 1'b1;
+    reset_dut();
+    $display("%0d cases, %0d tones, %0d joins, %0d events, %0d drops", cases_run, total_tones, total_joins,
+             total_events, total_drops);
+    check(cases_run == DIRECTED_CASES * 3 + RANDOM_CASES * 3 + 3, "not every case ran");
     wait (&ram_done);
     for (int ram = 0; ram < 3; ram++) begin
       passed += ram_passed[ram];
