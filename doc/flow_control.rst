@@ -186,11 +186,14 @@ which gives the PPDU-start tone the committed values.
 A priori port
 -------------
 
-The a priori port feeds a register slice of two entries in hsd_ingress, like
-the channel port. A byte whose TKEEP bit is low is stored as zero, so the
-slice holds the bytes as they are used. The beat in the first entry is the
-head. A joined data beat and its a priori beat leave in the same cycle: the
-data beat is accepted at the data port and the head is taken from the slice.
+The a priori port feeds a register slice of two entries in
+hsd_ingress_apriori, like the channel port. A byte whose TKEEP bit is low is
+stored as zero, so the slice holds the bytes as they are used, and every
+entry also holds the beat's tag from TUSER and its TLAST. The beat in the
+first entry is the head. At most one beat leaves the slice in a cycle,
+joined with the data beat accepted in that cycle or dropped, and the tag and
+TLAST of the last beat to leave are kept beside the slice. Reset empties the
+slice and forgets that beat.
 
 ``o_ap_tready`` in cycle ``c + 1`` is high exactly when ``i_rst_n`` is high
 in ``c + 1`` and both of these hold in cycle ``c``:
@@ -205,120 +208,167 @@ hsd_regs gives the register values after cycle ``c`` as
 (``i_ppdu_start_accept`` among them) and its registers. The enable term of
 ``o_ap_tready`` therefore always matches the registers of its own cycle. It
 is low in the first cycle after reset, and it falls in the cycle after a
-commit that clears the enable is applied. Beats already in the slice stay
-there while both enables are clear.
+commit that clears the enable is applied.
 
-Framing state
+Symbol fields
 ^^^^^^^^^^^^^
 
-The a priori side keeps four flags and the error of a waiting start
-(below). Reset clears them all, so the position is 0 and the hunt is clear.
+hsd_ingress_pairing takes the PPDU and symbol fields of every accepted start
+beat from the data port's TUSER and holds them for the open symbol. The PPDU
+field is also the current PPDU, since it belongs to the last start
+accepted. Reset sets both to 0.
+
+A start inside an open symbol opens a cut-in symbol, whose first tone takes
+zero bytes without the slice. When its fields equal the held ones, a flag
+records that its start bit was set by mistake, and every tone of the symbol
+takes zero bytes. The flag is cleared when the symbol ends.
+
+Targets
+^^^^^^^
+
+Every tag that the pairing compares with a head is one of four targets,
+formed from the held fields, the fields at the data port and the tone
+count t of hsd_ingress_data:
 
 .. list-table::
    :header-rows: 1
 
-   * - flag
-     - set while
-   * - hunt
-     - heads without the start bit are dropped, one a cycle, while an enable
-       is set, until a head with the start bit clears the flag and stays
-   * - open
-     - an a priori symbol has started and its TLAST has not been taken
-       (the position of the next beat is not 0)
-   * - zero rest
-     - the remaining tones of the data symbol use zero bytes
-   * - owed
-     - a start was accepted before its a priori beat could be taken, see
-       *Late start*
+   * - target
+     - tag
+     - use
+   * - ``AT_TONE``
+     - held fields, t
+     - a beat inside an open symbol, and the next tone with no beat at the
+       port
+   * - ``AT_START``
+     - port fields, 0
+     - a start while no symbol is open
+   * - ``AT_TONE_AFTER``
+     - held fields, t + 1
+     - the next tone after a tone accepted in this cycle
+   * - ``AT_START_AFTER``
+     - port fields, 1
+     - tone 1 after a start accepted in this cycle
 
-With the hunt clear after reset, the first data start whose enable is set
-takes the first a priori beat as the first beat of its symbol. A reset in
-the middle of an a priori stream therefore costs one error event (a missing
-start bit) on the first data symbol, whose tones use zero bytes while the
-hunt drops the rest of the unfinished a priori symbol.
+hsd_ingress_tag_compare orders one tag against all four at once. It compares
+each field of the tag with one register, port field or constant: the PPDU
+field as a 4-bit difference from the held or the port's PPDU field, whose
+top bit marks an earlier field, the symbol field with the held and the
+port's symbol field, and the tone field with t and 0. It gives "at or above"
+for every target, "equal" for the first two, which are the only tags a data
+beat carries, "below within the same PPDU" for every target, and whether the
+tag is earlier than the current PPDU. Two PPDU fields 8 apart are each 8
+above the other, and the order is taken from the tag's side, so such a tag
+is earlier. Four instances run side by side, on the head, on the beat
+behind it, on the beat at the a priori port and on the last beat to leave,
+so every compare starts from a register or from a port and no 32-bit
+compare sits behind a multiplexer. Everything after them selects single
+bits.
 
-A data start whose enable is set and that finds the hunt clear and an open
-symbol sets the hunt in the cycle it is first presented, whether or not it
-is accepted in that cycle, because it cannot be joined until the hunt has
-found a start beat. In that cycle it takes no head. A start beat found by
-the hunt is then judged like any head that a start meets with the hunt
-clear and no open symbol, so with TLAST it is an early TLAST. The error of
-the open symbol is held until the start is accepted and raised then, together
-with an error of the head it meets as one event. Every error event of a data
-beat is raised in the cycle that beat is accepted, and an owed beat raises
-the error of its head in the cycle that head is taken.
+Decisions
+^^^^^^^^^
+
+In every cycle hsd_ingress_pairing classifies the beat at the data port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - value
+   * - beat enable
+     - the enable that applies to the beat, the shadow enable for a PPDU
+       start while a commit is pending and the active one otherwise
+   * - beat need
+     - a beat inside an open symbol whose start bit was not set by mistake,
+       or a start while no symbol is open, with its enable set
+   * - beat target
+     - ``AT_TONE`` inside an open symbol, ``AT_START`` for a start
+   * - drop need and target
+     - the beat's need and target, or with no beat at the port, the next
+       tone of an open symbol that needs a head, against ``AT_TONE``
+
+From the compares of the head, hsd_ingress_apriori then decides the cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - decision
+     - condition
+   * - drop
+     - the head is earlier than the current PPDU, whatever the enables, or
+       the drop need holds and the head is below the drop target
+   * - join
+     - an accepted data beat needs a head and the head equals its target,
+       the head leaves and its bytes go with the tone
+   * - zero bytes
+     - an accepted data beat of a symbol whose enable is set is not joined
+
+The data readiness accepts a beat that needs a head only when the slice
+decides it, so an accepted beat that is not joined found a higher head, or
+an empty slice after the TLAST of its PPDU, and a drop never meets a join.
+A flag records that the open data symbol has raised its a priori framing
+event. Every accepted start clears it, and the event (``o_framing_error``)
+is raised at the first zero-bytes beat of a symbol and sets it.
 
 Data readiness
 ^^^^^^^^^^^^^^
 
 The data port's TREADY register also takes the a priori readiness, decided
-in cycle ``c`` for cycle ``c + 1`` from the slice and the flags after the
-events of ``c`` and from the three register values after ``c``. The new
-head may be a beat accepted at the a priori port in ``c``, so
-``i_ap_tvalid`` reaches the TREADY register but no output.
-
-In the equations below ``E``, ``S`` and ``P`` are ``o_ap_enable_next``,
-``o_ap_enable_shadow_next`` and ``o_commit_pending_next``, ``N`` is the
-number of beats in the slice after ``c``, and hunt, open, owed, zero rest
-and the head are taken after ``c``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - term
-     - value
-   * - start can be served
-     - ``N > 0``, and either the hunt is set and the head has the start
-       bit, or neither hunt nor open is set
-   * - tone can be served
-     - ``N > 0`` and not hunt and not owed
-   * - tone needs a beat
-     - ``E`` and not zero rest
+in cycle ``c`` for cycle ``c + 1``. The enables and the pending commit in the
+table are the values after ``c`` (``o_ap_enable_next``,
+``o_ap_enable_shadow_next`` and ``o_commit_pending_next``), and a symbol is
+open or not as it is after ``c``.
 
 .. list-table::
    :header-rows: 1
 
    * - in cycle ``c``
-     - the a priori readiness is
-   * - a start is presented and refused
-     - the start's enable is clear, or a start can be served (the enable is
-       ``S`` for a PPDU start while ``P`` is set, and ``E`` otherwise)
-   * - another beat is presented and refused, or a symbol is open after
-       ``c``
-     - no symbol is open after ``c``, or the tone needs no beat, or a tone
-       can be served
-   * - no beat is refused and no symbol is open after ``c``
-     - neither ``E`` nor both ``P`` and ``S`` are set, or a start can be
-       served
+     - target
+     - the beat needs a head when
+   * - a data beat is presented and refused
+     - its beat target
+     - it needs one by the rule above
+   * - a start is accepted and its symbol stays open
+     - ``AT_START_AFTER``
+     - its start bit was not set by mistake and the active enable is set
+   * - a tone is accepted and the symbol stays open
+     - ``AT_TONE_AFTER``
+     - the symbol's start bit was not set by mistake and the active enable
+       is set
+   * - no beat is accepted or refused and a symbol is open
+     - ``AT_TONE``
+     - as above
+   * - no symbol is open otherwise
+     - none, the tag is not known
+     - the enable term holds
 
-A COMMIT or APRIORI write that completes in cycle ``c`` is therefore already
-seen by the readiness for ``c + 1``, and a PPDU start that is waiting at the
-data port, or presented in the next cycle, is joined with its own a priori
-beat. The rows without a refused beat cover the beats that correct framing
-brings next, so a start between symbols can be refused for one cycle when
-an enable is set that does not apply to it.
+The slice decides the beat when the slice holds a beat after ``c`` that is
+not earlier than the current PPDU and is at or above the target, or when it
+is empty and the last beat to leave it had TLAST and lies below the target
+within its PPDU. The beat after ``c`` is the one at the a priori port when
+the slice is empty after the pop of ``c``, the second entry when the head is
+popped from a full slice, and the head otherwise. The last beat to leave is
+the head when it is popped in ``c``. The readiness is true when the beat
+needs no head, or when its tag is known and the slice decides it.
 
-Late start
-^^^^^^^^^^
+The current PPDU of ``c`` serves the old check also when a start is accepted
+in ``c``. A beat at or above that start's tone 1 is not earlier than the
+start's PPDU, and with the a priori stream within seven PPDUs of the data
+port not earlier than the current one either.
 
-A start inside an open data symbol (a data framing error) in its first cycle
-at the port is accepted on a readiness that was decided for the next tone of
-that symbol. The a priori side records in every cycle whether the readiness
-for the next cycle was decided for a start, and a start accepted on the
-readiness of a tone never takes a head, even one that it could take, so its
-outcome does not depend on the fill of the slice. It is the only kind of
-start that is accepted without its a priori beat. A start refused in its
-first cycle is a waiting start from then on, and the readiness is decided
-for it.
+The longest path to the TREADY register starts at the data port: the start
+bit chooses the target and the need, and the accept and the head's compares
+with the port's fields choose the pop, which selects the place of the next
+head. Both selections act on single bits that the compares have ready, and
+the result is ANDed with the pair readiness, the stall and the backlog
+terms. ``i_ap_tvalid`` and ``i_ap_tuser`` reach the TREADY register through
+the compare of the a priori port's beat, but no output.
 
-Such a start is accepted with zero bytes, raises the a priori framing error
-(once, also when it found an open symbol) and leaves its beat owed. While a
-beat is owed the a priori side handles the heads as it would for a waiting
-start, hunting if the hunt is set, and discards the beat that start would
-have joined. The later tones of the symbol wait for that: no tone above 0
-takes a head while a beat is owed, and the readiness for the next tone
-stays low until the cycle after the owed head has left. Unless that head
-is an error case, only tone 0 loses its bytes. The next data start that is presented cancels an owed beat.
+hsd_ingress_data keeps the a priori readiness that applies in each cycle in
+a register of its own. A start beat with mark set that is refused while it
+is low holds the claim of a channel set's first beat, as a beat refused for
+its channel pair does, so a set cannot claim the bank that the waiting start
+will swap in.
 
 Slots and the a priori buffer
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -356,20 +406,36 @@ is written again 512 tones later, which is after its tone has left.
      - bytes of the slot read in the cycle before, to ``i_ap_read_data`` of
        hsd_llr
 
-The testbench ``dv/tb/ingress_apriori`` drives the slice alone behind a
-registered data readiness, with random gaps on both ports and a stand-in of
-the register rules that gives the next register values. Enables are switched
-by commits at PPDU starts, and in a directed part the COMMIT write completes
-while the PPDU start waits at the data port, or in the cycle before it is
-presented, with the a priori beat early or late, switching the enable on and
-off. Data symbols are cut short by TLAST or end without TLAST, so that the
-next start comes inside the symbol. The a priori symbols are correct, short,
-long, cut short without TLAST, without TLAST or without a start bit, and
-once an unfinished symbol is followed by an a priori symbol of one beat. A
-reference of the framing rules names, for every accepted tone, the a priori
-beat it joins or zero, and the error count. It resets the slice once between
-two data beats while a priori beats wait, and once more before a first a
-priori symbol without its start bit, which must cost exactly one event. Beside it, the RAM wrapper alone at 512 x 384,
+The testbench ``dv/tb/ingress_apriori`` drives hsd_ingress_apriori behind a
+stand-in of the data framing with a registered data readiness, and a
+stand-in of the register rules that gives the next register values. It has
+two references of its own, both written from the *Interface* chapter. A
+cycle reference keeps the slice, the last beat to leave it and the data
+side's fields and checks in every cycle the join, the bytes, the event, the
+readiness for the next cycle and ``o_ap_tready``. An order reference names,
+for every accepted data beat, the a priori beat it joins or zero bytes and
+the event, from the order of the two streams alone. Each directed case is
+run three times from reset, with the a priori source early, level and late,
+and the three runs must give the same list of outcomes, which must also
+match the joins and events worked out by hand for the case. The cases are
+well-framed PPDUs, every row of the misframed cases (missing, repeated,
+earlier, swapped, passed and extra a priori beats, PPDU streams shorter
+than their data with and without TLAST and longer than their data, a data
+symbol without its start bit, runs outside a symbol, stray starts with and
+without TLAST and with mark and ppdu, a short data symbol cut by the next
+start, early and missing TLAST, a one-beat PPDU-start symbol), six PPDUs with
+the enable clear while the next enabled PPDU's beats wait seven PPDUs ahead,
+beats of a disabled PPDU, the rest of a long stream dropped with the enable
+clear, a start whose PPDU field lies before the current PPDU, enables
+switched at PPDU starts by commits made while idle, in the cycle before the
+start is presented and while it waits, and twenty PPDUs past PPDU field 15.
+Four random mixes of 48 PPDUs follow, each in the three timings. Two runs
+reset the block in PPDU 10 or 11 while both ports present a beat, check
+that the data beat is taken and the a priori beat refused in the first
+cycle after reset, and then expect the rest of the cut stream to be dropped
+and a new stream to join. A last run resets the block after a stream that
+ended with TLAST and checks that a later symbol of the same PPDU field
+waits for its own beats. Beside it, the RAM wrapper alone at 512 x 384,
 512 x 64 and 300 x 100 takes random reads and writes of different words in
 one cycle against a shadow copy, with the next address already applied when
 a read result is checked, and checks that the output is not held through a

@@ -759,10 +759,13 @@ Test plan
      - reset of the a priori port, requirement (reset in mid-traffic)
 
 The a priori scenarios run in both groups, ``top`` and ``top_rx8``. The
-testbench ``ingress_apriori`` drives the a priori slice, framing and join of
-the ingress alone against a reference of the framing rules, with every
-error kind, cut data symbols, enable switching by commits, COMMIT writes
-that complete while a PPDU-start beat waits, and a reset in traffic.
+testbench ``ingress_apriori`` drives the a priori slice and pairing of the
+ingress alone against a cycle reference and an order-only reference of the
+pairing rules, with every misframed case of *A priori pairing*, each run
+with the a priori source early, level and late for identical outcomes,
+enable switching by commits, COMMIT writes that complete while a PPDU-start
+beat waits, PPDU fields past 15 and resets in traffic (see *Flow control*,
+*A priori port*).
 
 The group ``top_rx8`` runs these scenarios of ``top`` again on the 8-chain
 build, with the same phases: ``qpsk_ppdu``, ``qam4096``, ``far_point``,
