@@ -57,9 +57,9 @@ Ports
      - in
      - ``N_RX`` complex samples
    * - ``i_data_tuser``
-     - 36
+     - 56
      - in
-     - tone and symbol flags, phase and slope
+     - tone and symbol flags, phase and slope, symbol and PPDU numbers
    * - ``i_data_tlast``
      - 1
      - in
@@ -77,13 +77,13 @@ Ports
      - in
      - one bit per a priori byte
    * - ``i_ap_tuser``
-     - 1
+     - 32 (28 in the reduced build)
      - in
-     - first beat of an a priori symbol
+     - tag of the data beat that the a priori beat belongs to
    * - ``i_ap_tlast``
      - 1
      - in
-     - beat 4,095 of an a priori symbol
+     - last beat of a PPDU's a priori stream
    * - ``o_llr_tvalid``, ``i_llr_tready``
      - 1
      - out, in
@@ -189,6 +189,13 @@ fields are:
    * - 35:20
      - slope
      - phase slope, signed, 2^-24 turn per tone (with start only)
+   * - 51:36
+     - symbol number
+     - symbol number in the PPDU, 0 for the PPDU-start symbol (tag of the
+       a priori pairing)
+   * - 55:52
+     - PPDU number
+     - the sender's PPDU count, modulo 16 (tag of the a priori pairing)
 
 Mark, ppdu, phase and slope are read only on a beat with start set. A PPDU
 start is a beat with start, mark and ppdu all set. A beat with ppdu set and
@@ -256,11 +263,31 @@ value favours 0). A byte whose ``i_ap_tkeep`` bit is low is read as 0, and
 the value -128 is read as -127, so the magnitudes used are at most 127.
 Bytes of bits that the tone does not carry are ignored.
 
-An a priori symbol is 4,096 beats, one for every data beat of the data
-symbol it belongs to, skipped tones included. Bit 0 of ``i_ap_tuser`` (start)
-is set on its first beat and ``i_ap_tlast`` on its 4,096th. Beat ``t`` of
-an a priori symbol is joined with tone ``t`` of its data symbol, as given in
-*A priori framing*.
+Every a priori beat carries in ``i_ap_tuser`` the tag of the data beat it
+belongs to, and ``i_ap_tlast`` marks the last beat of a PPDU's a priori
+stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TUSER bits
+     - name
+     - meaning
+   * - 11:0
+     - tone
+     - tone index in the symbol
+   * - 27:12
+     - symbol
+     - symbol number, as on the data port
+   * - 31:28
+     - PPDU
+     - PPDU number, as on the data port
+
+The reduced layout build has an 8-bit tone field, so its symbol field lies
+in bits 23:8 and its PPDU field in bits 27:24 (28 bits in all). The a
+priori stream of a PPDU has one beat for every data beat of its symbols,
+skipped tones included, in ascending order of symbol and tone. How a data
+beat finds its a priori beat is given in *A priori pairing*.
 
 The port takes beats only while a priori information can be used, that is
 while AP_ENABLE is set in the active configuration, or a commit is pending
@@ -308,7 +335,9 @@ these holds:
 * a data beat accepted in ``c`` swaps the banks,
 * a data beat was presented and refused in ``c - 1`` while the data readiness
   that applied in ``c - 1`` (below, decided in ``c - 2``) was false, whatever
-  the stall and backlog terms were.
+  the stall and backlog terms were,
+* a start beat with mark set is presented and refused in ``c`` while the a
+  priori readiness that applies in ``c`` is false.
 
 The events of a channel beat fall in these cycles:
 
@@ -436,9 +465,9 @@ in the first entry is the head.
 
 * A beat accepted in cycle ``a`` is the head from cycle ``a + 1`` if the slice
   was empty, or from the cycle after the beat before it leaves.
-* The head leaves in a cycle in which a data beat is accepted that takes it
-  (joined or discarded, see *A priori framing*), or in which the hunt drops
-  it.
+* The head leaves in a cycle in which a data beat is accepted that joins it,
+  or in which it is dropped (see *A priori pairing*). At most one beat
+  leaves in a cycle.
 * ``o_ap_tready`` is high in cycle ``c + 1`` exactly when ``i_rst_n`` is high
   in ``c + 1``, fewer than two beats are in the slice at the end of cycle
   ``c``, and the a priori enable term holds in cycle ``c + 1``.
@@ -448,36 +477,37 @@ configuration or a commit is pending with AP_ENABLE set in the shadow
 register, both as they are in that cycle. An APRIORI or COMMIT write that
 completes in cycle ``c``, and a PPDU-start beat accepted in ``c`` that
 applies a commit, change them from cycle ``c + 1`` on, and
-``o_ap_tready`` follows in ``c + 1``. While hunt is set, a head without the
-start bit is dropped in every cycle in which the enable term holds, whether
-or not a data beat is presented. Beats in the slice while the enable term
-does not hold stay there.
+``o_ap_tready`` follows in ``c + 1``.
 
 A data beat needs an a priori beat when it belongs to a symbol, the enable
-that applies to it is set (see *Joining the two streams*), and the rest of
-its symbol is not zeroed. It can take any head beat, with one exception: a
-start beat that finds hunt set or the a priori position ``p`` other than 0
-can take only a head with the start bit. The a priori readiness of cycle
-``c`` is true when the beat considered needs no a priori beat, or when the
-slice holds at the end of ``c`` a head that it can take. The beat considered
-is
+that applies to it is set (see *Joining the two streams*), and it is not a
+beat that *A priori pairing* gives zero bytes without looking at the slice.
+The a priori readiness of cycle ``c`` is true when the beat considered
+needs no a priori beat, or when the slice at the end of ``c`` decides it
+(see *A priori pairing*). The beat considered is
 
 * the refused beat, when a data beat is presented and refused in ``c``,
-* otherwise, while a symbol is open, the next tone of that symbol,
-* otherwise a start beat, for which the enable set in either place (active,
-  or shadow while a commit is pending) counts as the enable that applies.
+* otherwise, while a symbol is open, the next tone of that symbol, with the
+  tag of that symbol,
+* otherwise a start beat, whose tag is not known before it is presented.
+  The readiness is then false when AP_ENABLE is set in the active
+  configuration, or in the shadow register while a commit is pending.
 
 The enables and the pending commit are taken as they are in cycle ``c + 1``,
 after the writes and the commit of ``c``. A COMMIT write that completes while
 a PPDU-start beat waits at the data port, or in the cycle before that beat
 is presented, therefore already applies to it, and the beat is joined with
-its own a priori beat. As with the data readiness, the decision is exact for
-a beat from its second cycle of waiting. A data beat that waits only for its
-a priori beat is accepted in the cycle after the one in which a head that it
-can take is in the slice at the end of the cycle. A start beat inside an
-open data symbol is considered only from its second cycle, so in its first
-cycle it can be accepted on the readiness of the next tone, and *A priori
-framing* gives the outcome.
+its own a priori beat. A sender that writes COMMIT while a PPDU-start beat
+may be waiting at the data port must expect either outcome. As with the data
+readiness, the decision is exact for a beat from its second cycle of
+waiting. A data beat that waits only for the slice is accepted in the cycle
+after the one at whose end the slice decides it.
+
+While either enable is set, every start beat presented while no symbol is
+open is refused in its first cycle, so consecutive symbols take 4,097
+cycles each, and beats outside any symbol are taken at one every second
+cycle. A start beat inside an open symbol can be accepted on the readiness
+of the next tone, because its first tone takes zero bytes.
 
 Symbol framing
 --------------
@@ -517,166 +547,116 @@ register applies to it, which is the value that becomes active with that
 beat. Each tone captures the active AP_GAIN at acceptance, and a PPDU-start
 beat that applies a commit captures the new value.
 
-A data beat that belongs to a symbol is joined with an a priori beat exactly
-when the enable that applies to it is set. It is accepted only in a cycle in
-which its a priori beat is at the head of the a priori slice, and that beat
-leaves the slice in the same cycle, so a late a priori stream holds the
-data port as a slow data source would. The only exception is a start beat
-that *A priori framing* lets through before its a priori beat. A data beat
-whose enable is clear takes no a priori beat and carries zero a priori
-information. Beats dropped by the data framing (outside any symbol) take no
-a priori beat.
+A data beat that needs an a priori beat is accepted only in a cycle in which
+the slice decides it. When the head carries the beat's own tag, the two are
+joined and the head leaves the slice in that cycle, so a late a priori stream
+holds the data port as a slow data source would. A joined beat's bytes are
+used as they are, with TKEEP applied. Every other data beat that belongs to
+a symbol carries zero a priori information: a beat whose enable is clear,
+and a beat that *A priori pairing* gives zero bytes. Beats dropped by the
+data framing (outside any symbol) take no a priori beat.
 
-A joined beat's bytes are used as they are, with TKEEP applied. The data
-beats of the error cases in *A priori framing* use zero bytes.
-
-A priori framing
+A priori pairing
 ----------------
 
-The a priori side keeps the position ``p`` of its next beat within an a
-priori symbol (0 to 4,095) and a hunt flag. Reset sets ``p`` to 0 and clears
-hunt.
-Each data symbol has a zeroed-rest flag, cleared at its start beat, and a
-tone of a symbol with the flag set is accepted with zero a priori bytes and
-takes no a priori beat.
+Every data beat that belongs to a symbol has a tag of the same three fields
+as an a priori beat: the PPDU and symbol fields of its symbol's start beat
+and its own tone index. It is joined with the a priori beat that carries the
+same tag. A sender that uses the a priori port numbers the PPDUs in its own
+order, modulo 16, and the symbols of each PPDU from 0, and drives both fields
+on every data beat (not only on start beats), with the same values on every
+beat of a symbol. The outcome of every case below depends only on the order
+of the beats at the data port and at the a priori port, never on when the a
+priori beats arrive.
 
-In normal operation hunt is clear and ``p`` is 0 at every data start beat.
-Tone 0 takes the head, which carries the start bit, and tone ``t`` takes the
-head as beat ``t`` of that a priori symbol, so ``p`` becomes ``t + 1`` (0
-after tone 4,095, whose a priori beat carries TLAST). The cases below apply
-to every data beat that needs an a priori beat. A case with an error raises
-one a priori framing error event in the cycle in which the data beat is
-accepted, which sets IRQ_STATUS bit 5 and increments counter 9. A data beat
-raises at most one such event, and the settling of an owed beat (below) one
-more.
+Tags are ordered by PPDU field, then symbol, then tone. PPDU fields are
+compared modulo 16: a PPDU field from 1 to 7 above another is later, and
+one from 8 to 15 above it is earlier. A sender keeps the a priori stream
+within seven PPDUs of the data port.
 
-While hunt is set, a head without the start bit is dropped (see *Timing at
-the ports*, *A priori port*), with no error event. A head with the start bit
-ends the hunt and stays at the head, which sets ``p`` to 0 and clears hunt.
-A start beat that finds hunt set waits for that, and a start beat that finds
-hunt clear and ``p`` other than 0 raises an error, sets hunt and waits in the
-same way. Either then continues with the rows for ``p`` 0 below, and the
-start beat that found ``p`` other than 0 raises no second event there.
+The current PPDU is the PPDU field of the last start beat accepted at the
+data port, whatever its enable. In every cycle, a head whose PPDU field is
+earlier than the current PPDU is dropped, whether or not the enable term
+holds. A head is also dropped in cycle ``c`` when it is below the tag of
+the data beat presented in ``c``, or with none presented, below the tag of
+the next tone of the open symbol, while that beat needs an a priori beat.
+Both compare the head as it is at the start of ``c``. At most one head
+leaves in a cycle, and a dropped beat raises no event.
+
+The slice decides a data beat with tag ``D`` that needs an a priori beat as
+follows:
 
 .. list-table::
    :header-rows: 1
 
-   * - data beat
-     - head of the a priori slice
+   * - slice
      - outcome
-     - error
-   * - start, hunt clear, ``p`` 0
-     - start bit, TLAST low
-     - joined, ``p`` becomes 1
-     - no
-   * - start, hunt clear, ``p`` 0
-     - start bit and TLAST
-     - head taken and discarded, hunt set, rest zeroed, zero bytes
-     - yes
-   * - start, hunt clear, ``p`` 0
-     - no start bit
-     - head taken and discarded, hunt set, rest zeroed, zero bytes
-     - yes
-   * - tone ``t`` above 0
-     - start bit
-     - head not taken (it stays as the next symbol's first beat), ``p`` set
-       to 0, rest zeroed, zero bytes
-     - yes
-   * - tone ``t`` from 1 to 4,094
-     - TLAST, no start bit
-     - head taken and discarded, hunt set, rest zeroed, zero bytes
-     - yes
-   * - tone 4,095
-     - neither start bit nor TLAST
-     - head taken and discarded, hunt set, zero bytes
-     - yes
-   * - tone ``t`` above 0, otherwise
-     - no start bit
-     - joined, ``p`` becomes ``t + 1`` (0 after 4,095)
-     - no
+   * - head equal to ``D``
+     - joined, the head leaves the slice
+   * - head above ``D``
+     - zero bytes, the head stays
+   * - head below ``D``
+     - not decided, the head is dropped
+   * - empty, and the last beat to leave it had TLAST, belongs to the PPDU
+       of ``D`` and lies below ``D``
+     - zero bytes
+   * - empty otherwise
+     - not decided
 
-After reset the first data start beat whose enable is set takes the first a
-priori beat as the first beat of its a priori symbol. After a reset in the
-middle of an a priori stream that beat has no start bit, so the first data
-symbol uses zero bytes and raises one error event (the row for a missing
-start bit), the hunt drops the rest of the unfinished a priori symbol, and
-the next data symbol pairs with the next a priori symbol.
+A start beat inside an open symbol (a data framing error) opens a cut-in
+symbol. Its first tone takes zero bytes without looking at the slice,
+because it may be accepted before its tag is known. When its PPDU and
+symbol fields equal those of the symbol it cuts, the start bit was set by
+mistake, and every tone of the cut-in symbol takes zero bytes. Otherwise its
+later tones are joined by their tags like those of any other symbol.
 
-A data start beat inside an open data symbol (a data framing error) that is
-accepted in the first cycle it is presented takes no head, even one that it
-could take. It is accepted with zero bytes and one error event, and its a
-priori beat stays owed. The owed beat is settled by the framing rules above
-as if the start beat were still waiting (the hunt drops heads until a start
-head, and that head is taken and discarded, or handled as an error row,
-which raises an event of its own in the cycle the head is taken). No tone
-above 0 takes a head while a beat is owed, so the later tones of the symbol
-wait, and the next one is accepted at the earliest in the cycle after the
-owed head has left. The next data start beat that is presented cancels an
-owed beat. A start beat inside an open data symbol that is refused in its
-first cycle waits like any other start beat.
+A data symbol whose enable is set raises at most one a priori framing error
+event, which sets IRQ_STATUS bit 5 and increments counter 9. It is raised in
+the cycle in which the first beat of the symbol with zero bytes is accepted.
 
-After an error the next correctly framed a priori symbol pairs with the next
-data symbol, so one error costs one symbol and does not shift later
-symbols, except in the cases listed under *Limits of the pairing*.
-
-.. list-table::
-   :header-rows: 1
-
-   * - a priori symbol ``n``
-     - effect
-   * - no TLAST on its beat 4,095
-     - tone 4,095 of data symbol ``n`` uses zero bytes, and the next start
-       beat joins tone 0 of symbol ``n + 1``
-   * - no start bit on its first beat
-     - every tone of data symbol ``n`` uses zero bytes, the hunt drops the
-       rest of a priori symbol ``n``, and tone 0 of symbol ``n + 1`` waits
-       for the next start beat
-   * - TLAST early, on beat ``k``
-     - tones ``k`` to 4,095 of data symbol ``n`` use zero bytes
-   * - more than 4,096 beats
-     - tone 4,095 of data symbol ``n`` uses zero bytes (no TLAST there), and
-       the hunt drops the extra beats before symbol ``n + 1`` starts
-   * - start bit on beat ``k`` inside the symbol
-     - tones ``k`` to 4,095 of data symbol ``n`` use zero bytes, and the
-       beat with the start bit joins tone 0 of symbol ``n + 1``
-
-A data symbol ended early by TLAST leaves ``p`` other than 0, so the next
-data start beat raises an error, waits for the next a priori start beat and
-joins it, and the hunt drops the rest of the unfinished a priori symbol. A
-start beat inside a data symbol does the same when it is refused in its
-first cycle, and otherwise follows the owed-beat rule above.
-
-Limits of the pairing
-^^^^^^^^^^^^^^^^^^^^^
-
-The a priori side realigns on start beats only, so the cases below can leave
-every later data symbol paired with the a priori symbol next to its own,
-one symbol later or earlier. The shift lasts without a further a priori
-event.
+The cases of misframed streams come out as below. In each, the symbols
+that follow are joined with their own a priori beats.
 
 .. list-table::
    :header-rows: 1
 
    * - case
      - effect
-   * - a data start that finds an unfinished a priori symbol (only after a
-       data framing error)
-     - one error event. Tone 0 joins the next a priori start beat when the
-       start waited for it, and uses zero bytes when the start was accepted
-       in its first cycle, which happens when the slice already held a beat.
-       A start bit set by mistake on tone ``k`` of data symbol ``n`` starts a
-       data symbol that takes a priori symbol ``n + 1`` and ends at the TLAST
-       of symbol ``n``, so data symbol ``n + 1`` pairs with a priori symbol
-       ``n + 2``.
-   * - data symbol ``n`` without a start bit
-     - its beats are dropped by the data framing and take no a priori beat,
-       so data symbol ``n + 1`` pairs with a priori symbol ``n``, without any
-       event.
-   * - two a priori framing errors in a row, a missing TLAST on symbol ``n``
-       followed by a missing start bit on symbol ``n + 1``
-     - the hunt set by the first error drops all of a priori symbol
-       ``n + 1`` without an event, so data symbol ``n + 1`` pairs with a
-       priori symbol ``n + 2``.
+   * - a priori beats missing (a lost beat, a short symbol, missing
+       symbols)
+     - the data beats of the missing tags use zero bytes, one event for
+       every symbol that has such beats
+   * - a priori stream of a PPDU shorter than its data, with TLAST on its
+       last beat
+     - the remaining data beats of the PPDU use zero bytes, one event a
+       symbol
+   * - extra a priori beats, repeated or out of order, or beats of tones
+       that the data side has passed
+     - dropped when a data beat above them is considered, no event
+   * - a priori stream of a PPDU longer than its data
+     - the rest is dropped when the next PPDU's first start beat is accepted
+   * - data symbol without its start bit
+     - its beats are dropped by the data framing, and its a priori beats are
+       dropped when the next symbol is considered
+   * - start bit set by mistake inside a data symbol
+     - the cut-in symbol uses zero bytes (one event), and the rest of the a
+       priori beats of the cut symbol are dropped at the next symbol
+   * - data symbol cut short by a start beat of another symbol
+     - the cut symbol's remaining a priori beats are dropped, and the new
+       symbol uses zero bytes on tone 0 (one event) and is joined from tone 1
+   * - data symbol ended early by TLAST
+     - its tones are joined, and the rest of its a priori symbol is dropped
+       at the next symbol
+   * - no TLAST on tone 4,095 of a data symbol
+     - none, the symbol ends after tone 4,095
+
+A short a priori stream without TLAST on its last beat leaves the next data
+beat of that PPDU waiting until an a priori beat of a higher tag arrives,
+as a late stream would. Beats of a PPDU that no data start beat has reached
+stay in the slice while AP_ENABLE is clear. Reset clears AP_ENABLE, so after
+a reset the port takes nothing until software has set it, and beats of a
+stream cut by the reset that the source still presents are paired by their
+tags like any others, so software discards them first.
 
 Channel banks
 -------------
@@ -967,7 +947,7 @@ The counters are 32 bits wide and saturate. Counter ``k`` is at
      - an LLR beat accepted of a tone with at least one clipped LLR
    * - 9
      - a priori framing errors
-     - an a priori framing error event (see *A priori framing*)
+     - an a priori framing error event (see *A priori pairing*)
 
 Input-side counters (0, 2, 3, 4, 5 and 9) restart when the PPDU-start beat is
 accepted. Output-side counters (1, 6, 7 and 8) restart when the PPDU-start
@@ -1028,12 +1008,13 @@ LLRs, and its RU index and user fields are 0. The RU walk then stays at
 entry 0 and reads no entry, so no content of a copy that was never written
 reaches a tone.
 
-Reset empties the a priori slice, sets hunt and ``p`` to 0, and clears
-APRIORI in both its shadow and its active copy. ``o_ap_tready`` resets to 0
-and is low in the first cycle after reset, because the enable term holds
-only once AP_ENABLE is set in the shadow register and committed. It rises
-no earlier than the second cycle after the COMMIT write completes. A data
-beat that waited before the reset is taken without a priori information.
+Reset empties the a priori slice, forgets the last beat that left it and
+the current PPDU (taken as 0), and clears APRIORI in both its shadow and its
+active copy. ``o_ap_tready`` resets to 0 and is low in the first cycle after
+reset, because the enable term holds only once AP_ENABLE is set in the
+shadow register and a COMMIT is pending. It rises in the cycle after the
+COMMIT write completes, as given in *Timing at the ports*. A data beat that
+waited before the reset is taken without a priori information.
 
 Requests that meet
 ------------------
@@ -1074,22 +1055,14 @@ Requests that meet
        PPDU start
    * - a COMMIT write that switches AP_ENABLE on, and a PPDU-start beat
        presented in the next cycle
-     - the commit applies, and the beat can be accepted before its a priori
-       beat is at the head, as given in *A priori framing*
-   * - an a priori start beat at the head and a data beat above tone 0
-     - error, the start beat stays at the head for the next data symbol,
-       the rest of the data symbol uses zero bytes
-   * - an early data TLAST while an a priori symbol is open
-     - the next data start beat raises one a priori framing error, the hunt
-       drops the rest of the unfinished a priori symbol, and the start beat
-       joins the next a priori start beat
-   * - a data start beat inside a data symbol while an a priori symbol is
-       open
-     - one a priori framing error and the hunt drops the rest of the
-       unfinished a priori symbol. A refused beat waits for the next a priori
-       start beat and joins it. A beat accepted in its first cycle uses zero
-       bytes and its a priori beat is owed, so its later tones join the next
-       a priori symbol from beat 1 on.
+     - the commit applies, the beat is refused in its first cycle and then
+       waits for the slice to decide it
+   * - a head of an earlier PPDU and a data beat whose tag the head would
+       decide
+     - the head is dropped, the data beat waits
+   * - a marked start refused for the slice and a first beat at the
+       channel head
+     - the claim is held, as for a beat refused for its channel pair
    * - a data framing error and an a priori framing error of one beat
      - each is counted in its own counter (4 and 9) and sets its own flag
    * - an a priori framing error and a PPDU-start beat accepted
