@@ -569,15 +569,16 @@ beat of a symbol. The outcome of every case below depends only on the order
 of the beats at the data port and at the a priori port, never on when the a
 priori beats arrive.
 
-Tags are ordered by PPDU field, then symbol, then tone. PPDU fields are
-compared modulo 16: a PPDU field from 1 to 7 above another is later, and
-one from 8 to 15 above it is earlier. A sender keeps the a priori stream
-within seven PPDUs of the data port.
+Tags are ordered by PPDU field, then symbol, then tone. The PPDU field of
+an a priori beat is compared with that of the data side modulo 16: when it
+lies 1 to 7 above, the beat is later, and when it lies 8 to 15 above, the
+beat is earlier. A sender keeps the a priori stream within seven PPDUs of
+the data port.
 
 The current PPDU is the PPDU field of the last start beat accepted at the
-data port, whatever its enable. In every cycle, a head whose PPDU field is
-earlier than the current PPDU is dropped, whether or not the enable term
-holds. A head is also dropped in cycle ``c`` when it is below the tag of
+data port, whatever its enable, and 0 after reset. In every cycle, a head
+whose PPDU field is earlier than the current PPDU at the start of the cycle
+is dropped, whether or not the enable term holds. A head is also dropped in cycle ``c`` when it is below the tag of
 the data beat presented in ``c``, or with none presented, below the tag of
 the next tone of the open symbol, while that beat needs an a priori beat.
 Both compare the head as it is at the start of ``c``. At most one head
@@ -650,7 +651,9 @@ that follow are joined with their own a priori beats.
    * - no TLAST on tone 4,095 of a data symbol
      - none, the symbol ends after tone 4,095
 
-A short a priori stream without TLAST on its last beat leaves the next data
+A sender sends no beat of a PPDU after that PPDU's TLAST beat, because a
+data beat that the empty slice has already decided would not see it. A
+short a priori stream without TLAST on its last beat leaves the next data
 beat of that PPDU waiting until an a priori beat of a higher tag arrives,
 as a late stream would. Beats of a PPDU that no data start beat has reached
 stay in the slice while AP_ENABLE is clear. Reset clears AP_ENABLE, so after
