@@ -600,3 +600,94 @@ before the units were joined at the top. Its findings are AP-6 to AP-14.
      - The sign invariant is restated on the a posteriori value, and the ray
        and list order checks on the Euclidean part or for zero weights.
      - enum, kbest, tree and llr testbenches with random and strong a priori values (restated assertions), enum and kbest proofs
+
+The start-bit framing of AP-4, AP-6 and AP-10 left the pairing shifted after
+some framing errors (AP-7). It was replaced by pairing by tag: every data
+beat and every a priori beat carries the PPDU number, symbol number and tone
+of the data beat it belongs to, and the two streams are joined by equal tags
+(interface chapter, *A priori pairing*). A first version derived the data
+beats' tags by counting PPDU starts and symbols at the ingress. It was given,
+with the requirements and the plan, to a reviewer who had no part in it,
+whose findings are AP-15 to AP-22. The counting rules were then dropped and
+the tags put on the data port, which the rows below name as the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - AP-15
+     - The tone-0 beat of symbol 5 is lost, so the next 4,095 beats fall
+       outside any symbol and no count sees the symbol. Every later symbol
+       of the PPDU takes the a priori symbol before its own, without an
+       event.
+     - high
+     - The data port carries the symbol and PPDU numbers on every beat, and
+       a data beat's tag comes from its symbol's start beat, so a lost start
+       costs only its own symbol.
+     - ingress_apriori testbench (no_start, outside_runs), top and top_rx8 scenario ap_framing
+   * - AP-16
+     - A stray start bit whose mark and ppdu bits are also set counts as a
+       PPDU start, or a PPDU start is lost, so a counted PPDU number is off
+       by one for every later PPDU until reset.
+     - high
+     - The PPDU number is the sender's own, on both ports, and the current
+       PPDU follows the data port's field of the last start beat.
+     - ingress_apriori testbench (stray_ppdu_start, ppdu_wrap), top and top_rx8 scenario ap_framing
+   * - AP-17
+     - A start beat delivered twice opens a cut-in symbol of 4,096 beats
+       whose counted number is one too high, so the rest of the PPDU is
+       shifted.
+     - high
+     - A cut-in symbol with the fields of the symbol it cuts takes zero
+       bytes, and the next start beat carries its own number.
+     - ingress_apriori testbench (stray_start, stray_last), top and top_rx8 scenario ap_framing
+   * - AP-18
+     - The a priori stream of the last PPDU with a priori information lacks
+       its last beats, and the next PPDU is committed without it. The last
+       data tone waits for a head that never comes, and the commit cannot
+       apply behind it, so the block hangs until reset.
+     - high
+     - TLAST marks the last beat of a PPDU's a priori stream. Once it has
+       left the slice, later data beats of that PPDU take zero bytes
+       without waiting.
+     - ingress_apriori testbench (ppdu_short_long), top and top_rx8 scenario ap_framing
+   * - AP-19
+     - An a priori stream longer than its data is followed by PPDUs without
+       a priori information. Its extra beats stay in the slice because
+       drops need the enable term, and after nine such PPDUs the modulo-16
+       order takes them as later than the current PPDU.
+     - medium
+     - A head of an earlier PPDU than the current one is dropped in every
+       cycle, whatever the enables.
+     - ingress_apriori testbench (disabled_with_beats, old_ppdu_dropped)
+   * - AP-20
+     - The last symbol of a PPDU loses its tail and TLAST, so the correctly
+       framed PPDU start that follows is a cut-in symbol and loses all its
+       a priori information.
+     - medium
+     - A cut-in symbol whose fields differ from the cut symbol's is joined
+       by tag from tone 1, and only its tone 0 takes zero bytes.
+     - ingress_apriori testbench (short_data, early_and_no_tlast), top and top_rx8 scenario ap_framing
+   * - AP-21
+     - A ready set is in the other bank and the next set's first beat is
+       accepted one cycle before a marked start. With a priori enabled the
+       start is refused in its first cycle, no hold applies, the new set
+       claims the bank and drops the ready set, so the output differs from
+       a priori disabled.
+     - medium
+     - A marked start that is presented and refused while the a priori
+       readiness is false holds the channel claim.
+     - ingress_apriori testbench (claim hold cover point), top and top_rx8 scenario ap_enable_switch
+   * - AP-22
+     - Text of the start-bit framing remained in the reset, counter and
+       meeting-request sections. The reduced build's widths, the cost of
+       error cases in cycles, the compare of PPDU fields 8 apart and the
+       cycle of the current PPDU were not given.
+     - low
+     - The interface chapter states them.
+     - specification only
