@@ -282,6 +282,7 @@ module hsd_ingress_apriori
       input ap_tag_t tag, input ap_tag_t [AP_TARGETS-1:0] targets, input logic [AP_TARGETS-1:0] at_or_above_of,
       input logic [AP_CARRIED-1:0] equal_of, input logic [AP_TARGETS-1:0] below_in_ppdu_of, input logic earlier_of);
     for (int target = 0; target < AP_TARGETS; target++) begin
+      if (target == int'(AT_TONE_AFTER) && targets[AT_TONE].tone == '1) continue;
       if (at_or_above_of[target] == tag_below(tag, targets[target])) return 1'b0;
       if (target < AP_CARRIED && equal_of[target] != (tag == targets[target])) return 1'b0;
       if (below_in_ppdu_of[target] != (tag.ppdu == targets[target].ppdu && tag_below(tag, targets[target])))
@@ -295,6 +296,7 @@ module hsd_ingress_apriori
   always_comb begin
     target_tags[AT_TONE]        = '{ppdu: symbol_ppdu, symbol: symbol_number, tone: i_tone};
     target_tags[AT_START]       = '{ppdu: i_beat_ppdu_number, symbol: i_beat_symbol_number, tone: '0};
+    // after the last tone the symbol closes, so that target is never used and its tone would wrap
     target_tags[AT_TONE_AFTER]  = '{ppdu: symbol_ppdu, symbol: symbol_number, tone: i_tone + 1'b1};
     target_tags[AT_START_AFTER] = '{ppdu: i_beat_ppdu_number, symbol: i_beat_symbol_number, tone: TONE_W'(1)};
   end
