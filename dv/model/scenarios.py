@@ -1750,6 +1750,47 @@ def ap_reset(seed):
     return scenario
 
 
+MISSING_FROM = tones_of(2400)
+
+
+def ap_missing_tail(seed):
+    """Three symbols with the enable on, the second without the a priori beats of its tones MISSING_FROM and
+    up. Those tones take zero bytes and count one event, and the other tones and symbols take their own
+    bytes."""
+    rng = np.random.default_rng(seed)
+    half = N_TONE // 2
+    table = [
+        hm.ru_entry(0, True, False, N_STREAM, (1, 2, 3, 4), (hm.MOD_QAM16,) * 4),
+        hm.ru_entry(half, True, True, N_STREAM, (5, 6, 7, 8), (hm.MOD_QPSK, hm.MOD_QAM16) * 2),
+    ]
+    scenario = new_scenario("ap_missing_tail", table, AP_GAIN, apriori=0x4000)
+    h = rayleigh(rng, 300.0)
+    scenario.channel(hm.ChannelBeats.channel_set(h, AP_NV))
+    values = [apriori_random(rng) for _ in range(3)]
+    streams = [apriori_symbol(llr, keep) for llr, keep in values]
+    want = [np.where(keep, llr, 0) for llr, keep in values]
+    want[1][MISSING_FROM:] = 0
+
+    # the third stream follows the cut one at once, so the tones without a beat find a later beat at the head
+    streams[1] = hm.AprioriBeats.concat([hm.AprioriBeats.select(streams[1], slice(0, MISSING_FROM)), streams[2]])
+    streams[2] = None
+    for number in range(3):
+        out, _, _ = ap_symbol(scenario, rng, h, streams[number], AP_NOISE, mark=number == 0, ppdu=number == 0)
+        if out.ap_llr.tolist() != want[number].tolist():
+            raise hm.ModelError(f"ap_missing_tail: symbol {number} does not take its own a priori bytes")
+        if number == 1:
+            counter_reads(scenario)
+    if scenario.model.counters[hm.C_APRIORI] != 1:
+        raise hm.ModelError("ap_missing_tail: the missing beats do not count exactly one a priori framing event")
+    scenario.drain()
+    register_checks(scenario)
+    scenario.read(hm.A_IRQ_STATUS)
+    scenario.write(hm.A_IRQ_STATUS, 1 << hm.IRQ_APRIORI)
+    scenario.read(hm.A_IRQ_STATUS)
+    scenario.check_irq()
+    return scenario
+
+
 SCENARIOS = {
     "qpsk_ppdu": qpsk_ppdu,
     "gain_change": gain_change,
@@ -1788,4 +1829,5 @@ SCENARIOS = {
     "ap_framing": ap_framing,
     "ap_late": ap_late,
     "ap_reset": ap_reset,
+    "ap_missing_tail": ap_missing_tail,
 }

@@ -97,6 +97,9 @@ SCENARIOS = {
         Phase("ap_random", ready="random", cut=2500),
         Phase("ap_reset", overlap=True, needs="apriori_refused_after_reset"),
     ],
+    "ap_zero_reduced": [Phase("ap_zero")],
+    "ap_random_reduced": [Phase("ap_random", ready="random", data_gap=1, needs="apriori_joined")],
+    "ap_missing_tail_reduced": [Phase("ap_missing_tail", ready="single", data_gap=1, needs="apriori_joined")],
 }
 
 APRIORI_SCENARIOS = ["ap_zero", "ap_random", "ap_strong", "ap_saturation", "ap_enable_switch", "ap_framing", "ap_late",
@@ -106,7 +109,8 @@ APRIORI_SCENARIOS = ["ap_zero", "ap_random", "ap_strong", "ap_saturation", "ap_e
 GROUPS = {
     "top_walk": ["framing_walk", "framing_random"],
     "top_ingress": ["short_sets_wait", "set_cut_running", "start_inside_fresh", "claim_meets_swap"],
-    "top_reduced": ["reduced_ppdu", "random_mix_reduced"],
+    "top_reduced": ["reduced_ppdu", "random_mix_reduced", "ap_zero_reduced", "ap_random_reduced",
+                    "ap_missing_tail_reduced"],
     "soak": ["random_mix_soak"],
 }
 
