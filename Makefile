@@ -499,7 +499,7 @@ synth-rx8:
 	exit $$status
 
 # layout of the reduced build with syn/config.mk, from an empty folder, then the
-# equivalence of the routed netlist and two gate-level runs of the synthesized one
+# equivalence of the routed netlist and the gate-level runs of the synthesized one
 PNR_BUILD := $(BUILD)/pnr
 PNR_STAGE_PATH := asap7/hsd_reduced/base
 PNR_RESULTS := $(PNR_BUILD)/results/$(PNR_STAGE_PATH)
@@ -510,7 +510,8 @@ REDUCED_LIST := rtl/hsd_reduced.f
 GATES := $(PNR_BUILD)/gates
 GATE_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_TOP_SCENARIO := reduced_ppdu
+# top-level scenarios of the synthesized netlist, each from x in a run of its own
+GATE_TOP_SCENARIOS := reduced_ppdu ap_missing_tail_reduced
 
 .PHONY: pnr pnr-layout pnr-equivalence pnr-gates
 
@@ -563,14 +564,17 @@ pnr-gates:
 	$(call classify_run,$(call gate_run,$(GATES)/reset.f,$(SEED)),$(GATES)/reset)
 	echo "gates reset from x: $$(cat $(GATES)/reset.status)"
 	[ "$$(cat $(GATES)/reset.status)" = pass ] || failed=1
-	if HSD_REDUCED_BUILD=1 python3 dv/tb/top/gen.py --scenario $(GATE_TOP_SCENARIO) --out $(GATES)/top \
-	  >$(GATES)/top.vectors.log 2>&1; then
-	  $(call classify_run,$(call gate_run,$(GATES)/top.f,$(SEED)) +vecdir=$(GATES)/top,$(GATES)/top)
-	else
-	  echo vectors-error >$(GATES)/top.status
-	fi
-	echo "gates top-level $(GATE_TOP_SCENARIO): $$(cat $(GATES)/top.status)"
-	[ "$$(cat $(GATES)/top.status)" = pass ] || failed=1
+	[ -n "$(strip $(GATE_TOP_SCENARIOS))" ] || { echo "gates: FAILED, no top-level scenario named"; failed=1; }
+	for scenario in $(GATE_TOP_SCENARIOS); do
+	  run=$(GATES)/$$scenario
+	  if HSD_REDUCED_BUILD=1 python3 dv/tb/top/gen.py --scenario $$scenario --out $$run >$$run.vectors.log 2>&1; then
+	    $(call classify_run,$(call gate_run,$(GATES)/top.f,$(SEED)) +vecdir=$$run,$$run)
+	  else
+	    echo vectors-error >$$run.status
+	  fi
+	  echo "gates top-level $$scenario: $$(cat $$run.status)"
+	  [ "$$(cat $$run.status)" = pass ] || failed=1
+	done
 	exit $$failed
 
 clean:
