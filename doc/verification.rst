@@ -757,8 +757,30 @@ Test plan
        bytes for the first data symbol) and a well-framed symbol that joins
        its own data symbol.
      - reset of the a priori port, requirement (reset in mid-traffic)
+   * - ap_zero_reduced, ap_random_reduced (``top_reduced``)
+     - ``ap_zero`` and ``ap_random`` on the reduced build, two symbols of
+       256 tones each over a table of 16 entries with BPSK, QPSK and 16-QAM
+       on one and two streams. ``ap_random`` runs with random stalls and
+       data gaps and must take every a priori beat.
+     - the a priori slice, buffer, penalties and extrinsic LLRs of the
+       layout build against the model
+   * - ap_missing_tail_reduced (``top_reduced``)
+     - Three symbols of 256 tones with the enable on, 16-QAM on two streams
+       and then QPSK with 16-QAM. The a priori stream of the second symbol
+       ends after tone 149, and the third symbol's stream follows at once.
+       Tones 150 to 255 of the second symbol must use zero bytes and raise
+       one a priori framing event, and every other tone must join its own
+       bytes, which the model also checks before it writes the vectors.
+       Counter 9 is read after the second symbol, and IRQ_STATUS bit 5 is
+       read, cleared and read again at the end. Run with single-cycle
+       stalls and data gaps. The same scenario runs on the synthesized
+       netlist of the reduced build (``make pnr-gates``), from unknown
+       state in a run of its own.
+     - *Interface*, *A priori pairing* (a priori beats missing), on the
+       layout build and its netlist
 
-The a priori scenarios run in both groups, ``top`` and ``top_rx8``. The
+The a priori scenarios run in both groups, ``top`` and ``top_rx8``, and
+``top_reduced`` runs the three above at the reduced sizes. The
 testbench ``ingress_apriori`` drives the a priori slice, framing and join of
 the ingress alone against a reference of the framing rules, with every
 error kind, cut data symbols, enable switching by commits, COMMIT writes

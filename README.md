@@ -97,7 +97,9 @@ QR, rotate, channel-store and register testbenches on the 8-chain build
 testbenches on the reduced build (`model_reduced`, `top_reduced`,
 `regs_reduced`). The top-level groups of both shipped builds run the a
 priori scenarios (`ap_zero`, `ap_random`, `ap_strong`, `ap_saturation`,
-`ap_enable_switch`, `ap_framing`, `ap_late`, `ap_late_reset`), and
+`ap_enable_switch`, `ap_framing`, `ap_late`, `ap_late_reset`), the
+reduced build's group runs `ap_zero`, `ap_random` and a symbol with
+missing a priori beats (`ap_missing_tail`) at its own sizes, and
 `ingress_apriori` tests the a priori slice, framing and join of the ingress
 on its own. Lint and the elaboration check cover all three builds. `make mutants` plants each row of `dv/mutants/table.tsv`
 (deliberate test bugs) in a copy of `rtl/` and runs the named test against
@@ -124,8 +126,8 @@ and the QR's complex and noise rotations are proved through a synthesis of
 their own, paired register by register with their copies in the full
 netlist. `make pnr` then runs the synthesized
 netlist from X in the four-state simulator, once through reset with every
-control output checked and once through the `reduced_ppdu` scenario against
-the model.
+control output checked and once each through the `reduced_ppdu` and
+`ap_missing_tail_reduced` scenarios against the model.
 
 ## Release
 
@@ -247,7 +249,9 @@ were not run there again.
 - The top-level group of the 8-chain build (`top_rx8`) runs a subset of
   the 4-chain group's release 1.1 phases, chosen to keep CI short, and all
   eight a priori scenarios. The reduced build's group (`top_reduced`) runs
-  no a priori scenario. The walk and ingress
+  `ap_zero` and `ap_random` at its own sizes and a case of its own with
+  missing a priori beats (`ap_missing_tail`), but not the other six. The
+  walk and ingress
   groups (`top_walk`, `top_ingress`) run on the 4-chain build only, since the
   framing, RU walk and bank logic do not depend on the chain count.
 - The delay of the derotated-sample saturation flag was lengthened with the
@@ -296,7 +300,8 @@ were not run there again.
   carry no assertions.
 - The gate-level run of the reduced netlist leaves out the latency check
   that binds to nets inside `hsd_top`, which a flat netlist does not keep.
-  Latency is still checked at the ports. It runs one scenario.
+  Latency is still checked at the ports. It runs two scenarios, and the
+  second of them (`ap_missing_tail_reduced`) has not yet run on a netlist.
 - `make accuracy` has no case with a priori information yet, and the
   accuracy, synthesis, layout and equivalence runs of release 1.1 have not
   been repeated on this version's RTL.
