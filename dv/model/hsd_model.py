@@ -30,12 +30,13 @@ from dv.model.pkg import (
 )
 from dv.model.record import Records
 
-try:
-    from dv.model.pkg import AP_TKEEP_W, AU_START, GAIN_A_W
-except ImportError:
-    AP_TKEEP_W, AU_START, GAIN_A_W = N_STREAM * LANE_LLR, 0, 15
+from dv.model.pkg import AP_TKEEP_W, AU_PPDU, AU_SYMBOL, AU_TONE, GAIN_A_W, PPDU_NUM_W
 
 BLOCK_ID = 0x48534401
+
+# a priori tags
+PPDU_COUNT = 1 << PPDU_NUM_W
+SYMBOL_MASK = (1 << SYMCNT_W) - 1
 
 # whether detect.ToneJob takes the a priori bytes and gain of each tone
 APRIORI_CORE = "ap_llr" in detect_unit.ToneJob.__init__.__code__.co_varnames
@@ -245,14 +246,23 @@ class DataBeats:
 
 
 class AprioriBeats:
-    """A priori port beats: signed bytes in the LLR port's layout, TKEEP per byte, start bit and TLAST."""
+    """A priori port beats: signed bytes in the LLR port's layout, TKEEP per byte, the tag (PPDU number, symbol,
+    tone) that TUSER carries, and TLAST, which the port ignores."""
 
-    def __init__(self, llr, keep, start, last):
+    FIELDS = ("llr", "keep", "ppdu", "symbol", "tone", "last")
+
+    def __init__(self, llr, keep, ppdu, symbol, tone, last=False):
         self.llr = np.asarray(llr, dtype=np.int64).reshape(-1, N_STREAM, LANE_LLR)
         count = self.llr.shape[0]
+
+        def vector(value, dtype):
+            return np.broadcast_to(np.asarray(value, dtype=dtype), (count,)).copy()
+
         self.keep = np.broadcast_to(np.asarray(keep, dtype=bool), (count, N_STREAM, LANE_LLR)).copy()
-        self.start = np.broadcast_to(np.asarray(start, dtype=bool), (count,)).copy()
-        self.last = np.broadcast_to(np.asarray(last, dtype=bool), (count,)).copy()
+        self.ppdu = vector(ppdu, np.int64) & (PPDU_COUNT - 1)
+        self.symbol = vector(symbol, np.int64) & SYMBOL_MASK
+        self.tone = vector(tone, np.int64) & (N_TONE - 1)
+        self.last = vector(last, bool)
         if (self.llr < -128).any() or (self.llr > 127).any():
             raise ValueError("a priori bytes are signed 8-bit values")
 
@@ -260,27 +270,29 @@ class AprioriBeats:
         return self.llr.shape[0]
 
     @staticmethod
-    def symbol(llr, keep=True, start=True, last=True):
-        """One a priori symbol with the start bit on its first beat and TLAST on its last, unless asked not to."""
+    def symbol_stream(llr, keep=True, ppdu=0, symbol=0, first_tone=0, last=True):
+        """The beats of one symbol's tones from first_tone on, with TLAST on the final beat unless asked not to."""
         llr = np.asarray(llr, dtype=np.int64).reshape(-1, N_STREAM, LANE_LLR)
         count = llr.shape[0]
-        first = np.zeros(count, dtype=bool)
         final = np.zeros(count, dtype=bool)
-        first[0] = start
-        final[-1] = last
-        return AprioriBeats(llr, keep, first, final)
+        if count:
+            final[-1] = last
+        return AprioriBeats(llr, keep, ppdu, symbol, first_tone + np.arange(count), final)
 
     @staticmethod
-    def zeros(count=N_TONE):
-        return AprioriBeats.symbol(np.zeros((count, N_STREAM, LANE_LLR), dtype=np.int64))
+    def zeros(count=N_TONE, ppdu=0, symbol=0):
+        return AprioriBeats.symbol_stream(np.zeros((count, N_STREAM, LANE_LLR), dtype=np.int64), True, ppdu, symbol)
 
     @staticmethod
     def select(beats, rows):
-        return AprioriBeats(*(getattr(beats, name)[rows] for name in ("llr", "keep", "start", "last")))
+        return AprioriBeats(*(getattr(beats, name)[rows] for name in AprioriBeats.FIELDS))
 
     @staticmethod
     def concat(parts):
-        return AprioriBeats(*(np.concatenate([getattr(p, name) for p in parts]) for name in ("llr", "keep", "start", "last")))
+        return AprioriBeats(*(np.concatenate([getattr(p, name) for p in parts]) for name in AprioriBeats.FIELDS))
+
+    def tag(self, index):
+        return int(self.ppdu[index]), int(self.symbol[index]), int(self.tone[index])
 
     def values(self, index):
         """The bytes as the port reads them, a byte without its TKEEP bit as 0."""
@@ -293,99 +305,54 @@ class AprioriBeats:
         return lane_tkeep(self.keep[index])
 
     def tuser(self, index):
-        return int(self.start[index]) << AU_START
+        return int(self.tone[index]) << AU_TONE | int(self.symbol[index]) << AU_SYMBOL | int(self.ppdu[index]) << AU_PPDU
 
 
-class AprioriFraming:
-    """Position, hunt and zero_rest of the a priori side. The beats of the port are queued in order, and each
-    data beat whose enable is set takes what the framing rules give it. Beats that the hunt drops are taken
-    at the latest when the next data beat looks at the head, which gives the same order as dropping them at
-    once."""
+def tag_order(first, second):
+    """-1, 0 or 1 as tag first is below, equal to or above tag second. Tags are (PPDU, symbol, tone), and PPDU
+    numbers 1 to 7 above another are later, 8 to 15 above it earlier."""
+    distance = (first[0] - second[0]) % PPDU_COUNT
+    if distance:
+        return 1 if distance < PPDU_COUNT // 2 else -1
+    return (first[1:] > second[1:]) - (first[1:] < second[1:])
+
+
+class AprioriPairing:
+    """The a priori beats in the order the port takes them, and the head that decides each data beat. A head
+    below the floor is dropped in hardware as soon as the enable term holds, and here only when a data beat
+    looks past it. The floor never passes a later data beat's tag, so both give the same joins."""
 
     def __init__(self):
         self.queue = []
         self.head = 0
-        self.reset()
-
-    def reset(self):
-        self.position = 0
-        self.hunt = False
-        self.zero_rest = False
         self.dropped = 0
-        self.discarded = 0
         self.joined = 0
-        self.inspected = -1
 
     def give(self, beats):
         for index in range(len(beats)):
-            self.queue.append((beats.values(index), bool(beats.start[index]), bool(beats.last[index])))
+            self.queue.append((beats.values(index), beats.tag(index)))
 
     @property
     def waiting(self):
         return len(self.queue) - self.head
 
-    def _pop(self):
-        self.head += 1
-
-    def _peek(self, tone):
-        while self.hunt and self.head < len(self.queue) and not self.queue[self.head][1]:
-            self._pop()
+    def drop_below(self, floor):
+        while self.head < len(self.queue) and tag_order(self.queue[self.head][1], floor) < 0:
+            self.head += 1
             self.dropped += 1
-        if self.head >= len(self.queue):
-            raise ModelError(f"data tone {tone} waits for an a priori beat that was never given")
-        self.inspected = self.head
-        if self.hunt:
-            self.hunt = False
-            self.position = 0
-        return self.queue[self.head]
 
-    def take(self, tone):
-        """A data beat at tone of its symbol with its enable set. Returns (bytes or None, framing error)."""
-        self.inspected = -1
-        if tone == 0:
-            self.zero_rest = False
-        if self.zero_rest:
-            return None, False
-        error = False
-        if tone == 0:
-            if not self.hunt and self.position != 0:
-                error = True
-                self.hunt = True
-            values, start, last = self._peek(tone)
-            if start and not last:
-                self._pop()
-                self.joined += 1
-                self.position = 1
-                return values, error
-            # early tlast on a one-beat symbol, or a missing start bit
-            self._pop()
-            if start:
-                self.discarded += 1
-            else:
-                self.dropped += 1
-            self.hunt = True
-            self.zero_rest = True
-            return None, True
-        values, start, last = self._peek(tone)
-        if start:
-            self.position = 0
-            self.zero_rest = True
-            return None, True
-        if last and tone != N_TONE - 1:
-            self._pop()
-            self.discarded += 1
-            self.hunt = True
-            self.zero_rest = True
-            return None, True
-        if tone == N_TONE - 1 and not last:
-            self._pop()
-            self.discarded += 1
-            self.hunt = True
-            return None, True
-        self._pop()
-        self.joined += 1
-        self.position = (tone + 1) % N_TONE
-        return values, False
+    def decide(self, tag):
+        """A data beat with this tag needs an a priori beat. Returns (bytes or None, index of the deciding head)."""
+        self.drop_below(tag)
+        if self.head >= len(self.queue):
+            raise ModelError(f"the data beat of tag {tag} waits for an a priori beat that was never given")
+        index = self.head
+        values, head_tag = self.queue[index]
+        if tag_order(head_tag, tag) == 0:
+            self.head += 1
+            self.joined += 1
+            return values, index
+        return None, index
 
 
 TUSER_ALL = (1 << LLR_TUSER_W) - 1
@@ -411,8 +378,11 @@ class LlrBeats:
         self.unsorted = np.zeros(count, dtype=bool)
         self.ap_llr = np.zeros((count, N_STREAM, LANE_LLR), dtype=np.int64)
         self.ap_gain = np.zeros(count, dtype=np.int64)
+        # the pairing tag of each tone, and the a priori beat it joined (counted from 0 at the port) or -1
+        self.pair_tag = np.zeros((count, 3), dtype=np.int64)
+        self.ap_source = np.full(count, -1, dtype=np.int64)
 
-    FIELDS = ("llr", "keep", "tone", "symbol", "users", "lane_valid", "ru_index", "ppdu", "no_channel", "last", "tuser_mask", "saturated", "clipped", "unsorted", "ap_llr", "ap_gain")
+    FIELDS = ("llr", "keep", "tone", "symbol", "users", "lane_valid", "ru_index", "ppdu", "no_channel", "last", "tuser_mask", "saturated", "clipped", "unsorted", "ap_llr", "ap_gain", "pair_tag", "ap_source")
 
     def __len__(self):
         return self.tone.shape[0]
@@ -485,6 +455,8 @@ class Block:
 
     # reset keeps ram contents, as the hardware does
     def reset(self):
+        if getattr(self, "apriori_pairing", None) is not None and self.apriori_pairing.waiting:
+            raise ModelError("a priori beats given before a reset are in the slice or still presented, as timing decides")
         self.banks = [Bank(), Bank()]
         self.active_bank = 0
         self.target_bank = None
@@ -513,8 +485,15 @@ class Block:
         self.beat_needs = []
         self.dropping = False
         self.events = []
-        self.apriori_framing = AprioriFraming()
+        self.apriori_pairing = AprioriPairing()
         self.apriori_needs = []
+        self.ppdu_number = PPDU_COUNT - 1
+        self.pairing_next = 0
+        self.pairing_symbol = 0
+        self.cut_in = False
+        self.cut_in_ppdu = False
+        self.outside_run = 0
+        self.apriori_event = False
 
     # events
     def _count(self, counter, flag=None, events=1):
@@ -611,11 +590,35 @@ class Block:
 
     # a priori port, beats in the order the port takes them
     def apriori(self, beats):
-        self.apriori_framing.give(beats)
+        self.apriori_pairing.give(beats)
 
     @property
     def apriori_enable(self):
         return bool(self.active["apriori"] & AP_ENABLE)
+
+    @property
+    def apriori_enable_term(self):
+        return self.apriori_enable or self.commit_pending and bool(self.shadow["apriori"] & AP_ENABLE)
+
+    def pairing_floor(self):
+        """The least tag that a later data beat can carry."""
+        if self.in_symbol and not self.cut_in:
+            return self.ppdu_number, self.pairing_symbol, self.tone_index + 1
+        if self.in_symbol:
+            return self.ppdu_number, self.pairing_symbol, 0
+        return self.ppdu_number, self.pairing_next, 0
+
+    def apriori_left(self):
+        """A priori beats that no data beat will ever take, once the heads below the floor are dropped."""
+        if self.apriori_enable_term:
+            self.apriori_pairing.drop_below(self.pairing_floor())
+        return self.apriori_pairing.waiting
+
+    def next_tag(self, ppdu_start=False):
+        """The tag that tone 0 of the next symbol takes, a PPDU start's or an ordinary start's."""
+        if ppdu_start:
+            return (self.ppdu_number + 1) % PPDU_COUNT, 0, 0
+        return self.ppdu_number, self.pairing_next, 0
 
     @property
     def apriori_gain(self):
@@ -723,6 +726,9 @@ class Block:
             self.commit_pending = False
             self.events.append(("commit", self.active_ru))
         self.symbol_count = 0
+        self.ppdu_number = (self.ppdu_number + 1) % PPDU_COUNT
+        self.pairing_symbol = 0
+        self.pairing_next = 1
 
     def _ru_entry(self, n):
         low = self.ru_ram[self.active_ru][2 * n]
@@ -743,10 +749,13 @@ class Block:
                 ppdu_start = bool(beats.mark[index] and beats.ppdu[index])
                 if ppdu_start:
                     self._ppdu_start()
-                elif self.symbol_count is None:
-                    self.symbol_count = 0
                 else:
-                    self.symbol_count = (self.symbol_count + 1) & ((1 << SYMCNT_W) - 1)
+                    self.symbol_count = 0 if self.symbol_count is None else (self.symbol_count + 1) & SYMBOL_MASK
+                    self.pairing_symbol = self.pairing_next
+                    self.pairing_next = (self.pairing_next + 1) & SYMBOL_MASK
+                self.cut_in = self.in_symbol
+                self.cut_in_ppdu = ppdu_start
+                self.apriori_event = False
                 if self.in_symbol:
                     framing = True
                     self.events.append(("framing", "start inside a symbol"))
@@ -762,6 +771,13 @@ class Block:
                 self.ru_pointer = 0
                 self.symbol_ppdu = ppdu_start
             elif not self.in_symbol:
+                # a tlast that ends a run of N_TONE beats outside a symbol ends a symbol whose start was lost
+                self.outside_run += 1
+                if beats.last[index]:
+                    if self.outside_run == N_TONE:
+                        self.events.append(("lost_start", self.pairing_next))
+                        self.pairing_next = (self.pairing_next + 1) & SYMBOL_MASK
+                    self.outside_run = 0
                 self.beat_needs.append(-1)
                 self.apriori_needs.append(-1)
                 continue
@@ -776,19 +792,34 @@ class Block:
                 framing = True
                 self.events.append(("framing", "missing tlast"))
             out_last = last or tone == N_TONE - 1
+            pair_tag = (self.ppdu_number, self.pairing_symbol, tone)
+            cut_in = self.cut_in
             if out_last:
                 self.in_symbol = False
+                self.cut_in = False
+                self.outside_run = 0
+                # a cut-in symbol ended by an early tlast gives its number back to the symbol that follows
+                if cut_in and not self.cut_in_ppdu and last and tone != N_TONE - 1:
+                    self.pairing_next = (self.pairing_next - 1) & SYMBOL_MASK
             tag = self._tag(beats, index, tone, start, out_last)
+            tag["pair_tag"] = pair_tag
+            tag["ap_source"] = -1
             tags.append(tag)
 
             # the enable of a ppdu-start beat is the one its commit has just made active
             apriori_error = False
             needed = -1
-            if self.apriori_enable:
-                values, apriori_error = self.apriori_framing.take(tone)
-                needed = self.apriori_framing.inspected
+            if self.apriori_enable and cut_in:
+                apriori_error = start
+            elif self.apriori_enable:
+                values, needed = self.apriori_pairing.decide(pair_tag)
                 if values is not None:
                     tag["ap_llr"] = values
+                    tag["ap_source"] = needed
+                else:
+                    apriori_error = not self.apriori_event
+            if apriori_error:
+                self.apriori_event = True
             self.apriori_needs.append(needed)
             tag["ap_gain"] = self.apriori_gain
             if self.release_beat is not None:
@@ -803,7 +834,7 @@ class Block:
                 self._count(C_MISSING, IRQ_MISSING)
             if apriori_error:
                 self._count(C_APRIORI, IRQ_APRIORI)
-                self.events.append(("apriori_framing", tone))
+                self.events.append(("apriori_framing", pair_tag))
         return self._detect(beats, tags)
 
     def _tag(self, beats, index, tone, start, out_last):
@@ -902,6 +933,8 @@ class Block:
         ap_gain = np.array([tag["ap_gain"] for tag in tags], dtype=np.int64)
         out.ap_llr = ap_llr
         out.ap_gain = ap_gain
+        out.pair_tag = np.array([tag["pair_tag"] for tag in tags], dtype=np.int64).reshape(count, 3)
+        out.ap_source = np.array([tag["ap_source"] for tag in tags], dtype=np.int64)
         arguments = (
             records,
             beats.y[beat_index],

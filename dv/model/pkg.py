@@ -52,15 +52,19 @@ LANE_LLR = 2 * BITS_AXIS_MAX
 LLR_TDATA_W = N_STREAM * LANE_LLR * LLR_W
 LLR_TKEEP_W = LLR_TDATA_W // 8
 
-# a priori port, the llr layout with a start bit in tuser
-AP_TDATA_W = LLR_TDATA_W
-AP_TKEEP_W = LLR_TKEEP_W
-AU_START = 0
-AP_TUSER_W = 1
-AP_SLOTS = 512
-AP_SLOT_W = (AP_SLOTS - 1).bit_length()
 SYMCNT_W = 16
 USER_W = 8
+
+# a priori port, the llr layout with the tag of its data beat in tuser
+AP_TDATA_W = LLR_TDATA_W
+AP_TKEEP_W = LLR_TKEEP_W
+PPDU_NUM_W = 4
+AU_TONE = 0
+AU_SYMBOL = AU_TONE + TONE_W
+AU_PPDU = AU_SYMBOL + SYMCNT_W
+AP_TUSER_W = AU_PPDU + PPDU_NUM_W
+AP_SLOTS = 512
+AP_SLOT_W = (AP_SLOTS - 1).bit_length()
 RU_ENTRIES = 256
 
 # channel store floorplan, macros of one bank

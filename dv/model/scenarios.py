@@ -1390,8 +1390,28 @@ def disagreeing(bits, magnitude=127):
     return np.where(bits != 0, magnitude, -magnitude)
 
 
-def apriori_symbol(llr, keep=True, start=True, last=True):
-    return hm.AprioriBeats.symbol(llr, keep, start, last)
+def apriori_symbol(llr, keep=True, ppdu=0, symbol=0, last=True):
+    """The a priori stream of one data symbol, tagged with its PPDU and symbol number."""
+    return hm.AprioriBeats.symbol_stream(llr, keep, ppdu, symbol, last=last)
+
+
+def apriori_values(llr, keep):
+    return np.where(keep, llr, 0)
+
+
+def require_joined(scenario, out, llr, keep, tones=None):
+    """Every listed tone of out (all by default) joined the a priori bytes of its own tone."""
+    rows = np.arange(len(out)) if tones is None else np.asarray(tones)
+    want = apriori_values(llr, keep)[out.tone[rows]]
+    if (out.ap_source[rows] < 0).any() or not np.array_equal(out.ap_llr[rows], want):
+        bad = rows[(out.ap_source[rows] < 0) | (out.ap_llr[rows] != want).reshape(len(rows), -1).any(axis=1)]
+        raise hm.ModelError(f"{scenario.name}: {len(bad)} tones miss their own a priori beat, first tone {out.tone[bad[0]]}")
+
+
+def require_zero(scenario, out, tones=None):
+    rows = np.arange(len(out)) if tones is None else np.asarray(tones)
+    if (out.ap_source[rows] >= 0).any() or out.ap_llr[rows].any():
+        raise hm.ModelError(f"{scenario.name}: tones that must use zero bytes joined a priori beats")
 
 
 def every_constellation_table(streams_cycle=True):
@@ -1412,16 +1432,18 @@ def every_constellation_table(streams_cycle=True):
     return entries
 
 
-def ap_symbol(scenario, rng, h, apriori=None, noise=16.0, gap=0, wait=False, meet=False, skip=SKIPPED, **flags):
-    """A data symbol over h and, when apriori is given as (llr, keep) or beats, its a priori stream. Returns
-    the LLR beats and the sent bits."""
+def ap_symbol(scenario, rng, h, apriori=None, noise=16.0, gap=0, wait=False, meet=False, skip=SKIPPED, pair=(0, 0),
+              **flags):
+    """A data symbol over h and, when apriori is given, its a priori stream: beats, or (llr, keep) or a function
+    of the sent bits that gives them, tagged with pair (PPDU, symbol). Returns the LLR beats, the sent bits and
+    the received samples."""
     modulation, streams = tone_config(scenario, flags.get("mark", False) and flags.get("ppdu", False))
     x, bits = transmit(rng, modulation, streams)
     y = received(rng, h, x, noise)
     if apriori is not None:
         if callable(apriori):
             apriori = apriori(bits)
-        beats = apriori if isinstance(apriori, hm.AprioriBeats) else apriori_symbol(*apriori)
+        beats = apriori if isinstance(apriori, hm.AprioriBeats) else apriori_symbol(*apriori, *pair)
         if meet:
             scenario.meet(2)
         scenario.apriori(beats, gap, wait)
@@ -1449,8 +1471,10 @@ def ap_zero(seed):
     scenario.commit()
     _, keep = apriori_random(rng)
     junk = rng.integers(-128, 128, size=keep.shape)
-    scenario.apriori(apriori_symbol(np.where(keep, 0, junk), keep))
+    scenario.apriori(apriori_symbol(np.where(keep, 0, junk), keep, ppdu=1))
     on = scenario.data(hm.DataBeats.symbol(y, SKIPPED, mark=True, ppdu=True, phase=phase[0], slope=phase[1]))
+    if (on.ap_source < 0).any():
+        raise hm.ModelError("ap_zero: a tone of the enabled PPDU joins no a priori beat")
     scenario.drain()
     register_checks(scenario)
     scenario.read(hm.A_APRIORI)
@@ -1470,12 +1494,16 @@ def ap_random(seed):
     scenario.channel(hm.ChannelBeats.channel_set(h, RANDOM_NV))
 
     # a gain_A of 2 with the stream ahead of the data, then 0.3 with a priori beats met by their data beats
-    ap_symbol(scenario, rng, h, apriori_random(rng), 4.0 * np.sqrt(RANDOM_NV), mark=True, ppdu=True)
+    first = apriori_random(rng)
+    out, _, _ = ap_symbol(scenario, rng, h, first, 4.0 * np.sqrt(RANDOM_NV), mark=True, ppdu=True, pair=(0, 0))
+    require_joined(scenario, out, *first)
     set_apriori(scenario, True, 0x04CD)
     scenario.write_ru(table)
     scenario.commit()
-    ap_symbol(scenario, rng, h, apriori_random(rng, keep=0.97), 4.0 * np.sqrt(RANDOM_NV), meet=True, mark=True, ppdu=True,
-              phase=0x7000, slope=17)
+    second = apriori_random(rng, keep=0.97)
+    out, _, _ = ap_symbol(scenario, rng, h, second, 4.0 * np.sqrt(RANDOM_NV), meet=True, mark=True, ppdu=True,
+                          phase=0x7000, slope=17, pair=(1, 0))
+    require_joined(scenario, out, *second)
     scenario.drain()
     register_checks(scenario)
     return scenario
@@ -1499,11 +1527,14 @@ def ap_strong(seed):
     h = rayleigh(rng, 300.0)
     scenario.channel(hm.ChannelBeats.channel_set(h, STRONG_NV))
     noise = 4.0 * np.sqrt(STRONG_NV)
-    ap_symbol(scenario, rng, h, lambda bits: (disagreeing(bits), True), noise, mark=True, ppdu=True)
-    set_apriori(scenario, True, 0x7FFF)
-    scenario.write_ru(table)
-    scenario.commit()
-    ap_symbol(scenario, rng, h, lambda bits: (disagreeing(bits), True), noise, mark=True, ppdu=True)
+    for number in range(2):
+        if number:
+            set_apriori(scenario, True, 0x7FFF)
+            scenario.write_ru(table)
+            scenario.commit()
+        out, bits, _ = ap_symbol(scenario, rng, h, lambda bits: (disagreeing(bits), True), noise, mark=True, ppdu=True,
+                                 pair=(number, 0))
+        require_joined(scenario, out, disagreeing(bits), True)
     scenario.drain()
     register_checks(scenario)
     return scenario
@@ -1542,8 +1573,9 @@ def ap_saturation(seed):
         agree = -disagreeing(bits)
         llr = np.where(signs, 127, -127)
         llr[half:] = agree[half:]
-        scenario.apriori(apriori_symbol(llr))
-        scenario.data(hm.DataBeats.symbol(to_ints(y), SKIPPED, mark=True, ppdu=True))
+        scenario.apriori(apriori_symbol(llr, ppdu=number))
+        out = scenario.data(hm.DataBeats.symbol(to_ints(y), SKIPPED, mark=True, ppdu=True))
+        require_joined(scenario, out, llr, True)
     scenario.drain()
     register_checks(scenario)
     return scenario
@@ -1562,7 +1594,8 @@ def ap_enable_switch(seed):
     """The enable switched at PPDU starts: on with its a priori stream presented early (before the commit
     even), then a symbol whose a priori stream comes after its data beats, off for a short PPDU, on again
     with the a priori beat met by its PPDU-start data beat, off, and on for a short PPDU whose start beat is
-    presented in the cycle after the COMMIT completes and must still join its own a priori beat."""
+    presented in the cycle after the COMMIT completes and must still join its own a priori beat. The PPDUs
+    are numbered 0 to 5 at the data port whether the enable is set or not."""
     rng = np.random.default_rng(seed)
     table = [
         hm.ru_entry(0, True, False, N_STREAM, (1, 2, 3, 4), (hm.MOD_QPSK,) * 4),
@@ -1572,38 +1605,45 @@ def ap_enable_switch(seed):
     h = rayleigh(rng, 300.0)
     scenario.channel(hm.ChannelBeats.channel_set(h, AP_NV))
 
-    # off: a short PPDU, cut by its early TLAST
+    # PPDU 0 off: a short PPDU, cut by its early TLAST
     y = received(rng, h, random_symbols(rng, hm.MOD_QPSK, N_STREAM), AP_NOISE)
     scenario.data(hm.DataBeats.symbol(y[:SWITCH_SHORT], False, mark=True, ppdu=True))
 
-    # on, refused while the commit is pending, read back as the shadow value
+    # PPDU 1 on, refused while the commit is pending, read back as the shadow value
     set_apriori(scenario, True, 0x1000)
     scenario.write_ru(table)
     scenario.commit()
     set_apriori(scenario, False, 0x0001, refused=True)
     scenario.read(hm.A_APRIORI)
     scenario.read(hm.A_CTRL)
-    ap_symbol(scenario, rng, h, apriori_random(rng), AP_NOISE, mark=True, ppdu=True)
-    ap_symbol(scenario, rng, h, apriori_random(rng), AP_NOISE, gap=20, wait=True)
+    for number, gap in enumerate((0, 20)):
+        stream = apriori_random(rng)
+        out, _, _ = ap_symbol(scenario, rng, h, stream, AP_NOISE, gap=gap, wait=gap > 0, mark=number == 0,
+                              ppdu=number == 0, pair=(1, number))
+        require_joined(scenario, out, *stream)
 
-    # off again for a short PPDU
+    # PPDU 2 off again, short
     set_apriori(scenario, False, 0x1000)
     scenario.write_ru(table)
     scenario.commit()
-    scenario.data(hm.DataBeats.symbol(y[:SWITCH_SHORT], False, mark=True, ppdu=True))
+    out = scenario.data(hm.DataBeats.symbol(y[:SWITCH_SHORT], False, mark=True, ppdu=True))
+    require_zero(scenario, out)
     scenario.drain()
     counter_reads(scenario)
 
+    # PPDU 3 on
     set_apriori(scenario, True, 0x0800)
     scenario.write_ru(table)
     scenario.commit()
-    ap_symbol(scenario, rng, h, apriori_random(rng), AP_NOISE, meet=True, mark=True, ppdu=True)
+    stream = apriori_random(rng)
+    out, _, _ = ap_symbol(scenario, rng, h, stream, AP_NOISE, meet=True, mark=True, ppdu=True, pair=(3, 0))
+    require_joined(scenario, out, *stream)
     scenario.drain()
     register_checks(scenario)
     scenario.read(hm.A_APRIORI)
 
-    # off, then on by a COMMIT that completes in the cycle before the PPDU-start beat is presented, with a
-    # beat outside any symbol taking the COMMIT's cycle
+    # PPDU 4 off, then PPDU 5 on by a COMMIT that completes in the cycle before the PPDU-start beat is
+    # presented, with a beat outside any symbol taking the COMMIT's cycle
     set_apriori(scenario, False, 0x0800)
     scenario.write_ru(table)
     scenario.commit()
@@ -1612,52 +1652,211 @@ def ap_enable_switch(seed):
     set_apriori(scenario, True, 0x0C00)
     scenario.write_ru(table)
     llr, keep = apriori_random(rng, SWITCH_SHORT)
-    scenario.apriori(apriori_symbol(llr, keep, last=False), wait=True)
+    scenario.apriori(apriori_symbol(llr, keep, ppdu=5, last=False), wait=True)
     modulation, streams = tone_config(scenario, True)
     x, _ = transmit(rng, modulation, streams)
     short = hm.DataBeats.symbol(received(rng, h, x, AP_NOISE)[:SWITCH_SHORT], False, mark=True, ppdu=True)
     scenario.sync(2)
     scenario.commit()
     out = scenario.data(hm.DataBeats.concat([beats_of(rng, 1), short]))
-    if out.ap_llr.tolist() != np.where(keep, llr, 0).tolist():
-        raise hm.ModelError("ap_enable_switch: the PPDU start of the enabling commit does not join its a priori beats")
+    require_joined(scenario, out, llr, keep)
+    if scenario.model.counters[hm.C_APRIORI] or scenario.model.last_counters[hm.C_APRIORI]:
+        raise hm.ModelError("ap_enable_switch: a priori framing events without a misframed stream")
     scenario.drain()
     register_checks(scenario)
     scenario.read(hm.A_APRIORI)
     return scenario
 
 
-FRAMING_SHORT = tones_of(1000)
-FRAMING_LONG_EXTRA = 5
+# ap_framing: the tone of symbol 3 that carries a start bit by mistake, the a priori beats missing at the end
+# of symbol 5 and at the start of symbol 6, the early TLAST of symbol 8 and the beats outside a symbol after
+# it, the beats of a symbol 9 whose data never come, and the short symbols of the delivery variants
+FRAMING_CUT_IN = tones_of(1000)
+FRAMING_TAIL = tones_of(96)
+FRAMING_HEAD = tones_of(40)
+FRAMING_EARLY = tones_of(3000)
+FRAMING_STRAY = 20
+FRAMING_EXTRA = tones_of(32)
+VARIANT_TONES = tones_of(200)
+VARIANT_GAP = 400
+
+
+def with_extras(beats, extras):
+    """The beats with more beats put in after the listed positions, in the order given."""
+    parts, previous = [], 0
+    for position, extra in sorted(extras, key=lambda item: item[0]):
+        parts += [hm.AprioriBeats.select(beats, slice(previous, position + 1)), extra]
+        previous = position + 1
+    return hm.AprioriBeats.concat(parts + [hm.AprioriBeats.select(beats, slice(previous, None))])
+
+
+def stray_beat(rng, ppdu, symbol, tone):
+    llr, keep = apriori_random(rng, 1)
+    return hm.AprioriBeats(llr, keep, ppdu, symbol, tone)
+
+
+def framing_counts(scenario, apriori, framing):
+    model = scenario.model
+    if (model.counters[hm.C_APRIORI], model.counters[hm.C_FRAMING]) != (apriori, framing):
+        raise hm.ModelError(f"ap_framing: counters 9 and 4 are {model.counters[hm.C_APRIORI]} and "
+                            f"{model.counters[hm.C_FRAMING]}, want {apriori} and {framing}")
 
 
 def ap_framing(seed):
-    """One PPDU with the enable on: a good a priori symbol, then a missing start bit, a short symbol (TLAST
-    at tone FRAMING_SHORT), a long one (FRAMING_LONG_EXTRA beats too many), a missing TLAST and a good one.
-    Each symbol after an error must detect with its own a priori values."""
+    """Misframed data and a priori streams in PPDU 0, each followed by a well-framed symbol that joins its own
+    a priori beats, then PPDU 1 that joins its own stream, and PPDUs 2 to 4 that carry the same short streams
+    with the a priori source early, level with the data and late, which must give the same LLR beats."""
     rng = np.random.default_rng(seed)
     table = all_streams(hm.MOD_QAM16)
     scenario = new_scenario("ap_framing", table, AP_GAIN, apriori=0x4000)
     h = rayleigh(rng, 300.0)
     scenario.channel(hm.ChannelBeats.channel_set(h, AP_NV))
-    kinds = ("good", "no_start", "short", "long", "no_last", "good")
-    scenario.apriori_kinds = kinds
-    for number, kind in enumerate(kinds):
+    last = N_TONE - 1
+
+    def data_symbol(**flags):
+        modulation, streams = tone_config(scenario, flags.get("mark", False) and flags.get("ppdu", False))
+        x, _ = transmit(rng, modulation, streams)
+        return hm.DataBeats.symbol(received(rng, h, x, AP_NOISE), SKIPPED, **flags)
+
+    def stream(symbol, ppdu=0):
         llr, keep = apriori_random(rng)
-        if kind == "no_start":
-            beats = apriori_symbol(llr, keep, start=False)
-        elif kind == "short":
-            beats = apriori_symbol(llr[: FRAMING_SHORT + 1], keep[: FRAMING_SHORT + 1])
-        elif kind == "long":
-            extra, extra_keep = apriori_random(rng, FRAMING_LONG_EXTRA)
-            beats = apriori_symbol(np.concatenate([llr, extra]), np.concatenate([keep, extra_keep]))
-        elif kind == "no_last":
-            beats = apriori_symbol(llr, keep, last=False)
+        return llr, keep, apriori_symbol(llr, keep, ppdu, symbol)
+
+    # 0: well framed, with a beat of an earlier PPDU ahead, a repeated beat and a late beat of an earlier tone
+    llr, keep, beats = stream(0)
+    beats = with_extras(beats, [(-1, stray_beat(rng, 15, 3, 7)), (tones_of(99), hm.AprioriBeats.select(beats, [tones_of(99)])),
+                                (tones_of(200), hm.AprioriBeats.select(beats, [tones_of(50)]))])
+    scenario.apriori(beats)
+    out = scenario.data(data_symbol(mark=True, ppdu=True))
+    require_joined(scenario, out, llr, keep)
+    framing_counts(scenario, 0, 0)
+
+    # 1: a data symbol without its start bit, whose beats the data framing drops; its TLAST on the 4,096th beat
+    # counts it, so its a priori beats are dropped and symbol 2 keeps its number
+    scenario.apriori(stream(1)[2])
+    lost = data_symbol()
+    lost.start[0] = False
+    if len(scenario.data(lost)):
+        raise hm.ModelError("ap_framing: a data symbol without its start bit gives LLR beats")
+
+    # 2: well framed, behind a repeated beat of symbol 0 and with no TLAST in its stream
+    llr, keep, beats = stream(2)
+    beats.last[:] = False
+    scenario.apriori(hm.AprioriBeats.concat([stray_beat(rng, 0, 0, last), beats]))
+    out = scenario.data(data_symbol())
+    require_joined(scenario, out, llr, keep)
+    framing_counts(scenario, 0, 0)
+
+    # 3: a start bit set by mistake on tone FRAMING_CUT_IN opens cut-in symbol 4, which uses zero bytes and
+    # ends at the TLAST of symbol 3, so the next symbol takes number 4 again
+    llr, keep, beats = stream(3)
+    scenario.apriori(beats)
+    cut = data_symbol()
+    cut.start[FRAMING_CUT_IN] = True
+    out = scenario.data(cut)
+    require_joined(scenario, out, llr, keep, np.arange(FRAMING_CUT_IN))
+    require_zero(scenario, out, np.arange(FRAMING_CUT_IN, N_TONE))
+    if out.pair_tag[FRAMING_CUT_IN].tolist() != [0, 4, 0]:
+        raise hm.ModelError(f"ap_framing: the cut-in symbol carries tag {out.pair_tag[FRAMING_CUT_IN].tolist()}")
+    framing_counts(scenario, 1, 2)
+
+    # 4: well framed, every beat of its stream with TLAST
+    llr, keep, beats = stream(4)
+    beats.last[:] = True
+    scenario.apriori(beats)
+    out = scenario.data(data_symbol())
+    require_joined(scenario, out, llr, keep)
+
+    # 5 and 6: two errors in a row, the last FRAMING_TAIL a priori beats of symbol 5 missing and then the first
+    # FRAMING_HEAD beats of symbol 6, with TLAST on a beat in the middle of the first and none in the second
+    llr, keep, beats = stream(5)
+    beats.last[:] = False
+    beats.last[tones_of(100)] = True
+    scenario.apriori(hm.AprioriBeats.select(beats, slice(0, N_TONE - FRAMING_TAIL)))
+    following = stream(6)
+    following[2].last[:] = False
+    scenario.apriori(hm.AprioriBeats.select(following[2], slice(FRAMING_HEAD, None)))
+    out = scenario.data(data_symbol())
+    require_joined(scenario, out, llr, keep, np.arange(N_TONE - FRAMING_TAIL))
+    require_zero(scenario, out, np.arange(N_TONE - FRAMING_TAIL, N_TONE))
+    framing_counts(scenario, 2, 2)
+    counter_reads(scenario)
+    llr, keep, _ = following
+    out = scenario.data(data_symbol())
+    require_zero(scenario, out, np.arange(FRAMING_HEAD))
+    require_joined(scenario, out, llr, keep, np.arange(FRAMING_HEAD, N_TONE))
+    framing_counts(scenario, 3, 2)
+
+    # 7: well framed
+    llr, keep, beats = stream(7)
+    scenario.apriori(beats)
+    out = scenario.data(data_symbol())
+    require_joined(scenario, out, llr, keep)
+
+    # 8: cut short by a TLAST on tone FRAMING_EARLY, then beats outside a symbol up to one with TLAST, which
+    # count no symbol; the rest of its a priori symbol is dropped, and so are the beats of a symbol 9 whose
+    # data never come once PPDU 1 starts
+    llr, keep, beats = stream(8)
+    scenario.apriori(beats)
+    early = hm.DataBeats.select(data_symbol(), slice(0, FRAMING_EARLY + 1))
+    early.last[-1] = True
+    out = scenario.data(early)
+    require_joined(scenario, out, llr, keep)
+    stray = beats_of(rng, FRAMING_STRAY, lasts=[FRAMING_STRAY - 1])
+    if len(scenario.data(stray)):
+        raise hm.ModelError("ap_framing: beats outside a symbol give LLR beats")
+    if scenario.model.pairing_floor() != (0, 9, 0):
+        raise hm.ModelError(f"ap_framing: the floor after symbol 8 is {scenario.model.pairing_floor()}")
+    scenario.apriori(hm.AprioriBeats.select(stream(9)[2], slice(0, FRAMING_EXTRA)))
+    framing_counts(scenario, 3, 3)
+
+    # PPDU 1 joins its own stream, and PPDU 0's three events are its last count
+    llr, keep, beats = stream(0, ppdu=1)
+    scenario.apriori(beats)
+    out = scenario.data(data_symbol(mark=True, ppdu=True))
+    require_joined(scenario, out, llr, keep)
+    if scenario.model.last_counters[hm.C_APRIORI] != 3 or scenario.model.counters[hm.C_APRIORI] != 0:
+        raise hm.ModelError("ap_framing: PPDU 0 does not end with three a priori framing events")
+    scenario.drain()
+    counter_reads(scenario)
+
+    # PPDUs 2 to 4: two short symbols each, the first without the a priori beat of tone 50 and with a repeated
+    # and a late beat, the second with a beat past its data's TLAST
+    tones = VARIANT_TONES
+    llr, keep = apriori_random(rng, 2 * tones)
+    shorts = []
+    for number in range(2):
+        beats = hm.DataBeats.select(data_symbol(mark=number == 0, ppdu=number == 0), slice(0, tones))
+        beats.last[-1] = True
+        shorts.append(beats)
+    variants = []
+    for ppdu, delivery in ((2, "early"), (3, "level"), (4, "late")):
+        first = apriori_symbol(llr[:tones], keep[:tones], ppdu, 0)
+        first = hm.AprioriBeats.concat([hm.AprioriBeats.select(first, slice(0, tones_of(50))),
+                                        hm.AprioriBeats.select(first, slice(tones_of(50) + 1, None))])
+        first = with_extras(first, [(tones_of(120) - 1, hm.AprioriBeats.select(first, [tones_of(120) - 1])),
+                                    (tones_of(150) - 1, hm.AprioriBeats.select(first, [tones_of(10)]))])
+        second = hm.AprioriBeats.concat([apriori_symbol(llr[tones:], keep[tones:], ppdu, 1, last=False),
+                                         stray_beat(rng, ppdu, 1, tones)])
+        streams = hm.AprioriBeats.concat([first, second])
+        if delivery == "early":
+            scenario.apriori(streams)
+            scenario.drain()
+            scenario.idle(VARIANT_GAP)
+        elif delivery == "level":
+            scenario.meet(2)
+            scenario.apriori(streams)
         else:
-            beats = apriori_symbol(llr, keep)
-        ap_symbol(scenario, rng, h, beats, AP_NOISE, mark=number == 0, ppdu=number == 0)
-        if number == 2:
-            counter_reads(scenario)
+            scenario.apriori(streams, VARIANT_GAP, True)
+        outs = [scenario.data(beats) for beats in shorts]
+        require_joined(scenario, outs[0], llr[:tones], keep[:tones], np.flatnonzero(outs[0].tone != tones_of(50)))
+        require_zero(scenario, outs[0], [tones_of(50)])
+        require_joined(scenario, outs[1], llr[tones:], keep[tones:])
+        if scenario.model.counters[hm.C_APRIORI] != 1:
+            raise hm.ModelError(f"ap_framing: the {delivery} variant counts {scenario.model.counters[hm.C_APRIORI]} events")
+        variants.append(hm.LlrBeats.concat(outs))
+    scenario.equal_outputs = [(variants[0], variants[1]), (variants[0], variants[2])]
+
     scenario.drain()
     register_checks(scenario)
     scenario.read(hm.A_IRQ_STATUS)
@@ -1689,38 +1888,45 @@ def ap_late(seed):
     modulation, streams = tone_config(scenario, True)
     x, _ = transmit(rng, modulation, streams)
     symbol = hm.DataBeats.symbol(received(rng, first, x, AP_NOISE), SKIPPED, mark=True, ppdu=True)
-    beats = apriori_symbol(*apriori_random(rng))
+    llr, keep = apriori_random(rng)
+    beats = apriori_symbol(llr, keep)
+    outs = []
     for part in (slice(0, LATE_SPLIT), slice(LATE_SPLIT, None)):
         scenario.apriori(hm.AprioriBeats.select(beats, part), LATE_GAP, True)
-        scenario.data(hm.DataBeats.select(symbol, part))
+        outs.append(scenario.data(hm.DataBeats.select(symbol, part)))
+    require_joined(scenario, hm.LlrBeats.concat(outs), llr, keep)
 
     scenario.channel(hm.ChannelBeats.channel_set(second, AP_NV))
     scenario.idle(SETTLE_CYCLES)
-    ap_symbol(scenario, rng, second, apriori_random(rng), AP_NOISE, mark=True)
-    ap_symbol(scenario, rng, second, apriori_random(rng), AP_NOISE, mark=True)
+    for number in (1, 2):
+        stream = apriori_random(rng)
+        out, _, _ = ap_symbol(scenario, rng, second, stream, AP_NOISE, mark=True, pair=(0, number))
+        require_joined(scenario, out, *stream)
     scenario.drain()
     register_checks(scenario)
     return scenario
 
 
 RESET_SHORT = tones_of(16)
-RESET_TAIL = 8
 
 
 def ap_reset(seed):
-    """Right after a reset: an a priori beat (refused, the enable is clear), a short data symbol, the first
-    channel beat and an APB read in the first cycle. The a priori stream resumes with the tail of a symbol cut
-    by the reset, so the first PPDU start after the commit finds no start bit, detects without a priori
-    values and counts one event, and the next symbol joins the next a priori symbol."""
+    """Right after a reset: an a priori beat (refused, the enable is clear), a short PPDU-start symbol, the
+    first channel beat and an APB read in the first cycle. The a priori source has discarded the stream that
+    the reset cut and begins with the stream of PPDU 0, which runs with the enable clear, so its beats are
+    dropped once the enable is set. PPDU 1 then joins its own stream with no a priori framing event."""
     rng = np.random.default_rng(seed)
     scenario = Scenario("ap_reset")
     h = rayleigh(rng, 300.0)
-    tail, tail_keep = apriori_random(rng, RESET_TAIL)
-    llr, keep = apriori_random(rng)
-    scenario.apriori(hm.AprioriBeats.concat([apriori_symbol(tail, tail_keep, start=False), apriori_symbol(llr, keep)]))
+    stale = apriori_random(rng, RESET_SHORT)
+    first = apriori_random(rng)
+    second = apriori_random(rng)
+    scenario.apriori(hm.AprioriBeats.concat([apriori_symbol(*stale, 0, 0), apriori_symbol(*first, 1, 0),
+                                             apriori_symbol(*second, 1, 1)]))
     scenario.sync(2)
-    scenario.data(hm.DataBeats.symbol(received(rng, h, random_symbols(rng, hm.MOD_QPSK, N_STREAM), 16.0)[:RESET_SHORT],
-                                      False, mark=True, ppdu=True))
+    out = scenario.data(hm.DataBeats.symbol(received(rng, h, random_symbols(rng, hm.MOD_QPSK, N_STREAM), 16.0)[:RESET_SHORT],
+                                            False, mark=True, ppdu=True))
+    require_zero(scenario, out)
     scenario.channel(hm.ChannelBeats.channel_set(h, 16))
     scenario.drain()
     register_checks(scenario)
@@ -1731,20 +1937,16 @@ def ap_reset(seed):
     set_apriori(scenario, True, 0x1000)
     scenario.write_ru(all_streams(hm.MOD_QAM16))
     scenario.commit()
-    modulation, streams = tone_config(scenario, True)
-    x, _ = transmit(rng, modulation, streams)
-    cut = scenario.data(hm.DataBeats.symbol(received(rng, h, x, 16.0)[:RESET_SHORT], SKIPPED[:RESET_SHORT], mark=True,
-                                            ppdu=True))
-    if cut.ap_llr.any() or scenario.model.counters[hm.C_APRIORI] != 1:
-        raise hm.ModelError("ap_reset: the symbol after the cut a priori stream joins a priori values or counts no event")
+    for number, stream in enumerate((first, second)):
+        modulation, streams = tone_config(scenario, number == 0)
+        x, _ = transmit(rng, modulation, streams)
+        beats = hm.DataBeats.symbol(received(rng, h, x, 16.0), SKIPPED, mark=number == 0, ppdu=number == 0)
+        out = scenario.data(beats)
+        require_joined(scenario, out, *stream)
+    if scenario.model.counters[hm.C_APRIORI] or scenario.model.apriori_pairing.dropped != RESET_SHORT:
+        raise hm.ModelError("ap_reset: PPDU 0's stream is not dropped without an event")
     scenario.read(hm.A_COUNT + 4 * hm.C_APRIORI)
     scenario.read(hm.A_IRQ_STATUS, 1 << hm.IRQ_APRIORI)
-
-    modulation, streams = tone_config(scenario, False)
-    x, _ = transmit(rng, modulation, streams)
-    joined = scenario.data(hm.DataBeats.symbol(received(rng, h, x, 16.0), SKIPPED))
-    if joined.ap_llr[:, 0, 0].tolist() != np.where(keep, llr, 0)[:, 0, 0].tolist():
-        raise hm.ModelError("ap_reset: the symbol after the error does not join the next a priori symbol")
     scenario.drain()
     register_checks(scenario)
     return scenario

@@ -60,7 +60,7 @@ def package_tables_match():
         "Z_W", "REFF_W", "B_W", "PD_W", "D_FRAC", "SYM_W", "LLR_SCALE_BIAS", "INVR_EXP_W", "GAIN_W", "CLIP_W",
         "N_RX", "N_STREAM", "K_BEST", "N_TONE", "R_W", "NV_W",
         "PM_W", "GAIN_A_W", "GAIN_A_FRAC", "AP_PRODUCT_W", "AP_MAG_MAX", "WEIGHT_W", "WEIGHT_SHIFT", "APEN_W",
-        "AP_SLOTS", "AP_SLOT_W", "AP_TDATA_W", "AP_TKEEP_W", "AP_TUSER_W", "AU_START",
+        "AP_SLOTS", "AP_SLOT_W", "AP_TDATA_W", "AP_TKEEP_W", "AP_TUSER_W", "AU_TONE", "AU_SYMBOL", "AU_PPDU", "PPDU_NUM_W",
         "ENUM_DEPTH", "KBEST_DEPTH", "LLR_DEPTH", "STORE_MACRO_BUDGET",
     ):
         assert pkg.eval_package_int(params, name) == getattr(pkg, name), name
@@ -1812,6 +1812,319 @@ def registered_readiness_rules():
     scenario.channel(first)
     assert model.counters[hm.C_FRAMING] == framing + 2
     assert model.banks[1 - model.active_bank].state == hm.INVALID
+
+
+# a priori pairing
+def pairing_commit(block, enable):
+    """One RU entry and AP_ENABLE set or clear, committed for the next PPDU start."""
+    small_table(block, [hm.ru_entry(0, True, True, N_STREAM, (1, 2, 3, 4), (1, 1, 1, 1))])
+    assert not block.write(hm.A_APRIORI, int(enable) | 0x1000 << hm.AP_GAIN_SHIFT)
+    assert not block.write(hm.A_CTRL, 1)
+
+
+def pairing_block(rng, enable=True):
+    block = hm.Block()
+    block.write(hm.A_IRQ_ENABLE, 0x3F)
+    pairing_commit(block, enable)
+    block.channel(channel_for(rng))
+    return block
+
+
+def tagged(ppdu, symbol, tones):
+    """A priori beats of the listed tones, byte 0 of lane 0 the tone plus 1 and byte 1 the symbol."""
+    tones = np.atleast_1d(np.asarray(tones, dtype=np.int64))
+    llr = np.zeros((len(tones), N_STREAM, LANE_LLR), dtype=np.int64)
+    llr[:, 0, 0] = tones % 100 + 1
+    llr[:, 0, 1] = symbol % 100
+    return hm.AprioriBeats(llr, True, ppdu, symbol, tones)
+
+
+def stray_data(rng, count, last=True):
+    beats = hm.DataBeats(rng.integers(-300, 300, size=(count, N_RX, 2)), False, False, False, False, 0, 0, False)
+    beats.last[-1] = last
+    return beats
+
+
+@test
+def apriori_tags_and_tuser_layout():
+    assert pkg.AP_TUSER_W == (28 if pkg.REDUCED_BUILD else 32) and pkg.PPDU_NUM_W == 4
+    tone_w = 8 if pkg.REDUCED_BUILD else 12
+    beats = hm.AprioriBeats(np.zeros((1, N_STREAM, LANE_LLR)), True, 0xA, 0x1234, 0x5, True)
+    assert beats.tuser(0) == 0xA << (tone_w + 16) | 0x1234 << tone_w | 0x5
+    beats = hm.AprioriBeats(np.zeros((1, N_STREAM, LANE_LLR)), True, 0x1B, 0x1FFFF, N_TONE + 3)
+    assert beats.tag(0) == (0xB, 0xFFFF, 3)
+
+    # tone within a symbol, symbol within a PPDU, PPDUs 1 to 7 above later and 8 to 15 above earlier
+    order = hm.tag_order
+    assert order((3, 2, 1), (3, 2, 1)) == 0 and order((3, 2, 2), (3, 2, 1)) == 1 and order((3, 1, 4000), (3, 2, 0)) == -1
+    for distance in range(1, 16):
+        for base in (0, 5, 15):
+            assert order(((base + distance) % 16, 0, 0), (base, 9, 9)) == (1 if distance <= 7 else -1), (distance, base)
+
+    # so a PPDU 8 away is earlier from either side
+    assert order((8, 0, 0), (0, 0, 0)) == order((0, 0, 0), (8, 0, 0)) == -1
+
+
+@test
+def pairing_numbers_follow_the_host_count():
+    rng = np.random.default_rng(40)
+    block = pairing_block(rng, enable=False)
+    short = N_TONE // 16
+
+    def tags(out):
+        return sorted({(int(p), int(s)) for p, s, _ in out.pair_tag})
+
+    # before the first PPDU start the data side is PPDU 15 from symbol 0
+    assert block.next_tag() == (15, 0, 0) and block.next_tag(True) == (0, 0, 0)
+    assert tags(block.data(short_symbol(rng, short))) == [(15, 0)]
+    out = block.data(short_symbol(rng, short, mark=True, ppdu=True))
+    assert tags(out) == [(0, 0)] and out.pair_tag[:, 2].tolist() == list(range(short))
+    assert tags(block.data(short_symbol(rng, short))) == [(0, 1)]
+    assert tags(block.data(short_symbol(rng, short, ppdu=True))) == [(0, 2)]
+
+    # a start bit set by mistake opens cut-in symbol 4, whose early TLAST gives the number back
+    cut = short_symbol(rng, 2 * short)
+    cut.start[short] = True
+    out = block.data(cut)
+    assert [tuple(t) for t in out.pair_tag[[0, short - 1, short, 2 * short - 1]]] == [(0, 3, 0), (0, 3, short - 1), (0, 4, 0), (0, 4, short - 1)]
+    assert block.next_tag() == (0, 4, 0)
+    assert tags(block.data(short_symbol(rng, short))) == [(0, 4)]
+
+    # a cut-in symbol that runs to its tone N_TONE - 1 keeps its number
+    cut = hm.DataBeats.concat([short_symbol(rng, short), short_symbol(rng, N_TONE)])
+    cut.last[short - 1] = False
+    out = block.data(cut)
+    assert tags(out) == [(0, 5), (0, 6)] and block.next_tag() == (0, 7, 0)
+
+    # a mistaken start with mark and ppdu is a PPDU start, and its early TLAST keeps N at 1
+    cut = short_symbol(rng, 2 * short)
+    cut.start[short] = cut.mark[short] = cut.ppdu[short] = True
+    out = block.data(cut)
+    assert tags(out) == [(0, 7), (1, 0)] and block.next_tag() == (1, 1, 0)
+
+    # a run of N_TONE beats outside a symbol whose last beat has TLAST counts a symbol whose start was lost
+    for count, last, counted in ((N_TONE, True, True), (N_TONE - 1, True, False), (N_TONE + 1, True, False),
+                                 (N_TONE, False, False)):
+        before = block.next_tag()
+        if not last:
+            block.data(stray_data(rng, count, False))
+            block.data(stray_data(rng, 1))
+        else:
+            block.data(stray_data(rng, count))
+        assert block.next_tag() == (1, before[1] + counted, 0), (count, last)
+
+    # a run restarts after a TLAST outside a symbol and at the end of a symbol
+    before = block.next_tag()
+    block.data(stray_data(rng, 100))
+    block.data(stray_data(rng, N_TONE))
+    assert block.next_tag() == (1, before[1] + 1, 0)
+    early = short_symbol(rng, short)
+    block.data(early)
+    block.data(stray_data(rng, N_TONE))
+    assert block.next_tag() == (1, before[1] + 3, 0)
+
+    # without framing errors the pairing number is the LLR port's symbol field
+    outs = [block.data(short_symbol(rng, 4, mark=number == 0, ppdu=number == 0)) for number in range(3)]
+    assert [tags(out) for out in outs] == [[(2, 0)], [(2, 1)], [(2, 2)]]
+    assert all((out.symbol == out.pair_tag[:, 1]).all() for out in outs)
+
+    # every PPDU start counts, 16 of them wrap to the same number, and reset goes back to PPDU 15
+    for _ in range(16):
+        block.data(short_symbol(rng, 1, mark=True, ppdu=True))
+    assert block.next_tag() == (2, 1, 0)
+    block.reset()
+    assert block.next_tag() == (15, 0, 0) and block.next_tag(True) == (0, 0, 0)
+
+
+@test
+def pairing_joins_and_drops():
+    rng = np.random.default_rng(41)
+    block = pairing_block(rng)
+    tones = 8
+
+    # symbol 0: a stale beat of PPDU 15 ahead, tone 4 missing, a repeated tone 3 and a late tone 1 after it
+    block.apriori(hm.AprioriBeats.concat([tagged(15, 9, 9), tagged(0, 0, range(4)), tagged(0, 0, [3, 1]),
+                                          tagged(0, 0, range(5, tones))]))
+    out = block.data(short_symbol(rng, tones, mark=True, ppdu=True))
+    assert out.ap_source.tolist() == [1, 2, 3, 4, -1, 7, 8, 9]
+    assert block.apriori_needs == [1, 2, 3, 4, 7, 7, 8, 9]
+    assert out.ap_llr[:, 0, 0].tolist() == [1, 2, 3, 4, 0, 6, 7, 8] and not out.ap_llr[4].any()
+    pairing = block.apriori_pairing
+    assert (pairing.dropped, pairing.joined, pairing.waiting) == (3, 7, 0)
+    assert block.counters[hm.C_APRIORI] == 1 and block.irq_status >> hm.IRQ_APRIORI & 1 and block.irq
+
+    # symbol 1 misses tones 1 to 4 and counts one event; symbol 2 has no stream at all and counts one
+    block.apriori(hm.AprioriBeats.concat([tagged(0, 1, [0, 5, 6, 7]), tagged(0, 3, range(tones))]))
+    out = block.data(short_symbol(rng, tones))
+    assert (out.ap_source >= 0).tolist() == [True, False, False, False, False, True, True, True]
+    assert block.counters[hm.C_APRIORI] == 2
+    out = block.data(short_symbol(rng, tones))
+    assert (out.ap_source < 0).all() and block.counters[hm.C_APRIORI] == 3
+    assert block.apriori_needs[-tones:] == [block.apriori_needs[-1]] * tones
+    out = block.data(short_symbol(rng, tones))
+    assert (out.ap_source >= 0).all() and out.ap_llr[:, 0, 1].tolist() == [3] * tones
+
+    # the stream of PPDU 0 ends here: symbols 4 and 5 use zero bytes with one event each, and PPDU 1, whose
+    # stream is longer than its data, joins its own
+    block.apriori(hm.AprioriBeats.concat([tagged(1, 0, range(tones)), tagged(1, 1, range(tones)), tagged(1, 2, range(3))]))
+    for _ in range(2):
+        assert (block.data(short_symbol(rng, tones)).ap_source < 0).all()
+    assert block.counters[hm.C_APRIORI] == 5
+    for number in range(2):
+        out = block.data(short_symbol(rng, tones, mark=number == 0, ppdu=number == 0))
+        assert (out.ap_source >= 0).all() and out.ap_llr[:, 0, 1].tolist() == [number] * tones
+    assert block.last_counters[hm.C_APRIORI] == 5 and block.counters[hm.C_APRIORI] == 0
+
+    # the rest of PPDU 1's stream and a beat of a symbol the data side has passed are dropped, with no event
+    dropped = pairing.dropped
+    block.apriori(hm.AprioriBeats.concat([tagged(2, 0, range(4)), tagged(2, 0, 2), tagged(2, 1, range(4))]))
+    for number in range(2):
+        out = block.data(short_symbol(rng, 4, mark=number == 0, ppdu=number == 0))
+        assert (out.ap_source >= 0).all()
+    assert pairing.dropped == dropped + 4 and block.counters[hm.C_APRIORI] == 0 and block.apriori_left() == 0
+
+    # a beat at or above the floor that no data beat takes is left over, one below it is dropped at the end
+    block.apriori(tagged(2, 1, 3))
+    assert block.apriori_left() == 0
+    block.apriori(tagged(2, 2, 0))
+    assert block.apriori_left() == 1
+    scenario = vectors.Scenario("left_over")
+    scenario.model = block
+    with tempfile.TemporaryDirectory() as folder:
+        try:
+            scenario.write_files(folder)
+        except hm.ModelError:
+            pass
+        else:
+            raise AssertionError("an a priori beat that is never taken must be refused")
+
+    # a data beat without any head to decide it waits forever
+    block = pairing_block(rng)
+    block.apriori(tagged(0, 0, range(3)))
+    try:
+        block.data(short_symbol(rng, 4, mark=True, ppdu=True))
+    except hm.ModelError:
+        pass
+    else:
+        raise AssertionError("a data beat with no a priori beat to decide it must be refused")
+
+
+@test
+def pairing_events_and_enable():
+    rng = np.random.default_rng(42)
+    block = pairing_block(rng)
+    tones = 6
+
+    # a cut-in symbol with the enable set uses zero bytes, takes no beat and counts one event at its start;
+    # the rest of the cut symbol's stream is dropped and symbol 1 keeps its number
+    block.apriori(hm.AprioriBeats.concat([tagged(0, 0, range(tones)), tagged(0, 1, range(tones))]))
+    cut = short_symbol(rng, 2 * tones, mark=True, ppdu=True)
+    cut.start[3] = True
+    out = block.data(cut)
+    assert (out.ap_source >= 0).tolist() == [True] * 3 + [False] * (2 * tones - 3)
+    assert block.apriori_needs == [0, 1, 2] + [-1] * (2 * tones - 3)
+    assert block.counters[hm.C_APRIORI] == 1 and ("apriori_framing", (0, 1, 0)) in block.events
+    assert block.counters[hm.C_FRAMING] == 2
+    out = block.data(short_symbol(rng, tones))
+    assert out.ap_source.tolist() == list(range(tones, 2 * tones)) and block.apriori_pairing.dropped == 3
+
+    # a PPDU start decided by a higher head counts its event toward the new PPDU
+    block.apriori(tagged(1, 0, range(1, tones)))
+    out = block.data(short_symbol(rng, tones, mark=True, ppdu=True))
+    assert out.ap_source[0] == -1 and (out.ap_source[1:] >= 0).all()
+    assert block.last_counters[hm.C_APRIORI] == 1 and block.counters[hm.C_APRIORI] == 1
+
+    # a commit that clears the enable applies to its PPDU start, which takes no beat, and beats of that
+    # PPDU's number are dropped once the next PPDU starts
+    pairing_commit(block, False)
+    assert block.apriori_enable_term
+    block.apriori(hm.AprioriBeats.concat([tagged(2, 0, range(tones)), tagged(3, 0, range(tones))]))
+    out = block.data(short_symbol(rng, tones, mark=True, ppdu=True))
+    assert (out.ap_source < 0).all() and not out.ap_llr.any() and block.apriori_needs[-tones:] == [-1] * tones
+    assert not block.apriori_enable_term and block.apriori_left() == 2 * tones
+
+    # a cut-in symbol with the enable clear counts nothing
+    cut = short_symbol(rng, 2 * tones)
+    cut.start[2] = True
+    block.data(cut)
+    assert block.counters[hm.C_APRIORI] == 0
+
+    # the commit that sets the enable again applies to its own PPDU start, which joins its stream
+    pairing_commit(block, True)
+    out = block.data(short_symbol(rng, tones, mark=True, ppdu=True))
+    assert out.ap_source.tolist() == list(range(3 * tones + 5, 4 * tones + 5))
+    assert block.counters[hm.C_APRIORI] == 0 and block.apriori_left() == 0
+
+    # the flag clears by W1C, and a reset with a priori beats given and not taken has no defined outcome
+    block.write(hm.A_IRQ_STATUS, 1 << hm.IRQ_APRIORI)
+    assert not block.irq_status >> hm.IRQ_APRIORI & 1
+    block.apriori(tagged(4, 0, 0))
+    try:
+        block.reset()
+    except hm.ModelError:
+        pass
+    else:
+        raise AssertionError("a reset with a priori beats waiting must be refused")
+
+
+@test
+def ap_framing_scenario_cases():
+    scenario = scenarios.ap_framing(1)
+    model = scenario.model
+    data = sum(len(beats) for beats in scenario.data_beats)
+    print(f"    {data} data beats, {model.apriori_pairing.dropped} a priori beats dropped, "
+          f"{model.apriori_pairing.joined} joined")
+    assert data <= 11 * N_TONE
+
+    # three events in PPDU 0, none in PPDU 1, one in each delivery variant
+    events = [tag for kind, tag in model.events if kind == "apriori_framing"]
+    assert events == [(0, 4, 0), (0, 5, N_TONE - scenarios.FRAMING_TAIL), (0, 6, 0), (2, 0, scenarios.tones_of(50)),
+                      (3, 0, scenarios.tones_of(50)), (4, 0, scenarios.tones_of(50))], events
+    assert [event for event in model.events if event[0] == "lost_start"] == [("lost_start", 1)]
+    assert model.apriori_left() == 0 and model.irq_status >> hm.IRQ_APRIORI & 1 == 0
+
+    # the variants are delivered early (the stream ahead, then a gap before the data), level and late
+    lines = scenario.commands
+    variant = [n for n, line in enumerate(lines) if line.startswith("apriori") and n > 0][-3:]
+    assert lines[variant[0]].endswith(" 0 0") and lines[variant[0] + 1] == "drain"
+    assert lines[variant[0] + 2] == f"idle {scenarios.VARIANT_GAP}"
+    assert lines[variant[1] - 1] == "meet 2" and lines[variant[1]].endswith(" 0 0")
+    assert lines[variant[2]].endswith(f" {scenarios.VARIANT_GAP} 1")
+    assert len(scenario.equal_outputs) == 2 and all(first.keep.any() for first, _ in scenario.equal_outputs)
+    beats = hm.AprioriBeats.concat(scenario.apriori_beats)
+    assert (beats.last & (beats.tone != N_TONE - 1)).sum() > N_TONE // 2 and ((beats.tone == N_TONE - 1) & ~beats.last).any()
+
+    # a priori bytes one tone off give other LLRs on most tones, so a join one beat off fails the comparison
+    rng = np.random.default_rng(43)
+    block = hm.Block()
+    small_table(block, scenarios.all_streams(hm.MOD_QAM16))
+    assert not block.write(hm.A_GAIN, scenarios.AP_GAIN) and not block.write(hm.A_APRIORI, 1 | 0x4000 << hm.AP_GAIN_SHIFT)
+    block.write(hm.A_CTRL, 1)
+    h = scenarios.rayleigh(rng, 300.0)
+    block.channel(hm.ChannelBeats.channel_set(h, scenarios.AP_NV))
+    count = min(N_TONE, 512)
+    llr, keep = scenarios.apriori_random(rng, count + 1)
+    x = scenarios.random_symbols(rng, hm.MOD_QAM16, N_STREAM)
+    y = scenarios.received(rng, h, x, scenarios.AP_NOISE)[:count]
+    outs = []
+    for number, shift in enumerate((0, 1)):
+        block.apriori(scenarios.apriori_symbol(llr[shift : count + shift], keep[shift : count + shift], number))
+        outs.append(block.data(hm.DataBeats.symbol(y, mark=True, ppdu=True)))
+    differ = (outs[0].llr != outs[1].llr).any(axis=(1, 2)).mean()
+    print(f"    a one-beat shift changes the LLRs of {100 * differ:.0f} percent of the tones")
+    assert differ > 0.8
+
+
+@test
+def ap_reset_scenario_cases():
+    scenario = scenarios.ap_reset(1)
+    model = scenario.model
+    assert scenario.commands[0].startswith("apriori") and scenario.commands[1] == "sync 2"
+    first = scenario.apriori_beats[0]
+    assert first.tag(0) == (0, 0, 0) and first.tag(scenarios.RESET_SHORT) == (1, 0, 0)
+    assert model.apriori_pairing.dropped == scenarios.RESET_SHORT and model.counters[hm.C_APRIORI] == 0
+    out = scenario.outputs()
+    assert (out.ap_source[: scenarios.RESET_SHORT] < 0).all() and (out.ap_source[scenarios.RESET_SHORT :] >= 0).all()
 
 
 @test

@@ -9,7 +9,8 @@ import numpy as np
 
 from dv.model import hsd_model as hm
 from dv.model import qr as qr_unit
-from dv.model.pkg import CH_TDATA_W, DATA_TDATA_W, DATA_TUSER_W, LANE_LLR, LLR_TDATA_W, LLR_TUSER_W, N_STREAM, TONE_W
+from dv.model.pkg import (AP_TUSER_W, CH_TDATA_W, DATA_TDATA_W, DATA_TUSER_W, LANE_LLR, LLR_TDATA_W, LLR_TUSER_W,
+                          N_STREAM, TONE_W)
 
 LLR_BYTES = N_STREAM * LANE_LLR
 AP_TDATA_W = LLR_TDATA_W
@@ -122,22 +123,23 @@ class Scenario:
 
     # files
     def beat_lines(self):
-        """Lines of ch_beats.hex, data_beats.hex (TUSER, TLAST and TDATA in hex) and ap_beats.hex (TUSER,
-        TLAST, TKEEP and TDATA in hex)."""
+        """Lines of ch_beats.hex, data_beats.hex (TUSER, TLAST and TDATA in hex) and ap_beats.hex (TUSER with the
+        tag, TLAST, TKEEP and TDATA in hex)."""
         ch_width, data_width, data_tuser_width = hex_width(CH_TDATA_W), hex_width(DATA_TDATA_W), hex_width(DATA_TUSER_W)
-        ap_width, keep_width = hex_width(AP_TDATA_W), hex_width(LLR_BYTES)
+        ap_width, keep_width, ap_tuser_width = hex_width(AP_TDATA_W), hex_width(LLR_BYTES), hex_width(AP_TUSER_W)
         ch_lines = [f"{beats.tuser(n):x} {int(beats.last[n]):x} {beats.tdata(n):0{ch_width}x}"
                     for beats in self.channel_beats for n in range(len(beats))]
         data_lines = [f"{beats.tuser(n):0{data_tuser_width}x} {int(beats.last[n]):x} {beats.tdata(n):0{data_width}x}"
                       for beats in self.data_beats for n in range(len(beats))]
-        ap_lines = [f"{beats.tuser(n):x} {int(beats.last[n]):x} {beats.tkeep(n):0{keep_width}x} {beats.tdata(n):0{ap_width}x}"
+        ap_lines = [f"{beats.tuser(n):0{ap_tuser_width}x} {int(beats.last[n]):x} {beats.tkeep(n):0{keep_width}x} "
+                    f"{beats.tdata(n):0{ap_width}x}"
                     for beats in self.apriori_beats for n in range(len(beats))]
         return ch_lines, data_lines, ap_lines
 
     def write_files(self, folder, beats=True, signs=True):
         """beats and signs: write the beat files and sent_bits.hex, which a caller that takes the beats from
         beat_lines() or checks no signs leaves out."""
-        left = self.model.apriori_framing.waiting
+        left = self.model.apriori_left()
         if left:
             raise hm.ModelError(f"{self.name}: {left} a priori beats are never taken, so the a priori source would wait forever")
         folder = Path(folder) / self.name

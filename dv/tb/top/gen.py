@@ -91,7 +91,8 @@ SCENARIOS = {
     "ap_saturation": [Phase("ap_saturation", ready="single", needs="apriori_joined")],
     # boundary stalls would hold back the PPDU-start beat that has to follow its COMMIT in the next cycle
     "ap_enable_switch": [Phase("ap_enable_switch", needs="apriori_early,apriori_met,held_by_apriori")],
-    "ap_framing": [Phase("ap_framing", ready="single", data_gap=1)],
+    "ap_framing": [Phase("ap_framing", ready="single", data_gap=1,
+                         needs="apriori_repeat,apriori_skip,apriori_early,apriori_met,held_by_apriori")],
     "ap_late": [Phase("ap_late", ready="boundary", needs="held_by_apriori")],
     "ap_late_reset": [
         Phase("ap_random", ready="random", cut=2500),
@@ -219,7 +220,7 @@ class Translation:
                 timing = self._timing("ap", waits)
                 timing["gap"] += gap
             tuser, last, keep, tdata = self.ap_lines[start + n]
-            self.ap_items.append((timing, f"{int(tuser, 16)} {int(last, 16)} {keep} {tdata}"))
+            self.ap_items.append((timing, f"{tuser} {int(last, 16)} {keep} {tdata}"))
 
     def apb(self, op, address, wdata, strobe, rdata, mask, error, timing="0"):
         self.apb_items.append((self._timing("apb"), f"{op} {address} {wdata} {strobe} {rdata} {mask} {error} {timing}"))
@@ -304,122 +305,6 @@ def check_equal_outputs(name, scenario):
             raise AssertionError(f"{name}: the runs compared carry no llr at all")
 
 
-def apriori_run(symbols):
-    """A priori beats of the listed symbols: (count, start, last), byte 0 of lane 0 the beat index modulo 100,
-    byte 1 the symbol number."""
-    from dv.model import hsd_model as hm
-    from dv.model.pkg import LANE_LLR, N_STREAM
-    parts = []
-    for number, (count, start, last) in enumerate(symbols):
-        llr = np.zeros((count, N_STREAM, LANE_LLR), dtype=np.int64)
-        llr[:, 0, 0] = np.arange(count) % 100
-        llr[:, 0, 1] = number + 1
-        parts.append(hm.AprioriBeats.symbol(llr, True, start, last))
-    return hm.AprioriBeats.concat(parts)
-
-
-def framing_trace(symbols, data_tones):
-    """Runs the a priori framing for data symbols of the given tone counts. Returns, per data symbol, the list
-    of (symbol number, beat index) or None per tone, and the tones with an error event."""
-    from dv.model import hsd_model as hm
-    framing = hm.AprioriFraming()
-    framing.give(apriori_run(symbols))
-    joins, errors = [], []
-    for number, tones in enumerate(data_tones):
-        joined = []
-        for tone in range(tones):
-            values, error = framing.take(tone)
-            joined.append(None if values is None else (int(values[0, 1]) - 1, int(values[0, 0])))
-            if error:
-                errors.append((number, tone))
-        joins.append(joined)
-    return joins, errors, framing
-
-
-def own(symbol, tones, stop=None):
-    from dv.model.pkg import N_TONE
-    stop = N_TONE if stop is None else stop
-    return [(symbol, tone % 100) if tone < stop else None for tone in range(tones)]
-
-
-def check_apriori_model():
-    """The a priori framing and enable rules of the model on short hand-made cases."""
-    from dv.model import hsd_model as hm
-    from dv.model.pkg import LANE_LLR, N_RX, N_STREAM, N_TONE
-
-    last = N_TONE - 1
-    short = N_TONE // 4
-    cases = {
-        "good": ([(N_TONE, True, True)] * 2, [N_TONE] * 2, [own(0, N_TONE), own(1, N_TONE)], []),
-        "missing tlast": ([(N_TONE, True, False), (N_TONE, True, True)], [N_TONE] * 2,
-                          [own(0, N_TONE, last), own(1, N_TONE)], [(0, last)]),
-        "missing start": ([(N_TONE, True, True), (N_TONE, False, True), (N_TONE, True, True)], [N_TONE] * 3,
-                          [own(0, N_TONE), own(1, N_TONE, 0), own(2, N_TONE)], [(1, 0)]),
-        "short": ([(short + 1, True, True), (N_TONE, True, True)], [N_TONE] * 2,
-                  [own(0, N_TONE, short), own(1, N_TONE)], [(0, short)]),
-        "long": ([(N_TONE + 3, True, True), (N_TONE, True, True)], [N_TONE] * 2,
-                 [own(0, N_TONE, last), own(1, N_TONE)], [(0, last)]),
-        "too short without tlast": ([(short, True, False), (N_TONE, True, True)], [N_TONE] * 2,
-                                    [own(0, N_TONE, short), own(1, N_TONE)], [(0, short)]),
-        "one-beat symbol": ([(1, True, True), (N_TONE, True, True)], [N_TONE] * 2,
-                            [own(0, N_TONE, 0), own(1, N_TONE)], [(0, 0)]),
-        "data symbol cut short": ([(N_TONE, True, True)] * 2, [short, N_TONE],
-                                  [own(0, short), own(1, N_TONE)], [(1, 0)]),
-        "missing start after reset": ([(5, False, True), (N_TONE, True, True)], [N_TONE] * 2,
-                                      [own(0, N_TONE, 0), own(1, N_TONE)], [(0, 0)]),
-    }
-    for name, (symbols, data_tones, want, want_errors) in cases.items():
-        joins, errors, framing = framing_trace(symbols, data_tones)
-        if joins != want or errors != want_errors:
-            wrong = [(n, t) for n in range(len(want)) for t in range(len(want[n])) if joins[n][t] != want[n][t]]
-            raise AssertionError(f"a priori framing, {name}: errors {errors} want {want_errors}, "
-                                 f"{len(wrong)} tones joined wrongly, first {wrong[:1]}")
-        if framing.waiting:
-            raise AssertionError(f"a priori framing, {name}: {framing.waiting} beats left over")
-
-    # enable rules at the block: a ppdu-start beat takes the enable its commit applies
-    block = hm.Block()
-    entry = hm.ru_entry(0, True, True, N_STREAM, (1,) * N_STREAM, (1,) * N_STREAM)
-
-    def commit():
-        block.write(hm.A_RU_WINDOW, entry & 0xFFFFFFFF)
-        block.write(hm.A_RU_WINDOW + 4, entry >> 32)
-        block.write(hm.A_CTRL, 1)
-
-    block.write(hm.A_IRQ_ENABLE, 0xFF)
-    commit()
-    if not block.write(hm.A_APRIORI, 1) or block.read(hm.A_APRIORI) != (0, False):
-        raise AssertionError("APRIORI written while a commit is pending")
-    y = np.zeros((4, N_RX, 2), dtype=np.int64)
-    block.data(hm.DataBeats.symbol(y, mark=True, ppdu=True))
-    if block.apriori_framing.joined or block.write(hm.A_APRIORI, 0x7FFF0001) or block.read(hm.A_APRIORI) != (0x7FFF0001, False):
-        raise AssertionError("APRIORI shadow write or read back")
-    commit()
-    block.apriori(apriori_run([(N_TONE, True, True)]))
-    out = block.data(hm.DataBeats.symbol(y, mark=True, ppdu=True))
-    if block.apriori_framing.joined != 4 or out.ap_gain.tolist() != [0x7FFF] * 4 or out.ap_llr[:, 0, 1].tolist() != [1] * 4:
-        raise AssertionError("the ppdu-start beat of a commit that sets AP_ENABLE does not join its a priori beat")
-
-    # the data symbol of 4 tones leaves its a priori symbol unfinished, so the next start counts one event
-    block.apriori(apriori_run([(N_TONE, True, True)]))
-    block.data(hm.DataBeats.symbol(y))
-    if block.counters[hm.C_APRIORI] != 1 or not block.irq_status >> hm.IRQ_APRIORI & 1 or not block.irq:
-        raise AssertionError("a priori framing event not counted or flagged")
-    block.write(hm.A_IRQ_STATUS, 1 << hm.IRQ_APRIORI)
-    block.write(hm.A_APRIORI, 0x00010000)
-    commit()
-    block.data(hm.DataBeats.symbol(y, mark=True, ppdu=True))
-    if block.irq_status >> hm.IRQ_APRIORI & 1 or block.last_counters[hm.C_APRIORI] != 1 or block.counters[hm.C_APRIORI] != 0:
-        raise AssertionError("counter 9 does not restart at the ppdu start, or IRQ_STATUS bit 5 does not clear")
-    if block.apriori_framing.joined != 8 or block.read(hm.A_COUNT + 4 * hm.C_APRIORI) != (0, False) or \
-            block.read(hm.A_LAST_COUNT + 4 * hm.C_APRIORI) != (1, False):
-        raise AssertionError("a disabled ppdu start took a priori beats, or counter 9 reads wrong")
-    left = block.apriori_framing.waiting
-    if left != N_TONE - 4:
-        raise AssertionError(f"{left} a priori beats wait, want {N_TONE - 4}")
-    print(f"a priori model self-check: {len(cases)} framing cases and the enable rules pass")
-
-
 def model_scenarios():
     try:
         from dv.model import scenarios
@@ -453,8 +338,6 @@ def main(argv=None):
     out = Path(args.out)
     (out / "model").mkdir(parents=True, exist_ok=True)
     available = model_scenarios()
-    if any(phase.source.startswith("ap_") for name in names for phase in SCENARIOS[name]):
-        check_apriori_model()
     signed = {phase.source for name in names for phase in SCENARIOS[name] if phase.hard}
     written = {}
     lines = ["# scenario directory ready data_gap ch_gap cut overlap regcheck hard throughput needs"]

@@ -279,14 +279,15 @@ package tb_pkg;
     ap_item_t item;
     logic [AP_TDATA_W-1:0] tdata;
     logic [AP_TKEEP_W-1:0] tkeep;
-    int tuser, tlast;
+    logic [AP_TUSER_W-1:0] tuser;
+    int tlast;
     items.delete();
     if (!read_lines(path, lines, numbers)) return 0;
     foreach (lines[index]) begin
       fields = timing_fields(lines[index], item.timing);
-      fields += $sscanf(skip_words(lines[index], 6), "%d %d %h %h", tuser, tlast, tkeep, tdata);
+      fields += $sscanf(skip_words(lines[index], 6), "%h %d %h %h", tuser, tlast, tkeep, tdata);
       if (fields != 10) return unparsed(path, numbers[index]);
-      item.tuser = tuser[AP_TUSER_W-1:0];
+      item.tuser = tuser;
       item.tlast = tlast[0];
       item.tkeep = tkeep;
       item.tdata = tdata;
@@ -428,6 +429,30 @@ package tb_pkg;
 
   function automatic int tuser_symbol(input logic [LLR_TUSER_W-1:0] tuser);
     return int'(tuser[LU_SYMBOL+:SYMCNT_W]);
+  endfunction
+
+  // a priori tuser tag
+  typedef struct packed {
+    logic [PPDU_NUM_W-1:0] ppdu;
+    logic [SYMCNT_W-1:0]   symbol;
+    logic [TONE_W-1:0]     tone;
+  } ap_tag_t;
+
+  function automatic ap_tag_t ap_tag(input logic [AP_TUSER_W-1:0] tuser);
+    ap_tag_t tag;
+    tag.ppdu   = tuser[AU_PPDU+:PPDU_NUM_W];
+    tag.symbol = tuser[AU_SYMBOL+:SYMCNT_W];
+    tag.tone   = tuser[AU_TONE+:TONE_W];
+    return tag;
+  endfunction
+
+  // -1, 0 or 1 as tag a is below, equal to or above tag b, with ppdu numbers 1 to 7 above another later
+  function automatic int ap_tag_order(input ap_tag_t a, input ap_tag_t b);
+    logic [PPDU_NUM_W-1:0] distance;
+    distance = a.ppdu - b.ppdu;
+    if (distance != '0) return distance < PPDU_NUM_W'(1 << (PPDU_NUM_W - 1)) ? 1 : -1;
+    if ({a.symbol, a.tone} == {b.symbol, b.tone}) return 0;
+    return {a.symbol, a.tone} > {b.symbol, b.tone} ? 1 : -1;
   endfunction
 
   function automatic string describe_beat(input llr_item_t beat);
