@@ -396,9 +396,9 @@ module tb;
 
   function automatic bit port_ready(input int port);
     case (port)
-      PORT_CH: return ch_tready;
+      PORT_CH:   return ch_tready;
       PORT_DATA: return data_tready;
-      default: return ap_tready;
+      default:   return ap_tready;
     endcase
   endfunction
 
@@ -906,6 +906,12 @@ module tb;
       if (has_word(phase.needs, "apriori_refused_after_reset"))
         check(cover_points.apriori_refused_after_reset > 0, $sformatf(
               "%s: no a priori beat was presented and refused in the first cycle after reset", phase.scenario));
+      if (has_word(phase.needs, "apriori_repeat"))
+        check(cover_points.apriori_repeat > 0, $sformatf(
+              "%s: no a priori beat was taken whose tag repeats or falls below the one before", phase.scenario));
+      if (has_word(phase.needs, "apriori_skip"))
+        check(cover_points.apriori_skip > 0, $sformatf(
+              "%s: no a priori beat was taken that skips tones of its symbol", phase.scenario));
     end
     if (registered) begin
       check(perturbed > 0, $sformatf(

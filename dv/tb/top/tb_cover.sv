@@ -38,6 +38,8 @@ module tb_cover
   wire marked_start = data_beat && data_tuser[DU_START] && data_tuser[DU_MARK];
   wire ap_beat = rst_n && ap_tvalid && ap_tready;
   wire ppdu_start = marked_start && data_tuser[DU_PPDU];
+  wire ap_tag_t ap_now = ap_tag(ap_tuser);
+  wire ap_first_tone = ap_now.tone == '0;
 
   localparam int APB_REGISTER_READ = 0;
   localparam int APB_REGISTER_WRITE = 1;
@@ -164,6 +166,8 @@ module tb_cover
   int unsigned apriori_met;
   int unsigned data_held_by_apriori;
   int unsigned apriori_refused_after_reset;
+  int unsigned apriori_repeat;
+  int unsigned apriori_skip;
   int apriori_absent_run;
   bit ap_valid_before;
   bit data_valid_before;
@@ -182,6 +186,8 @@ module tb_cover
     apriori_met = 0;
     data_held_by_apriori = 0;
     apriori_refused_after_reset = 0;
+    apriori_repeat = 0;
+    apriori_skip = 0;
   endfunction
 
   initial begin
@@ -196,25 +202,53 @@ module tb_cover
     reset_before = 1;
   end
 
-  // a priori hits: a start beat taken with no data beat presented, a start beat met by a data start beat, a data
-  // beat refused for eight cycles while no a priori beat is presented and the output runs, a beat refused in
-  // the first cycle after reset
+  // the a priori tag taken last and the data side's ppdu number, which reset sets to 15
+  ap_tag_t ap_taken;
+  bit ap_taken_valid;
+  logic [PPDU_NUM_W-1:0] data_ppdu;
+  bit data_open;
+  int data_tone;
+
+  wire ap_repeats = ap_taken_valid && ap_tag_order(ap_now, ap_taken) <= 0;
+  wire ap_skips = ap_taken_valid && ap_now.ppdu == ap_taken.ppdu && ap_now.symbol == ap_taken.symbol &&
+      ap_now.tone > ap_taken.tone + TONE_W'(1);
+  wire ap_next_ppdu = data_open && ap_now.ppdu == data_ppdu + PPDU_NUM_W'(1);
+
+  // a priori hits: a tone-0 beat taken with no data beat presented, a tone-0 beat met by a data start beat, a
+  // data beat refused for eight cycles while no a priori beat is presented and the output runs, a beat
+  // refused in the first cycle after reset, a beat taken whose tag repeats or falls below the one before, and
+  // a beat that skips tones of its symbol
   always @(posedge clk) begin
     reset_before <= !rst_n;
     if (!rst_n) begin
       apriori_absent_run <= 0;
       ap_valid_before <= 0;
       data_valid_before <= 0;
+      ap_taken_valid <= 0;
+      data_ppdu <= '1;
+      data_open <= 0;
+      data_tone <= 0;
     end else begin
-      if (ap_beat && ap_tuser[AU_START] && !data_tvalid) apriori_early++;
-      if (ap_tvalid && ap_tuser[AU_START] && data_tvalid && data_tuser[DU_START] && !ap_valid_before && !data_valid_before)
+      if (ap_beat && ap_first_tone && !data_tvalid) apriori_early++;
+      if (ap_tvalid && ap_first_tone && data_tvalid && data_tuser[DU_START] && !ap_valid_before && !data_valid_before)
         apriori_met++;
+      if (ap_beat && ap_repeats) apriori_repeat++;
+      if (ap_beat && ap_skips) apriori_skip++;
+      if (ap_beat) begin
+        ap_taken <= ap_now;
+        ap_taken_valid <= 1;
+      end
+      if (ppdu_start) data_ppdu <= data_ppdu + PPDU_NUM_W'(1);
+      if (data_beat && (data_tuser[DU_START] || data_open)) begin
+        data_tone <= data_tuser[DU_START] ? 0 : data_tone + 1;
+        data_open <= !data_tlast && (data_tuser[DU_START] || data_tone < N_TONE - 2);
+      end
       if (data_tvalid && !data_tready && !ap_tvalid && !stall_before) begin
         if (apriori_absent_run == 7) data_held_by_apriori++;
         apriori_absent_run <= apriori_absent_run + 1;
       end else apriori_absent_run <= 0;
       if (reset_before && ap_tvalid && !ap_tready) apriori_refused_after_reset++;
-      ap_valid_before <= ap_tvalid;
+      ap_valid_before   <= ap_tvalid;
       data_valid_before <= data_tvalid;
     end
   end
@@ -240,7 +274,7 @@ module tb_cover
 
   function automatic string hits();
     return $sformatf(
-        "claim behind swap %0d, channel slice full %0d, data held by channel %0d, wait released by cut %0d, a priori early %0d, a priori met %0d, data held by a priori %0d, a priori refused after reset %0d",
+        "claim behind swap %0d, channel slice full %0d, data held by channel %0d, wait released by cut %0d, a priori early %0d, a priori met %0d, data held by a priori %0d, a priori refused after reset %0d, a priori repeat %0d, a priori skip %0d",
         claim_behind_swap,
         channel_slice_full,
         data_held_by_channel,
@@ -248,7 +282,9 @@ module tb_cover
         apriori_early,
         apriori_met,
         data_held_by_apriori,
-        apriori_refused_after_reset
+        apriori_refused_after_reset,
+        apriori_repeat,
+        apriori_skip
     );
   endfunction
 
@@ -307,15 +343,23 @@ module tb_cover
   c_ap_with_ppdu_start :
   cover property (@(posedge clk) ap_beat && ppdu_start);
   c_ap_before_ppdu_start :
-  cover property (@(posedge clk) ap_beat && ap_tuser[AU_START] && !data_tvalid ##1 ppdu_start);
+  cover property (@(posedge clk) ap_beat && ap_first_tone && ap_now.symbol == '0 && !data_tvalid ##1 ppdu_start);
   c_ap_ready_rise :
   cover property (@(posedge clk) rst_n && $rose(ap_tready));
   c_ap_ready_fall_after_ppdu :
   cover property (@(posedge clk) ppdu_start ##[1:3] rst_n && $fell(ap_tready));
   c_ap_waits :
   cover property (@(posedge clk) rst_n && ap_tvalid && !ap_tready ##1 ap_beat);
-  c_ap_last_beat :
-  cover property (@(posedge clk) ap_beat && ap_tlast);
+  c_ap_tlast_ignored :
+  cover property (@(posedge clk) ap_beat && ap_tlast && ap_now.tone != TONE_W'(N_TONE - 1));
+  c_ap_tag_repeat :
+  cover property (@(posedge clk) ap_beat && ap_repeats);
+  c_ap_tag_skip :
+  cover property (@(posedge clk) ap_beat && ap_skips);
+  c_ap_next_ppdu_early :
+  cover property (@(posedge clk) ap_beat && ap_next_ppdu);
+  c_ap_ppdu_after_reset :
+  cover property (@(posedge clk) ap_beat && ap_now.ppdu == '0 && data_ppdu == '1);
   c_data_held_by_apriori :
   cover property (@(posedge clk) rst_n && apriori_absent_run == 8);
   c_ap_reset_refuses :
