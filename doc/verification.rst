@@ -404,9 +404,14 @@ options are columns of ``run.cfg``.
        every phase of every group. The others name outcomes
        that the phase must produce: the deadline outcomes ``miss``,
        ``meet``, ``edge`` (last LLR beats 1 cycle before, at and 1 cycle
-       after a deadline) and ``overflow``, and the cover points
+       after a deadline) and ``overflow``, the cover points
        ``claim_behind_swap``, ``slice_full``, ``held_by_channel`` and
-       ``released_by_cut``
+       ``released_by_cut``, and at the a priori port ``apriori_joined``
+       (every beat taken), ``apriori_early``, ``apriori_met``,
+       ``held_by_apriori``, ``apriori_refused_after_reset``,
+       ``apriori_repeat`` (a beat whose tag repeats or falls below the one
+       taken before) and ``apriori_skip`` (a beat that skips tones of its
+       symbol)
 
 Stalls, gaps and cut points come from fixed seeds, so a run is repeatable.
 
@@ -740,22 +745,39 @@ Test plan
        COMMIT that completes in the cycle before its PPDU start is presented.
      - AP-3, AP-11
    * - ap_framing
-     - A good a priori symbol, then a missing start bit, a short symbol, a
-       long symbol and a missing TLAST, each followed by a good symbol that
-       must join with its own a priori values, with the events and counter 9
-       read back.
-     - AP-4, AP-10
+     - A PPDU with misframed streams, each followed by a well-framed symbol
+       that must join its own a priori beats. The first symbol's stream
+       carries a beat of PPDU 15 ahead, a repeated beat and a late beat of an
+       earlier tone, which are dropped without an event. A data symbol
+       without its start bit is counted by the TLAST on its 4,096th beat,
+       so its a priori beats are dropped. A start bit set by mistake on tone
+       1,000 opens a cut-in symbol with zero bytes and one event, which gives
+       its number back at the TLAST of the cut symbol. The last 96 a priori
+       beats of one symbol and the first 40 of the next are missing (one
+       event each), with TLAST on wrong beats or on none. A data symbol cut
+       short by TLAST on tone 3,000 is followed by 20 beats outside a
+       symbol, and a priori beats of a symbol whose data never come are
+       dropped at the next PPDU start. That PPDU joins its own stream. Three
+       more PPDUs carry the same two short symbols (a missing beat, a
+       repeated and a late beat, a beat past the data's TLAST) with the a
+       priori source early, level with the data and late, and ``gen.py``
+       fails unless the model's three outputs are equal. The model checks
+       every join and event of the scenario against its own expectation,
+       and counter 9 and IRQ_STATUS bit 5 with its clear are read back.
+     - AP-4, AP-7, AP-10, interface section *A priori pairing*
    * - ap_late
      - An a priori stream 300 cycles late at tone 0 and at tone 2,000, an RU
        switch from four streams to one, a midamble swap while frozen and a
        missing channel, with a priori information enabled.
      - AP-9, AP-12, requirement 1 with a priori
    * - ap_late_reset
-     - ``ap_random`` cut by a reset in mid-traffic with a transfer on every
-       port and an APB access in the first cycle after it, then an a priori
-       stream that starts inside a symbol (one framing event, zero a priori
-       bytes for the first data symbol) and a well-framed symbol that joins
-       its own data symbol.
+     - ``ap_random`` cut by a reset in mid-traffic, then a phase with a
+       transfer on every port and an APB access in the first cycle after the
+       reset. The a priori source has discarded the cut stream and begins
+       with the stream of PPDU 0, whose first beat is refused in that cycle
+       because the enable is clear. PPDU 0 runs with the enable clear, its
+       beats are dropped once the enable is set, and PPDU 1 joins its own
+       stream without an a priori framing event.
      - reset of the a priori port, requirement (reset in mid-traffic)
 
 The a priori scenarios run in both groups, ``top`` and ``top_rx8``. The
@@ -859,6 +881,18 @@ whose length was cut must still reach.
      - One claim held behind a swap. The phase runs with the output never
        stalled and without gaps, so each repetition had the same timing and
        the same bank roles with other data.
+   * - ``ap_framing``
+     - 10, 1
+     - One symbol for each misframing case and a well-framed symbol after
+       each. The cut-in symbol fits in the length of the symbol it cuts, and
+       the symbol ended early by TLAST fits in one symbol's length with the
+       beats after it. The symbol without a start bit takes the time of two
+       symbols, because its 4,096 a priori beats are dropped one a cycle
+       before the next symbol can join. The delivery variants use two
+       symbols of 200 tones each. The phase has 41,085 data beats on both
+       shipped builds and about 5,200 cycles of drops that no data beat
+       overlaps, and the model's self-test keeps its data beats below 11
+       symbols.
 
 The other scenarios keep their length. ``deadline`` needs one full symbol
 for each of the six stretch lengths, ``ppdu_boundary`` its three PPDUs and
