@@ -501,7 +501,7 @@ five faults AP-1 to AP-5.
      - medium
      - The a priori port carries a start bit, and a framing error realigns
        on the next start bit, so one error costs one symbol.
-     - top and top_rx8 scenario ap_framing (a priori beats missing at the end and at the start of symbols, repeated and late beats, TLAST on wrong beats or none, each followed by a well-framed symbol), ingress_apriori testbench
+     - top and top_rx8 scenario ap_framing (a priori beats missing at the end and at the start of symbols, repeated and late beats, a stream that ends with TLAST before its data, each followed by symbols that join their own beats), ingress_apriori testbench
    * - AP-5
      - 4x4 QPSK with 16 parents whose nearest symbol disagrees with
        L_A = +127: each list is a heavy nearest child and a light sibling,
@@ -539,13 +539,12 @@ before the units were joined at the top. Its findings are AP-6 to AP-14.
        symbol, leaves every later data symbol paired with the next a priori
        symbol, with no further event.
      - high
-     - A priori beats carry the tag of their data beat (tone, symbol and
-       PPDU number) and are joined with the data beat of the same tag, as
-       given in the interface chapter, *A priori pairing*. The ingress
-       numbers the symbols as the host counts them, also across a lost start
-       bit and a start bit set by mistake, so every later symbol joins its
-       own a priori beats.
-     - top and top_rx8 scenario ap_framing (a data symbol without its start bit, a start bit set by mistake, a symbol cut short by TLAST, each followed by well-framed symbols and a new PPDU, and the same streams with the a priori source early, level and late), ingress_apriori testbench
+     - The sender drives the symbol and PPDU numbers on every data beat,
+       and every a priori beat carries the tag of its data beat (PPDU,
+       symbol and tone). Each data beat is joined with the a priori beat of
+       its own tag, as given in the interface chapter, *A priori pairing*, so
+       a lost or stray start bit costs only the symbols it touches.
+     - top and top_rx8 scenario ap_framing (a data symbol without its start bit, a start bit set by mistake, a symbol cut short by the next start, one cut short by TLAST, each followed by symbols that join their own beats and a new PPDU, and the same streams with the a priori source early, level and late), ingress_apriori testbench
    * - AP-8
      - A received point far outside the constellation saturates every
        survivor's metric, so every counter-hypothesis is at the saturated

@@ -745,21 +745,23 @@ Test plan
        COMMIT that completes in the cycle before its PPDU start is presented.
      - AP-3, AP-11
    * - ap_framing
-     - A PPDU with misframed streams, each followed by a well-framed symbol
-       that must join its own a priori beats. The first symbol's stream
-       carries a beat of PPDU 15 ahead, a repeated beat and a late beat of an
-       earlier tone, which are dropped without an event. A data symbol
-       without its start bit is counted by the TLAST on its 4,096th beat,
-       so its a priori beats are dropped. A start bit set by mistake on tone
-       1,000 opens a cut-in symbol with zero bytes and one event, which gives
-       its number back at the TLAST of the cut symbol. The last 96 a priori
-       beats of one symbol and the first 40 of the next are missing (one
-       event each), with TLAST on wrong beats or on none. A data symbol cut
-       short by TLAST on tone 3,000 is followed by 20 beats outside a
-       symbol, and a priori beats of a symbol whose data never come are
-       dropped at the next PPDU start. That PPDU joins its own stream. Three
-       more PPDUs carry the same two short symbols (a missing beat, a
-       repeated and a late beat, a beat past the data's TLAST) with the a
+     - A PPDU with misframed streams, each followed by symbols that must join
+       their own a priori beats. The first symbol's stream carries a beat of
+       PPDU 15 ahead, a repeated beat and a late beat of an earlier tone,
+       which are dropped without an event. The a priori beats of a data
+       symbol without its start bit are dropped when the next symbol is
+       considered. A start bit set by mistake on tone 3,000, with the tag
+       fields of the symbol it cuts, opens a cut-in symbol with zero bytes
+       and one event. The last 96 a priori beats of one symbol and the first
+       40 of the next are missing (one event each). The start of the next
+       symbol cuts a symbol short at tone 3,500, so its tone 0 uses zero
+       bytes (one event) and its later tones join. That symbol ends early by
+       TLAST on tone 3,500 and is followed by 20 beats outside a symbol, and
+       the PPDU's stream ends, with TLAST, in beats of a symbol whose data
+       never come, which the next PPDU start drops. That PPDU joins its own
+       stream. Three more PPDUs carry the same two short symbols (a missing
+       beat, a repeated and a late beat, a beat past the data's TLAST, and a
+       stream that ends with TLAST ten tones before its data) with the a
        priori source early, level with the data and late, and ``gen.py``
        fails unless the model's three outputs are equal. The model checks
        every join and event of the scenario against its own expectation,
@@ -776,8 +778,8 @@ Test plan
        reset. The a priori source has discarded the cut stream and begins
        with the stream of PPDU 0, whose first beat is refused in that cycle
        because the enable is clear. PPDU 0 runs with the enable clear, its
-       beats are dropped once the enable is set, and PPDU 1 joins its own
-       stream without an a priori framing event.
+       beats are dropped when PPDU 1 starts with the enable set, and PPDU 1
+       joins its own stream without an a priori framing event.
      - reset of the a priori port, requirement (reset in mid-traffic)
 
 The a priori scenarios run in both groups, ``top`` and ``top_rx8``. The
@@ -882,17 +884,18 @@ whose length was cut must still reach.
        stalled and without gaps, so each repetition had the same timing and
        the same bank roles with other data.
    * - ``ap_framing``
-     - 10, 1
-     - One symbol for each misframing case and a well-framed symbol after
+     - 9, 1
+     - One symbol for each misframing case and symbols that join after
        each. The cut-in symbol fits in the length of the symbol it cuts, and
-       the symbol ended early by TLAST fits in one symbol's length with the
-       beats after it. The symbol without a start bit takes the time of two
-       symbols, because its 4,096 a priori beats are dropped one a cycle
-       before the next symbol can join. The delivery variants use two
-       symbols of 200 tones each. The phase has 41,085 data beats on both
-       shipped builds and about 5,200 cycles of drops that no data beat
-       overlaps, and the model's self-test keeps its data beats below 11
-       symbols.
+       the symbol cut short by the next start and the one ended early by
+       TLAST share one symbol's length. The symbol without a start bit takes
+       the time of three symbols, because its beats outside a symbol are
+       taken one every second cycle and its 4,096 a priori beats are dropped
+       one a cycle before the next symbol can join. The delivery variants use
+       two symbols of 200 tones each. The phase has 36,893 data beats on both
+       shipped builds and 6,428 a priori beats dropped while a data beat
+       waits, about 11.6 symbols of cycles in all, which the model's
+       self-test keeps below 12.
 
 The other scenarios keep their length. ``deadline`` needs one full symbol
 for each of the six stretch lengths, ``ppdu_boundary`` its three PPDUs and

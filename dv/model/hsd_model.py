@@ -8,9 +8,11 @@ from dv.model.pkg import (
     DU_MARK,
     DU_PHASE,
     DU_PPDU,
+    DU_PPDU_NUM,
     DU_SKIP,
     DU_SLOPE,
     DU_START,
+    DU_SYMBOL,
     LANE_LLR,
     CHAINS_CODE,
     LATENCY,
@@ -186,7 +188,11 @@ class ChannelBeats:
 
 
 class DataBeats:
-    def __init__(self, y, skip, start, mark, ppdu, phase, slope, last):
+    """Data port beats. symbol_number and ppdu_number are the sender's tag fields, read on start beats."""
+
+    FIELDS = ("y", "skip", "start", "mark", "ppdu", "phase", "slope", "last", "symbol_number", "ppdu_number")
+
+    def __init__(self, y, skip, start, mark, ppdu, phase, slope, last, symbol_number=0, ppdu_number=0):
         self.y = np.asarray(y, dtype=np.int64).reshape(-1, N_RX, 2)
         count = self.y.shape[0]
 
@@ -200,12 +206,14 @@ class DataBeats:
         self.phase = vector(phase, np.int64)
         self.slope = vector(slope, np.int64)
         self.last = vector(last, bool)
+        self.symbol_number = vector(symbol_number, np.int64) & SYMBOL_MASK
+        self.ppdu_number = vector(ppdu_number, np.int64) & (PPDU_COUNT - 1)
 
     def __len__(self):
         return self.y.shape[0]
 
     @staticmethod
-    def symbol(y, skip=False, mark=False, ppdu=False, phase=0, slope=0):
+    def symbol(y, skip=False, mark=False, ppdu=False, phase=0, slope=0, symbol_number=0, ppdu_number=0):
         y = np.asarray(y, dtype=np.int64).reshape(-1, N_RX, 2)
         count = y.shape[0]
         start = np.zeros(count, dtype=bool)
@@ -215,17 +223,15 @@ class DataBeats:
         flags = np.zeros(count, dtype=bool)
         mark_flags, ppdu_flags = flags.copy(), flags.copy()
         mark_flags[0], ppdu_flags[0] = mark, ppdu
-        return DataBeats(y, skip, start, mark_flags, ppdu_flags, phase, slope, last)
+        return DataBeats(y, skip, start, mark_flags, ppdu_flags, phase, slope, last, symbol_number, ppdu_number)
 
     @staticmethod
     def select(beats, rows):
-        return DataBeats(*(getattr(beats, name)[rows] for name in ("y", "skip", "start", "mark", "ppdu", "phase", "slope", "last")))
+        return DataBeats(*(getattr(beats, name)[rows] for name in DataBeats.FIELDS))
 
     @staticmethod
     def concat(parts):
-        return DataBeats(
-            *(np.concatenate([getattr(p, name) for p in parts]) for name in ("y", "skip", "start", "mark", "ppdu", "phase", "slope", "last"))
-        )
+        return DataBeats(*(np.concatenate([getattr(p, name) for p in parts]) for name in DataBeats.FIELDS))
 
     def tdata(self, index):
         value = 0
@@ -242,6 +248,8 @@ class DataBeats:
             | (int(self.ppdu[index]) << DU_PPDU)
             | ((int(self.phase[index]) & 0xFFFF) << DU_PHASE)
             | ((int(self.slope[index]) & 0xFFFF) << DU_SLOPE)
+            | (int(self.symbol_number[index]) << DU_SYMBOL)
+            | (int(self.ppdu_number[index]) << DU_PPDU_NUM)
         )
 
 
@@ -318,41 +326,77 @@ def tag_order(first, second):
 
 
 class AprioriPairing:
-    """The a priori beats in the order the port takes them, and the head that decides each data beat. A head
-    below the floor is dropped in hardware as soon as the enable term holds, and here only when a data beat
-    looks past it. The floor never passes a later data beat's tag, so both give the same joins."""
+    """The a priori beats in the order the port takes them and the slice's decision for each data beat. The
+    hardware drops a head as soon as a data beat above it is considered, or its PPDU is earlier than the
+    current one, and the model when the next data beat looks past it. Heads leave in order either way, so
+    both give the same joins and the same last beat to leave. Where the empty-slice rule decides a beat,
+    the outcome must not depend on whether the next beat has arrived, which give() and decide() check."""
 
     def __init__(self):
         self.queue = []
         self.head = 0
         self.dropped = 0
         self.joined = 0
+        self.last_left = None
+        self.empty_decisions = []
 
     def give(self, beats):
+        if len(beats) and self.empty_decisions and tag_order(beats.tag(0), self.empty_decisions[-1]) <= 0:
+            raise ModelError(f"the empty slice gave tag {self.empty_decisions[-1]} zero bytes, but a priori beat "
+                             f"{beats.tag(0)} may arrive before it is decided")
+        self.empty_decisions = []
         for index in range(len(beats)):
-            self.queue.append((beats.values(index), beats.tag(index)))
+            self.queue.append((beats.values(index), beats.tag(index), bool(beats.last[index])))
 
     @property
     def waiting(self):
         return len(self.queue) - self.head
 
-    def drop_below(self, floor):
-        while self.head < len(self.queue) and tag_order(self.queue[self.head][1], floor) < 0:
-            self.head += 1
+    def _leave(self, dropped):
+        self.last_left = (self.head, self.queue[self.head][1], self.queue[self.head][2])
+        self.head += 1
+        if dropped:
             self.dropped += 1
+        else:
+            self.joined += 1
+
+    def drop_earlier_ppdu(self, ppdu):
+        while self.head < len(self.queue) and tag_order(self.queue[self.head][1][:1] + (0, 0), (ppdu, 0, 0)) < 0:
+            self._leave(True)
+
+    def drop_below(self, tag):
+        while self.head < len(self.queue) and tag_order(self.queue[self.head][1], tag) < 0:
+            self._leave(True)
+
+    def _ended(self, tag):
+        """The last beat to leave had TLAST, belongs to the PPDU of tag and lies below it."""
+        if self.last_left is None:
+            return False
+        _, left, tlast = self.last_left
+        return tlast and left[0] == tag[0] and tag_order(left, tag) < 0
 
     def decide(self, tag):
-        """A data beat with this tag needs an a priori beat. Returns (bytes or None, index of the deciding head)."""
-        self.drop_below(tag)
-        if self.head >= len(self.queue):
-            raise ModelError(f"the data beat of tag {tag} waits for an a priori beat that was never given")
-        index = self.head
-        values, head_tag = self.queue[index]
-        if tag_order(head_tag, tag) == 0:
-            self.head += 1
-            self.joined += 1
-            return values, index
-        return None, index
+        """A data beat with this tag needs an a priori beat. Returns (bytes or None, index of the a priori beat
+        that decides it, or of the last one to leave before an empty slice decides it)."""
+        while True:
+            if self.head >= len(self.queue):
+                if self._ended(tag):
+                    self.empty_decisions.append(tag)
+                    return None, self.last_left[0]
+                raise ModelError(f"the data beat of tag {tag} waits for an a priori beat that was never given")
+            index = self.head
+            values, head_tag, _ = self.queue[index]
+            order = tag_order(head_tag, tag)
+            if order <= 0 and self._ended(tag):
+                raise ModelError(f"whether the data beat of tag {tag} takes zero bytes from an empty slice or "
+                                 f"meets a priori beat {head_tag} depends on timing")
+            if order < 0:
+                self._leave(True)
+                continue
+            if order == 0:
+                self._leave(False)
+                return values, index
+            return None, index
 
 
 TUSER_ALL = (1 << LLR_TUSER_W) - 1
@@ -455,7 +499,7 @@ class Block:
 
     # reset keeps ram contents, as the hardware does
     def reset(self):
-        if getattr(self, "apriori_pairing", None) is not None and self.apriori_pairing.waiting:
+        if getattr(self, "apriori_pairing", None) is not None and self.apriori_left():
             raise ModelError("a priori beats given before a reset are in the slice or still presented, as timing decides")
         self.banks = [Bank(), Bank()]
         self.active_bank = 0
@@ -487,12 +531,10 @@ class Block:
         self.events = []
         self.apriori_pairing = AprioriPairing()
         self.apriori_needs = []
-        self.ppdu_number = PPDU_COUNT - 1
-        self.pairing_next = 0
-        self.pairing_symbol = 0
+        self.current_ppdu = 0
+        self.symbol_tag = (0, 0)
         self.cut_in = False
-        self.cut_in_ppdu = False
-        self.outside_run = 0
+        self.cut_by_mistake = False
         self.apriori_event = False
 
     # events
@@ -600,25 +642,14 @@ class Block:
     def apriori_enable_term(self):
         return self.apriori_enable or self.commit_pending and bool(self.shadow["apriori"] & AP_ENABLE)
 
-    def pairing_floor(self):
-        """The least tag that a later data beat can carry."""
-        if self.in_symbol and not self.cut_in:
-            return self.ppdu_number, self.pairing_symbol, self.tone_index + 1
-        if self.in_symbol:
-            return self.ppdu_number, self.pairing_symbol, 0
-        return self.ppdu_number, self.pairing_next, 0
-
     def apriori_left(self):
-        """A priori beats that no data beat will ever take, once the heads below the floor are dropped."""
-        if self.apriori_enable_term:
-            self.apriori_pairing.drop_below(self.pairing_floor())
+        """A priori beats that no data beat will ever take, once the heads that the slice drops by itself are
+        dropped: those of PPDUs earlier than the current one, and those below the next tone of an open symbol
+        that needs an a priori beat."""
+        self.apriori_pairing.drop_earlier_ppdu(self.current_ppdu)
+        if self.in_symbol and self.apriori_enable and not self.cut_by_mistake:
+            self.apriori_pairing.drop_below(self.symbol_tag + (self.tone_index + 1,))
         return self.apriori_pairing.waiting
-
-    def next_tag(self, ppdu_start=False):
-        """The tag that tone 0 of the next symbol takes, a PPDU start's or an ordinary start's."""
-        if ppdu_start:
-            return (self.ppdu_number + 1) % PPDU_COUNT, 0, 0
-        return self.ppdu_number, self.pairing_next, 0
 
     @property
     def apriori_gain(self):
@@ -726,9 +757,6 @@ class Block:
             self.commit_pending = False
             self.events.append(("commit", self.active_ru))
         self.symbol_count = 0
-        self.ppdu_number = (self.ppdu_number + 1) % PPDU_COUNT
-        self.pairing_symbol = 0
-        self.pairing_next = 1
 
     def _ru_entry(self, n):
         low = self.ru_ram[self.active_ru][2 * n]
@@ -751,10 +779,14 @@ class Block:
                     self._ppdu_start()
                 else:
                     self.symbol_count = 0 if self.symbol_count is None else (self.symbol_count + 1) & SYMBOL_MASK
-                    self.pairing_symbol = self.pairing_next
-                    self.pairing_next = (self.pairing_next + 1) & SYMBOL_MASK
+
+                # the tag fields of the symbol, and a start bit set by mistake when they repeat the cut symbol's
+                tag_fields = (int(beats.ppdu_number[index]), int(beats.symbol_number[index]))
                 self.cut_in = self.in_symbol
-                self.cut_in_ppdu = ppdu_start
+                self.cut_by_mistake = self.in_symbol and tag_fields == self.symbol_tag
+                self.symbol_tag = tag_fields
+                self.current_ppdu = tag_fields[0]
+                self.apriori_pairing.drop_earlier_ppdu(self.current_ppdu)
                 self.apriori_event = False
                 if self.in_symbol:
                     framing = True
@@ -771,13 +803,6 @@ class Block:
                 self.ru_pointer = 0
                 self.symbol_ppdu = ppdu_start
             elif not self.in_symbol:
-                # a tlast that ends a run of N_TONE beats outside a symbol ends a symbol whose start was lost
-                self.outside_run += 1
-                if beats.last[index]:
-                    if self.outside_run == N_TONE:
-                        self.events.append(("lost_start", self.pairing_next))
-                        self.pairing_next = (self.pairing_next + 1) & SYMBOL_MASK
-                    self.outside_run = 0
                 self.beat_needs.append(-1)
                 self.apriori_needs.append(-1)
                 continue
@@ -792,34 +817,29 @@ class Block:
                 framing = True
                 self.events.append(("framing", "missing tlast"))
             out_last = last or tone == N_TONE - 1
-            pair_tag = (self.ppdu_number, self.pairing_symbol, tone)
-            cut_in = self.cut_in
+            pair_tag = self.symbol_tag + (tone,)
+            blind = self.cut_in and (tone == 0 or self.cut_by_mistake)
             if out_last:
                 self.in_symbol = False
-                self.cut_in = False
-                self.outside_run = 0
-                # a cut-in symbol ended by an early tlast gives its number back to the symbol that follows
-                if cut_in and not self.cut_in_ppdu and last and tone != N_TONE - 1:
-                    self.pairing_next = (self.pairing_next - 1) & SYMBOL_MASK
             tag = self._tag(beats, index, tone, start, out_last)
             tag["pair_tag"] = pair_tag
             tag["ap_source"] = -1
             tags.append(tag)
 
-            # the enable of a ppdu-start beat is the one its commit has just made active
+            # the enable of a ppdu-start beat is the one its commit has just made active; tone 0 of a cut-in
+            # symbol, and every tone of one cut in by mistake, take zero bytes without looking at the slice
             apriori_error = False
             needed = -1
-            if self.apriori_enable and cut_in:
-                apriori_error = start
-            elif self.apriori_enable:
-                values, needed = self.apriori_pairing.decide(pair_tag)
+            if self.apriori_enable:
+                values = None
+                if not blind:
+                    values, needed = self.apriori_pairing.decide(pair_tag)
                 if values is not None:
                     tag["ap_llr"] = values
                     tag["ap_source"] = needed
                 else:
                     apriori_error = not self.apriori_event
-            if apriori_error:
-                self.apriori_event = True
+                    self.apriori_event = True
             self.apriori_needs.append(needed)
             tag["ap_gain"] = self.apriori_gain
             if self.release_beat is not None:

@@ -1391,7 +1391,8 @@ def disagreeing(bits, magnitude=127):
 
 
 def apriori_symbol(llr, keep=True, ppdu=0, symbol=0, last=True):
-    """The a priori stream of one data symbol, tagged with its PPDU and symbol number."""
+    """The a priori stream of one data symbol, tagged with its PPDU and symbol number. last puts TLAST on its
+    final beat, which ends the PPDU's stream."""
     return hm.AprioriBeats.symbol_stream(llr, keep, ppdu, symbol, last=last)
 
 
@@ -1399,17 +1400,18 @@ def apriori_values(llr, keep):
     return np.where(keep, llr, 0)
 
 
-def require_joined(scenario, out, llr, keep, tones=None):
-    """Every listed tone of out (all by default) joined the a priori bytes of its own tone."""
-    rows = np.arange(len(out)) if tones is None else np.asarray(tones)
+def require_joined(scenario, out, llr, keep, rows=None):
+    """Every listed beat of out (all by default) joined the a priori bytes of its own tone."""
+    rows = np.arange(len(out)) if rows is None else np.asarray(rows)
     want = apriori_values(llr, keep)[out.tone[rows]]
-    if (out.ap_source[rows] < 0).any() or not np.array_equal(out.ap_llr[rows], want):
-        bad = rows[(out.ap_source[rows] < 0) | (out.ap_llr[rows] != want).reshape(len(rows), -1).any(axis=1)]
-        raise hm.ModelError(f"{scenario.name}: {len(bad)} tones miss their own a priori beat, first tone {out.tone[bad[0]]}")
+    wrong = (out.ap_source[rows] < 0) | (out.ap_llr[rows] != want).reshape(len(rows), -1).any(axis=1)
+    if wrong.any():
+        raise hm.ModelError(f"{scenario.name}: {int(wrong.sum())} tones miss their own a priori beat, first tone "
+                            f"{out.tone[rows[wrong][0]]}")
 
 
-def require_zero(scenario, out, tones=None):
-    rows = np.arange(len(out)) if tones is None else np.asarray(tones)
+def require_zero(scenario, out, rows=None):
+    rows = np.arange(len(out)) if rows is None else np.asarray(rows)
     if (out.ap_source[rows] >= 0).any() or out.ap_llr[rows].any():
         raise hm.ModelError(f"{scenario.name}: tones that must use zero bytes joined a priori beats")
 
@@ -1433,21 +1435,21 @@ def every_constellation_table(streams_cycle=True):
 
 
 def ap_symbol(scenario, rng, h, apriori=None, noise=16.0, gap=0, wait=False, meet=False, skip=SKIPPED, pair=(0, 0),
-              **flags):
-    """A data symbol over h and, when apriori is given, its a priori stream: beats, or (llr, keep) or a function
-    of the sent bits that gives them, tagged with pair (PPDU, symbol). Returns the LLR beats, the sent bits and
-    the received samples."""
+              last=True, **flags):
+    """A data symbol over h whose tag fields are pair (PPDU, symbol) and, when apriori is given, its a priori
+    stream: beats, or (llr, keep) or a function of the sent bits that gives them, tagged with pair and with
+    TLAST on the final beat when last is set. Returns the LLR beats, the sent bits and the received samples."""
     modulation, streams = tone_config(scenario, flags.get("mark", False) and flags.get("ppdu", False))
     x, bits = transmit(rng, modulation, streams)
     y = received(rng, h, x, noise)
     if apriori is not None:
         if callable(apriori):
             apriori = apriori(bits)
-        beats = apriori if isinstance(apriori, hm.AprioriBeats) else apriori_symbol(*apriori, *pair)
+        beats = apriori if isinstance(apriori, hm.AprioriBeats) else apriori_symbol(*apriori, *pair, last=last)
         if meet:
             scenario.meet(2)
         scenario.apriori(beats, gap, wait)
-    out = scenario.data(hm.DataBeats.symbol(y, skip, **flags))
+    out = scenario.data(hm.DataBeats.symbol(y, skip, ppdu_number=pair[0], symbol_number=pair[1], **flags))
     return out, bits, y
 
 
@@ -1472,9 +1474,8 @@ def ap_zero(seed):
     _, keep = apriori_random(rng)
     junk = rng.integers(-128, 128, size=keep.shape)
     scenario.apriori(apriori_symbol(np.where(keep, 0, junk), keep, ppdu=1))
-    on = scenario.data(hm.DataBeats.symbol(y, SKIPPED, mark=True, ppdu=True, phase=phase[0], slope=phase[1]))
-    if (on.ap_source < 0).any():
-        raise hm.ModelError("ap_zero: a tone of the enabled PPDU joins no a priori beat")
+    on = scenario.data(hm.DataBeats.symbol(y, SKIPPED, mark=True, ppdu=True, phase=phase[0], slope=phase[1], ppdu_number=1))
+    require_joined(scenario, on, np.zeros(keep.shape, dtype=np.int64), keep)
     scenario.drain()
     register_checks(scenario)
     scenario.read(hm.A_APRIORI)
@@ -1574,7 +1575,7 @@ def ap_saturation(seed):
         llr = np.where(signs, 127, -127)
         llr[half:] = agree[half:]
         scenario.apriori(apriori_symbol(llr, ppdu=number))
-        out = scenario.data(hm.DataBeats.symbol(to_ints(y), SKIPPED, mark=True, ppdu=True))
+        out = scenario.data(hm.DataBeats.symbol(to_ints(y), SKIPPED, mark=True, ppdu=True, ppdu_number=number))
         require_joined(scenario, out, llr, True)
     scenario.drain()
     register_checks(scenario)
@@ -1594,8 +1595,8 @@ def ap_enable_switch(seed):
     """The enable switched at PPDU starts: on with its a priori stream presented early (before the commit
     even), then a symbol whose a priori stream comes after its data beats, off for a short PPDU, on again
     with the a priori beat met by its PPDU-start data beat, off, and on for a short PPDU whose start beat is
-    presented in the cycle after the COMMIT completes and must still join its own a priori beat. The PPDUs
-    are numbered 0 to 5 at the data port whether the enable is set or not."""
+    presented in the cycle after the COMMIT completes and must still join its own a priori beat. The sender
+    numbers the PPDUs 0 to 5 whether the enable is set or not."""
     rng = np.random.default_rng(seed)
     table = [
         hm.ru_entry(0, True, False, N_STREAM, (1, 2, 3, 4), (hm.MOD_QPSK,) * 4),
@@ -1605,9 +1606,12 @@ def ap_enable_switch(seed):
     h = rayleigh(rng, 300.0)
     scenario.channel(hm.ChannelBeats.channel_set(h, AP_NV))
 
+    def short_ppdu(number):
+        return hm.DataBeats.symbol(y[:SWITCH_SHORT], False, mark=True, ppdu=True, ppdu_number=number)
+
     # PPDU 0 off: a short PPDU, cut by its early TLAST
     y = received(rng, h, random_symbols(rng, hm.MOD_QPSK, N_STREAM), AP_NOISE)
-    scenario.data(hm.DataBeats.symbol(y[:SWITCH_SHORT], False, mark=True, ppdu=True))
+    scenario.data(short_ppdu(0))
 
     # PPDU 1 on, refused while the commit is pending, read back as the shadow value
     set_apriori(scenario, True, 0x1000)
@@ -1619,15 +1623,14 @@ def ap_enable_switch(seed):
     for number, gap in enumerate((0, 20)):
         stream = apriori_random(rng)
         out, _, _ = ap_symbol(scenario, rng, h, stream, AP_NOISE, gap=gap, wait=gap > 0, mark=number == 0,
-                              ppdu=number == 0, pair=(1, number))
+                              ppdu=number == 0, pair=(1, number), last=number == 1)
         require_joined(scenario, out, *stream)
 
     # PPDU 2 off again, short
     set_apriori(scenario, False, 0x1000)
     scenario.write_ru(table)
     scenario.commit()
-    out = scenario.data(hm.DataBeats.symbol(y[:SWITCH_SHORT], False, mark=True, ppdu=True))
-    require_zero(scenario, out)
+    require_zero(scenario, scenario.data(short_ppdu(2)))
     scenario.drain()
     counter_reads(scenario)
 
@@ -1647,15 +1650,15 @@ def ap_enable_switch(seed):
     set_apriori(scenario, False, 0x0800)
     scenario.write_ru(table)
     scenario.commit()
-    scenario.data(hm.DataBeats.symbol(y[:SWITCH_SHORT], False, mark=True, ppdu=True))
+    scenario.data(short_ppdu(4))
     scenario.drain()
     set_apriori(scenario, True, 0x0C00)
     scenario.write_ru(table)
     llr, keep = apriori_random(rng, SWITCH_SHORT)
-    scenario.apriori(apriori_symbol(llr, keep, ppdu=5, last=False), wait=True)
+    scenario.apriori(apriori_symbol(llr, keep, ppdu=5), wait=True)
     modulation, streams = tone_config(scenario, True)
     x, _ = transmit(rng, modulation, streams)
-    short = hm.DataBeats.symbol(received(rng, h, x, AP_NOISE)[:SWITCH_SHORT], False, mark=True, ppdu=True)
+    short = hm.DataBeats.symbol(received(rng, h, x, AP_NOISE)[:SWITCH_SHORT], False, mark=True, ppdu=True, ppdu_number=5)
     scenario.sync(2)
     scenario.commit()
     out = scenario.data(hm.DataBeats.concat([beats_of(rng, 1), short]))
@@ -1668,16 +1671,19 @@ def ap_enable_switch(seed):
     return scenario
 
 
-# ap_framing: the tone of symbol 3 that carries a start bit by mistake, the a priori beats missing at the end
-# of symbol 5 and at the start of symbol 6, the early TLAST of symbol 8 and the beats outside a symbol after
-# it, the beats of a symbol 9 whose data never come, and the short symbols of the delivery variants
-FRAMING_CUT_IN = tones_of(1000)
+# ap_framing: the tone of symbol 2 that carries a start bit by mistake, the a priori beats missing at the end
+# of symbol 4 and at the start of symbol 5, the tone of symbol 6 at which symbol 7 starts, the early TLAST of
+# symbol 7 and the beats outside a symbol after it, the beats of a symbol 8 whose data never come, and the
+# short symbols of the delivery variants, whose second stream ends early with TLAST
+FRAMING_MISTAKE = tones_of(3000)
 FRAMING_TAIL = tones_of(96)
 FRAMING_HEAD = tones_of(40)
-FRAMING_EARLY = tones_of(3000)
+FRAMING_CUT = tones_of(3500)
+FRAMING_EARLY = tones_of(3500)
 FRAMING_STRAY = 20
 FRAMING_EXTRA = tones_of(32)
 VARIANT_TONES = tones_of(200)
+VARIANT_END = tones_of(190)
 VARIANT_GAP = 400
 
 
@@ -1703,141 +1709,131 @@ def framing_counts(scenario, apriori, framing):
 
 
 def ap_framing(seed):
-    """Misframed data and a priori streams in PPDU 0, each followed by a well-framed symbol that joins its own
-    a priori beats, then PPDU 1 that joins its own stream, and PPDUs 2 to 4 that carry the same short streams
-    with the a priori source early, level with the data and late, which must give the same LLR beats."""
+    """Misframed data and a priori streams in PPDU 0, each followed by symbols that join their own a priori
+    beats, then PPDU 1 that joins its own stream, and PPDUs 2 to 4 that carry the same short streams with the
+    a priori source early, level with the data and late, which must give the same LLR beats."""
     rng = np.random.default_rng(seed)
     table = all_streams(hm.MOD_QAM16)
     scenario = new_scenario("ap_framing", table, AP_GAIN, apriori=0x4000)
     h = rayleigh(rng, 300.0)
     scenario.channel(hm.ChannelBeats.channel_set(h, AP_NV))
-    last = N_TONE - 1
 
-    def data_symbol(**flags):
+    def data_symbol(ppdu_number, symbol_number, **flags):
         modulation, streams = tone_config(scenario, flags.get("mark", False) and flags.get("ppdu", False))
         x, _ = transmit(rng, modulation, streams)
-        return hm.DataBeats.symbol(received(rng, h, x, AP_NOISE), SKIPPED, **flags)
+        return hm.DataBeats.symbol(received(rng, h, x, AP_NOISE), SKIPPED, ppdu_number=ppdu_number,
+                                   symbol_number=symbol_number, **flags)
 
-    def stream(symbol, ppdu=0):
+    def stream(symbol, ppdu=0, last=False):
         llr, keep = apriori_random(rng)
-        return llr, keep, apriori_symbol(llr, keep, ppdu, symbol)
+        return llr, keep, apriori_symbol(llr, keep, ppdu, symbol, last)
 
     # 0: well framed, with a beat of an earlier PPDU ahead, a repeated beat and a late beat of an earlier tone
     llr, keep, beats = stream(0)
     beats = with_extras(beats, [(-1, stray_beat(rng, 15, 3, 7)), (tones_of(99), hm.AprioriBeats.select(beats, [tones_of(99)])),
                                 (tones_of(200), hm.AprioriBeats.select(beats, [tones_of(50)]))])
     scenario.apriori(beats)
-    out = scenario.data(data_symbol(mark=True, ppdu=True))
+    out = scenario.data(data_symbol(0, 0, mark=True, ppdu=True))
     require_joined(scenario, out, llr, keep)
     framing_counts(scenario, 0, 0)
 
-    # 1: a data symbol without its start bit, whose beats the data framing drops; its TLAST on the 4,096th beat
-    # counts it, so its a priori beats are dropped and symbol 2 keeps its number
+    # 1: a data symbol without its start bit, whose beats the data framing drops; its a priori beats are
+    # dropped when symbol 2 is considered
     scenario.apriori(stream(1)[2])
-    lost = data_symbol()
+    lost = data_symbol(0, 1)
     lost.start[0] = False
     if len(scenario.data(lost)):
         raise hm.ModelError("ap_framing: a data symbol without its start bit gives LLR beats")
 
-    # 2: well framed, behind a repeated beat of symbol 0 and with no TLAST in its stream
+    # 2: a start bit set by mistake on tone FRAMING_MISTAKE opens a cut-in symbol with the same tag fields,
+    # which uses zero bytes and ends at the TLAST of symbol 2
     llr, keep, beats = stream(2)
-    beats.last[:] = False
-    scenario.apriori(hm.AprioriBeats.concat([stray_beat(rng, 0, 0, last), beats]))
-    out = scenario.data(data_symbol())
-    require_joined(scenario, out, llr, keep)
-    framing_counts(scenario, 0, 0)
-
-    # 3: a start bit set by mistake on tone FRAMING_CUT_IN opens cut-in symbol 4, which uses zero bytes and
-    # ends at the TLAST of symbol 3, so the next symbol takes number 4 again
-    llr, keep, beats = stream(3)
     scenario.apriori(beats)
-    cut = data_symbol()
-    cut.start[FRAMING_CUT_IN] = True
+    cut = data_symbol(0, 2)
+    cut.start[FRAMING_MISTAKE] = True
     out = scenario.data(cut)
-    require_joined(scenario, out, llr, keep, np.arange(FRAMING_CUT_IN))
-    require_zero(scenario, out, np.arange(FRAMING_CUT_IN, N_TONE))
-    if out.pair_tag[FRAMING_CUT_IN].tolist() != [0, 4, 0]:
-        raise hm.ModelError(f"ap_framing: the cut-in symbol carries tag {out.pair_tag[FRAMING_CUT_IN].tolist()}")
+    require_joined(scenario, out, llr, keep, np.arange(FRAMING_MISTAKE))
+    require_zero(scenario, out, np.arange(FRAMING_MISTAKE, N_TONE))
     framing_counts(scenario, 1, 2)
 
-    # 4: well framed, every beat of its stream with TLAST
-    llr, keep, beats = stream(4)
-    beats.last[:] = True
+    # 3: well framed, after the rest of symbol 2's stream is dropped
+    llr, keep, beats = stream(3)
     scenario.apriori(beats)
-    out = scenario.data(data_symbol())
+    out = scenario.data(data_symbol(0, 3))
     require_joined(scenario, out, llr, keep)
 
-    # 5 and 6: two errors in a row, the last FRAMING_TAIL a priori beats of symbol 5 missing and then the first
-    # FRAMING_HEAD beats of symbol 6, with TLAST on a beat in the middle of the first and none in the second
-    llr, keep, beats = stream(5)
-    beats.last[:] = False
-    beats.last[tones_of(100)] = True
+    # 4 and 5: two errors in a row, the last FRAMING_TAIL a priori beats of symbol 4 missing and then the first
+    # FRAMING_HEAD of symbol 5, one event each
+    llr, keep, beats = stream(4)
     scenario.apriori(hm.AprioriBeats.select(beats, slice(0, N_TONE - FRAMING_TAIL)))
-    following = stream(6)
-    following[2].last[:] = False
+    following = stream(5)
     scenario.apriori(hm.AprioriBeats.select(following[2], slice(FRAMING_HEAD, None)))
-    out = scenario.data(data_symbol())
+    out = scenario.data(data_symbol(0, 4))
     require_joined(scenario, out, llr, keep, np.arange(N_TONE - FRAMING_TAIL))
     require_zero(scenario, out, np.arange(N_TONE - FRAMING_TAIL, N_TONE))
     framing_counts(scenario, 2, 2)
     counter_reads(scenario)
     llr, keep, _ = following
-    out = scenario.data(data_symbol())
+    out = scenario.data(data_symbol(0, 5))
     require_zero(scenario, out, np.arange(FRAMING_HEAD))
     require_joined(scenario, out, llr, keep, np.arange(FRAMING_HEAD, N_TONE))
     framing_counts(scenario, 3, 2)
 
-    # 7: well framed
-    llr, keep, beats = stream(7)
+    # 6 and 7: symbol 6 well framed up to tone FRAMING_CUT, where the start of symbol 7 cuts it short; tone 0
+    # of symbol 7 uses zero bytes and its later tones join. Symbol 7 ends early by a TLAST on tone
+    # FRAMING_EARLY and is followed by beats outside a symbol, and PPDU 0's stream ends with a symbol 8
+    # whose data never come. The rest of both streams is dropped when PPDU 1 starts.
+    llr, keep, beats = stream(6)
     scenario.apriori(beats)
-    out = scenario.data(data_symbol())
-    require_joined(scenario, out, llr, keep)
-
-    # 8: cut short by a TLAST on tone FRAMING_EARLY, then beats outside a symbol up to one with TLAST, which
-    # count no symbol; the rest of its a priori symbol is dropped, and so are the beats of a symbol 9 whose
-    # data never come once PPDU 1 starts
-    llr, keep, beats = stream(8)
-    scenario.apriori(beats)
-    early = hm.DataBeats.select(data_symbol(), slice(0, FRAMING_EARLY + 1))
+    cut_llr, cut_keep, cut_beats = stream(7)
+    scenario.apriori(cut_beats)
+    extra = hm.AprioriBeats.select(stream(8)[2], slice(0, FRAMING_EXTRA))
+    extra.last[-1] = True
+    scenario.apriori(extra)
+    early = hm.DataBeats.select(data_symbol(0, 7), slice(0, FRAMING_EARLY + 1))
     early.last[-1] = True
-    out = scenario.data(early)
-    require_joined(scenario, out, llr, keep)
+    out = scenario.data(hm.DataBeats.concat([hm.DataBeats.select(data_symbol(0, 6), slice(0, FRAMING_CUT)), early]))
+    require_joined(scenario, out, llr, keep, np.arange(FRAMING_CUT))
+    require_zero(scenario, out, [FRAMING_CUT])
+    require_joined(scenario, out, cut_llr, cut_keep, np.arange(FRAMING_CUT + 1, len(out)))
+    framing_counts(scenario, 4, 4)
     stray = beats_of(rng, FRAMING_STRAY, lasts=[FRAMING_STRAY - 1])
     if len(scenario.data(stray)):
         raise hm.ModelError("ap_framing: beats outside a symbol give LLR beats")
-    if scenario.model.pairing_floor() != (0, 9, 0):
-        raise hm.ModelError(f"ap_framing: the floor after symbol 8 is {scenario.model.pairing_floor()}")
-    scenario.apriori(hm.AprioriBeats.select(stream(9)[2], slice(0, FRAMING_EXTRA)))
-    framing_counts(scenario, 3, 3)
 
-    # PPDU 1 joins its own stream, and PPDU 0's three events are its last count
-    llr, keep, beats = stream(0, ppdu=1)
+    # PPDU 1 joins its own stream, and PPDU 0's four events are its last count
+    llr, keep, beats = stream(0, ppdu=1, last=True)
     scenario.apriori(beats)
-    out = scenario.data(data_symbol(mark=True, ppdu=True))
+    out = scenario.data(data_symbol(1, 0, mark=True, ppdu=True))
     require_joined(scenario, out, llr, keep)
-    if scenario.model.last_counters[hm.C_APRIORI] != 3 or scenario.model.counters[hm.C_APRIORI] != 0:
-        raise hm.ModelError("ap_framing: PPDU 0 does not end with three a priori framing events")
+    if scenario.model.last_counters[hm.C_APRIORI] != 4 or scenario.model.counters[hm.C_APRIORI] != 0:
+        raise hm.ModelError("ap_framing: PPDU 0 does not end with four a priori framing events")
     scenario.drain()
     counter_reads(scenario)
 
-    # PPDUs 2 to 4: two short symbols each, the first without the a priori beat of tone 50 and with a repeated
-    # and a late beat, the second with a beat past its data's TLAST
+    # PPDUs 2 to 4: two short symbols each. The first misses the a priori beat of tone 50, repeats one beat,
+    # carries a late beat of an earlier tone and one past its data's TLAST. The second's stream ends with
+    # TLAST before its data do, so its last tones use zero bytes.
     tones = VARIANT_TONES
     llr, keep = apriori_random(rng, 2 * tones)
-    shorts = []
-    for number in range(2):
-        beats = hm.DataBeats.select(data_symbol(mark=number == 0, ppdu=number == 0), slice(0, tones))
-        beats.last[-1] = True
-        shorts.append(beats)
     variants = []
     for ppdu, delivery in ((2, "early"), (3, "level"), (4, "late")):
-        first = apriori_symbol(llr[:tones], keep[:tones], ppdu, 0)
+        shorts = []
+        for number in range(2):
+            beats = hm.DataBeats.select(data_symbol(ppdu, number, mark=number == 0, ppdu=number == 0), slice(0, tones))
+            beats.last[-1] = True
+            shorts.append(beats)
+        if not variants:
+            samples = [beats.y for beats in shorts]
+        for beats, y in zip(shorts, samples):
+            beats.y[:] = y
+        first = apriori_symbol(llr[:tones], keep[:tones], ppdu, 0, last=False)
         first = hm.AprioriBeats.concat([hm.AprioriBeats.select(first, slice(0, tones_of(50))),
-                                        hm.AprioriBeats.select(first, slice(tones_of(50) + 1, None))])
+                                        hm.AprioriBeats.select(first, slice(tones_of(50) + 1, None)),
+                                        stray_beat(rng, ppdu, 0, tones)])
         first = with_extras(first, [(tones_of(120) - 1, hm.AprioriBeats.select(first, [tones_of(120) - 1])),
                                     (tones_of(150) - 1, hm.AprioriBeats.select(first, [tones_of(10)]))])
-        second = hm.AprioriBeats.concat([apriori_symbol(llr[tones:], keep[tones:], ppdu, 1, last=False),
-                                         stray_beat(rng, ppdu, 1, tones)])
+        second = apriori_symbol(llr[tones : tones + VARIANT_END], keep[tones : tones + VARIANT_END], ppdu, 1)
         streams = hm.AprioriBeats.concat([first, second])
         if delivery == "early":
             scenario.apriori(streams)
@@ -1851,8 +1847,9 @@ def ap_framing(seed):
         outs = [scenario.data(beats) for beats in shorts]
         require_joined(scenario, outs[0], llr[:tones], keep[:tones], np.flatnonzero(outs[0].tone != tones_of(50)))
         require_zero(scenario, outs[0], [tones_of(50)])
-        require_joined(scenario, outs[1], llr[tones:], keep[tones:])
-        if scenario.model.counters[hm.C_APRIORI] != 1:
+        require_joined(scenario, outs[1], llr[tones:], keep[tones:], np.arange(VARIANT_END))
+        require_zero(scenario, outs[1], np.arange(VARIANT_END, tones))
+        if scenario.model.counters[hm.C_APRIORI] != 2:
             raise hm.ModelError(f"ap_framing: the {delivery} variant counts {scenario.model.counters[hm.C_APRIORI]} events")
         variants.append(hm.LlrBeats.concat(outs))
     scenario.equal_outputs = [(variants[0], variants[1]), (variants[0], variants[2])]
@@ -1889,7 +1886,7 @@ def ap_late(seed):
     x, _ = transmit(rng, modulation, streams)
     symbol = hm.DataBeats.symbol(received(rng, first, x, AP_NOISE), SKIPPED, mark=True, ppdu=True)
     llr, keep = apriori_random(rng)
-    beats = apriori_symbol(llr, keep)
+    beats = apriori_symbol(llr, keep, last=False)
     outs = []
     for part in (slice(0, LATE_SPLIT), slice(LATE_SPLIT, None)):
         scenario.apriori(hm.AprioriBeats.select(beats, part), LATE_GAP, True)
@@ -1900,7 +1897,7 @@ def ap_late(seed):
     scenario.idle(SETTLE_CYCLES)
     for number in (1, 2):
         stream = apriori_random(rng)
-        out, _, _ = ap_symbol(scenario, rng, second, stream, AP_NOISE, mark=True, pair=(0, number))
+        out, _, _ = ap_symbol(scenario, rng, second, stream, AP_NOISE, mark=True, pair=(0, number), last=number == 2)
         require_joined(scenario, out, *stream)
     scenario.drain()
     register_checks(scenario)
@@ -1914,14 +1911,15 @@ def ap_reset(seed):
     """Right after a reset: an a priori beat (refused, the enable is clear), a short PPDU-start symbol, the
     first channel beat and an APB read in the first cycle. The a priori source has discarded the stream that
     the reset cut and begins with the stream of PPDU 0, which runs with the enable clear, so its beats are
-    dropped once the enable is set. PPDU 1 then joins its own stream with no a priori framing event."""
+    dropped once PPDU 1, with the enable set, starts. PPDU 1 then joins its own stream with no a priori
+    framing event."""
     rng = np.random.default_rng(seed)
     scenario = Scenario("ap_reset")
     h = rayleigh(rng, 300.0)
     stale = apriori_random(rng, RESET_SHORT)
     first = apriori_random(rng)
     second = apriori_random(rng)
-    scenario.apriori(hm.AprioriBeats.concat([apriori_symbol(*stale, 0, 0), apriori_symbol(*first, 1, 0),
+    scenario.apriori(hm.AprioriBeats.concat([apriori_symbol(*stale, 0, 0), apriori_symbol(*first, 1, 0, last=False),
                                              apriori_symbol(*second, 1, 1)]))
     scenario.sync(2)
     out = scenario.data(hm.DataBeats.symbol(received(rng, h, random_symbols(rng, hm.MOD_QPSK, N_STREAM), 16.0)[:RESET_SHORT],
@@ -1940,9 +1938,9 @@ def ap_reset(seed):
     for number, stream in enumerate((first, second)):
         modulation, streams = tone_config(scenario, number == 0)
         x, _ = transmit(rng, modulation, streams)
-        beats = hm.DataBeats.symbol(received(rng, h, x, 16.0), SKIPPED, mark=number == 0, ppdu=number == 0)
-        out = scenario.data(beats)
-        require_joined(scenario, out, *stream)
+        beats = hm.DataBeats.symbol(received(rng, h, x, 16.0), SKIPPED, mark=number == 0, ppdu=number == 0,
+                                    ppdu_number=1, symbol_number=number)
+        require_joined(scenario, scenario.data(beats), *stream)
     if scenario.model.counters[hm.C_APRIORI] or scenario.model.apriori_pairing.dropped != RESET_SHORT:
         raise hm.ModelError("ap_reset: PPDU 0's stream is not dropped without an event")
     scenario.read(hm.A_COUNT + 4 * hm.C_APRIORI)

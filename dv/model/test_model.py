@@ -57,6 +57,7 @@ def package_tables_match():
     for name in (
         "LATENCY", "CH_TDATA_W", "DATA_TDATA_W", "DATA_TUSER_W", "LLR_TDATA_W", "LLR_TKEEP_W", "LLR_TUSER_W",
         "LU_SYMBOL", "LU_USER", "LU_LANE_VALID", "LU_RU_IDX", "LU_PPDU", "LU_NO_CHANNEL", "DU_PHASE", "DU_SLOPE",
+        "DU_SYMBOL", "DU_PPDU_NUM", "SYMCNT_W",
         "Z_W", "REFF_W", "B_W", "PD_W", "D_FRAC", "SYM_W", "LLR_SCALE_BIAS", "INVR_EXP_W", "GAIN_W", "CLIP_W",
         "N_RX", "N_STREAM", "K_BEST", "N_TONE", "R_W", "NV_W",
         "PM_W", "GAIN_A_W", "GAIN_A_FRAC", "AP_PRODUCT_W", "AP_MAG_MAX", "WEIGHT_W", "WEIGHT_SHIFT", "APEN_W",
@@ -1830,29 +1831,43 @@ def pairing_block(rng, enable=True):
     return block
 
 
-def tagged(ppdu, symbol, tones):
-    """A priori beats of the listed tones, byte 0 of lane 0 the tone plus 1 and byte 1 the symbol."""
+def tagged(ppdu, symbol, tones, last=False):
+    """A priori beats of the listed tones, byte 0 of lane 0 the tone plus 1 and byte 1 the symbol, with TLAST
+    on the final beat when last is set."""
     tones = np.atleast_1d(np.asarray(tones, dtype=np.int64))
     llr = np.zeros((len(tones), N_STREAM, LANE_LLR), dtype=np.int64)
     llr[:, 0, 0] = tones % 100 + 1
     llr[:, 0, 1] = symbol % 100
-    return hm.AprioriBeats(llr, True, ppdu, symbol, tones)
+    final = np.zeros(len(tones), dtype=bool)
+    final[-1] = last
+    return hm.AprioriBeats(llr, True, ppdu, symbol, tones, final)
 
 
-def stray_data(rng, count, last=True):
-    beats = hm.DataBeats(rng.integers(-300, 300, size=(count, N_RX, 2)), False, False, False, False, 0, 0, False)
-    beats.last[-1] = last
-    return beats
+def numbered(rng, count, ppdu_number, symbol_number, **flags):
+    """A short data symbol whose beats carry the given tag fields."""
+    return short_symbol(rng, count, ppdu_number=ppdu_number, symbol_number=symbol_number, **flags)
+
+
+def refused(action):
+    try:
+        action()
+    except hm.ModelError:
+        return True
+    return False
 
 
 @test
 def apriori_tags_and_tuser_layout():
-    assert pkg.AP_TUSER_W == (28 if pkg.REDUCED_BUILD else 32) and pkg.PPDU_NUM_W == 4
+    assert pkg.AP_TUSER_W == (28 if pkg.REDUCED_BUILD else 32) and pkg.PPDU_NUM_W == 4 and pkg.DATA_TUSER_W == 56
     tone_w = 8 if pkg.REDUCED_BUILD else 12
     beats = hm.AprioriBeats(np.zeros((1, N_STREAM, LANE_LLR)), True, 0xA, 0x1234, 0x5, True)
     assert beats.tuser(0) == 0xA << (tone_w + 16) | 0x1234 << tone_w | 0x5
     beats = hm.AprioriBeats(np.zeros((1, N_STREAM, LANE_LLR)), True, 0x1B, 0x1FFFF, N_TONE + 3)
     assert beats.tag(0) == (0xB, 0xFFFF, 3)
+
+    # data TUSER: symbol number in bits 51:36 and PPDU number in bits 55:52, at every build
+    data = hm.DataBeats.symbol(np.zeros((2, N_RX, 2)), symbol_number=0xBEEF, ppdu_number=0x1C)
+    assert data.tuser(1) == 0xBEEF << 36 | 0xC << 52 and data.tuser(0) == data.tuser(1) | 1 << 1
 
     # tone within a symbol, symbol within a PPDU, PPDUs 1 to 7 above later and 8 to 15 above earlier
     order = hm.tag_order
@@ -1866,7 +1881,7 @@ def apriori_tags_and_tuser_layout():
 
 
 @test
-def pairing_numbers_follow_the_host_count():
+def pairing_tags_come_from_the_data_port():
     rng = np.random.default_rng(40)
     block = pairing_block(rng, enable=False)
     short = N_TONE // 16
@@ -1874,66 +1889,38 @@ def pairing_numbers_follow_the_host_count():
     def tags(out):
         return sorted({(int(p), int(s)) for p, s, _ in out.pair_tag})
 
-    # before the first PPDU start the data side is PPDU 15 from symbol 0
-    assert block.next_tag() == (15, 0, 0) and block.next_tag(True) == (0, 0, 0)
-    assert tags(block.data(short_symbol(rng, short))) == [(15, 0)]
-    out = block.data(short_symbol(rng, short, mark=True, ppdu=True))
-    assert tags(out) == [(0, 0)] and out.pair_tag[:, 2].tolist() == list(range(short))
-    assert tags(block.data(short_symbol(rng, short))) == [(0, 1)]
-    assert tags(block.data(short_symbol(rng, short, ppdu=True))) == [(0, 2)]
+    # the tag fields of a start beat hold for its symbol, whatever the later beats carry
+    beats = numbered(rng, short, 3, 77, mark=True, ppdu=True)
+    beats.ppdu_number[1:] = 5
+    beats.symbol_number[1:] = 9
+    out = block.data(beats)
+    assert tags(out) == [(3, 77)] and out.pair_tag[:, 2].tolist() == list(range(short)) and block.current_ppdu == 3
+    assert out.symbol.tolist() == [0] * short
 
-    # a start bit set by mistake opens cut-in symbol 4, whose early TLAST gives the number back
-    cut = short_symbol(rng, 2 * short)
+    # a start inside a symbol is a cut-in symbol, by mistake when it repeats the cut symbol's fields
+    cut = numbered(rng, 2 * short, 3, 78)
     cut.start[short] = True
     out = block.data(cut)
-    assert [tuple(t) for t in out.pair_tag[[0, short - 1, short, 2 * short - 1]]] == [(0, 3, 0), (0, 3, short - 1), (0, 4, 0), (0, 4, short - 1)]
-    assert block.next_tag() == (0, 4, 0)
-    assert tags(block.data(short_symbol(rng, short))) == [(0, 4)]
-
-    # a cut-in symbol that runs to its tone N_TONE - 1 keeps its number
-    cut = hm.DataBeats.concat([short_symbol(rng, short), short_symbol(rng, N_TONE)])
-    cut.last[short - 1] = False
+    assert tags(out) == [(3, 78)] and out.pair_tag[short].tolist() == [3, 78, 0] and block.cut_by_mistake
+    cut = numbered(rng, 2 * short, 3, 79)
+    cut.start[short] = True
+    cut.symbol_number[short:] = 80
     out = block.data(cut)
-    assert tags(out) == [(0, 5), (0, 6)] and block.next_tag() == (0, 7, 0)
+    assert tags(out) == [(3, 79), (3, 80)] and block.cut_in and not block.cut_by_mistake
 
-    # a mistaken start with mark and ppdu is a PPDU start, and its early TLAST keeps N at 1
-    cut = short_symbol(rng, 2 * short)
-    cut.start[short] = cut.mark[short] = cut.ppdu[short] = True
-    out = block.data(cut)
-    assert tags(out) == [(0, 7), (1, 0)] and block.next_tag() == (1, 1, 0)
+    # the LLR port keeps its own count, and the current PPDU is the last start beat's, any start
+    assert out.symbol[short:].tolist() == [4] * short
+    block.data(numbered(rng, 2, 6, 0))
+    assert block.current_ppdu == 6
+    block.data(numbered(rng, 2, 4, 0, mark=True, ppdu=True))
+    assert block.current_ppdu == 4
 
-    # a run of N_TONE beats outside a symbol whose last beat has TLAST counts a symbol whose start was lost
-    for count, last, counted in ((N_TONE, True, True), (N_TONE - 1, True, False), (N_TONE + 1, True, False),
-                                 (N_TONE, False, False)):
-        before = block.next_tag()
-        if not last:
-            block.data(stray_data(rng, count, False))
-            block.data(stray_data(rng, 1))
-        else:
-            block.data(stray_data(rng, count))
-        assert block.next_tag() == (1, before[1] + counted, 0), (count, last)
-
-    # a run restarts after a TLAST outside a symbol and at the end of a symbol
-    before = block.next_tag()
-    block.data(stray_data(rng, 100))
-    block.data(stray_data(rng, N_TONE))
-    assert block.next_tag() == (1, before[1] + 1, 0)
-    early = short_symbol(rng, short)
-    block.data(early)
-    block.data(stray_data(rng, N_TONE))
-    assert block.next_tag() == (1, before[1] + 3, 0)
-
-    # without framing errors the pairing number is the LLR port's symbol field
-    outs = [block.data(short_symbol(rng, 4, mark=number == 0, ppdu=number == 0)) for number in range(3)]
-    assert [tags(out) for out in outs] == [[(2, 0)], [(2, 1)], [(2, 2)]]
-    assert all((out.symbol == out.pair_tag[:, 1]).all() for out in outs)
-
-    # every PPDU start counts, 16 of them wrap to the same number, and reset goes back to PPDU 15
-    for _ in range(16):
-        block.data(short_symbol(rng, 1, mark=True, ppdu=True))
-    assert block.next_tag() == (2, 1, 0)
+    # beats outside a symbol carry no tag, and reset takes the current PPDU as 0
+    stray = numbered(rng, 5, 9, 9)
+    stray.start[:] = False
+    assert len(block.data(stray)) == 0 and block.current_ppdu == 4
     block.reset()
-    assert block.next_tag() == (15, 0, 0) and block.next_tag(True) == (0, 0, 0)
+    assert block.current_ppdu == 0 and block.apriori_pairing.last_left is None
 
 
 @test
@@ -1945,7 +1932,7 @@ def pairing_joins_and_drops():
     # symbol 0: a stale beat of PPDU 15 ahead, tone 4 missing, a repeated tone 3 and a late tone 1 after it
     block.apriori(hm.AprioriBeats.concat([tagged(15, 9, 9), tagged(0, 0, range(4)), tagged(0, 0, [3, 1]),
                                           tagged(0, 0, range(5, tones))]))
-    out = block.data(short_symbol(rng, tones, mark=True, ppdu=True))
+    out = block.data(numbered(rng, tones, 0, 0, mark=True, ppdu=True))
     assert out.ap_source.tolist() == [1, 2, 3, 4, -1, 7, 8, 9]
     assert block.apriori_needs == [1, 2, 3, 4, 7, 7, 8, 9]
     assert out.ap_llr[:, 0, 0].tolist() == [1, 2, 3, 4, 0, 6, 7, 8] and not out.ap_llr[4].any()
@@ -1953,60 +1940,95 @@ def pairing_joins_and_drops():
     assert (pairing.dropped, pairing.joined, pairing.waiting) == (3, 7, 0)
     assert block.counters[hm.C_APRIORI] == 1 and block.irq_status >> hm.IRQ_APRIORI & 1 and block.irq
 
-    # symbol 1 misses tones 1 to 4 and counts one event; symbol 2 has no stream at all and counts one
-    block.apriori(hm.AprioriBeats.concat([tagged(0, 1, [0, 5, 6, 7]), tagged(0, 3, range(tones))]))
-    out = block.data(short_symbol(rng, tones))
+    # symbol 1 misses tones 1 to 4 and counts one event; symbol 2 has no stream at all and counts one; a
+    # data symbol without its start bit (symbol 3) leaves its stream to be dropped by symbol 4
+    block.apriori(hm.AprioriBeats.concat([tagged(0, 1, [0, 5, 6, 7]), tagged(0, 3, range(tones)), tagged(0, 4, range(tones))]))
+    out = block.data(numbered(rng, tones, 0, 1))
     assert (out.ap_source >= 0).tolist() == [True, False, False, False, False, True, True, True]
     assert block.counters[hm.C_APRIORI] == 2
-    out = block.data(short_symbol(rng, tones))
+    out = block.data(numbered(rng, tones, 0, 2))
     assert (out.ap_source < 0).all() and block.counters[hm.C_APRIORI] == 3
     assert block.apriori_needs[-tones:] == [block.apriori_needs[-1]] * tones
-    out = block.data(short_symbol(rng, tones))
-    assert (out.ap_source >= 0).all() and out.ap_llr[:, 0, 1].tolist() == [3] * tones
+    lost = numbered(rng, tones, 0, 3)
+    lost.start[0] = False
+    assert len(block.data(lost)) == 0
+    dropped = pairing.dropped
+    out = block.data(numbered(rng, tones, 0, 4))
+    assert (out.ap_source >= 0).all() and out.ap_llr[:, 0, 1].tolist() == [4] * tones
+    assert pairing.dropped == dropped + tones and block.counters[hm.C_APRIORI] == 3
 
-    # the stream of PPDU 0 ends here: symbols 4 and 5 use zero bytes with one event each, and PPDU 1, whose
-    # stream is longer than its data, joins its own
-    block.apriori(hm.AprioriBeats.concat([tagged(1, 0, range(tones)), tagged(1, 1, range(tones)), tagged(1, 2, range(3))]))
-    for _ in range(2):
-        assert (block.data(short_symbol(rng, tones)).ap_source < 0).all()
+    # PPDU 0's stream ends with symbol 4, without TLAST: symbols 5 and 6 take zero bytes from PPDU 1's head,
+    # one event each, and PPDU 1, whose stream is longer than its data, joins its own
+    block.apriori(hm.AprioriBeats.concat([tagged(1, 0, range(tones)), tagged(1, 1, range(tones)), tagged(1, 2, range(3), True)]))
+    for number in (5, 6):
+        assert (block.data(numbered(rng, tones, 0, number)).ap_source < 0).all()
     assert block.counters[hm.C_APRIORI] == 5
     for number in range(2):
-        out = block.data(short_symbol(rng, tones, mark=number == 0, ppdu=number == 0))
+        out = block.data(numbered(rng, tones, 1, number, mark=number == 0, ppdu=number == 0))
         assert (out.ap_source >= 0).all() and out.ap_llr[:, 0, 1].tolist() == [number] * tones
     assert block.last_counters[hm.C_APRIORI] == 5 and block.counters[hm.C_APRIORI] == 0
 
-    # the rest of PPDU 1's stream and a beat of a symbol the data side has passed are dropped, with no event
+    # the rest of PPDU 1's stream is dropped when the next PPDU starts, before any a priori beat decides it,
+    # and a beat of a symbol the data side has passed is dropped, with no event
     dropped = pairing.dropped
-    block.apriori(hm.AprioriBeats.concat([tagged(2, 0, range(4)), tagged(2, 0, 2), tagged(2, 1, range(4))]))
-    for number in range(2):
-        out = block.data(short_symbol(rng, 4, mark=number == 0, ppdu=number == 0))
-        assert (out.ap_source >= 0).all()
-    assert pairing.dropped == dropped + 4 and block.counters[hm.C_APRIORI] == 0 and block.apriori_left() == 0
+    block.apriori(hm.AprioriBeats.concat([tagged(2, 0, range(4)), tagged(2, 0, 2), tagged(2, 1, range(4), True)]))
+    out = block.data(numbered(rng, 4, 2, 0, mark=True, ppdu=True))
+    assert pairing.dropped == dropped + 3 and (out.ap_source >= 0).all()
+    out = block.data(numbered(rng, 4, 2, 1))
+    assert (out.ap_source >= 0).all() and pairing.dropped == dropped + 4 and block.counters[hm.C_APRIORI] == 0
 
-    # a beat at or above the floor that no data beat takes is left over, one below it is dropped at the end
-    block.apriori(tagged(2, 1, 3))
-    assert block.apriori_left() == 0
-    block.apriori(tagged(2, 2, 0))
+    # a beat of an earlier PPDU is dropped whatever the enable, one of the current PPDU stays
+    block.apriori(hm.AprioriBeats.concat([tagged(1, 5, 0), tagged(2, 1, 3)]))
     assert block.apriori_left() == 1
     scenario = vectors.Scenario("left_over")
     scenario.model = block
     with tempfile.TemporaryDirectory() as folder:
-        try:
-            scenario.write_files(folder)
-        except hm.ModelError:
-            pass
-        else:
-            raise AssertionError("an a priori beat that is never taken must be refused")
+        assert refused(lambda: scenario.write_files(folder)), "an a priori beat that is never taken must be refused"
 
-    # a data beat without any head to decide it waits forever
+
+@test
+def pairing_tlast_ends_a_stream():
+    rng = np.random.default_rng(44)
+    tones = 6
+
+    # a stream that ends with TLAST before its data gives the rest of the PPDU zero bytes without waiting,
+    # one event a symbol, and the next PPDU joins its own stream
+    block = pairing_block(rng)
+    block.apriori(hm.AprioriBeats.concat([tagged(0, 0, range(tones)), tagged(0, 1, range(3), True)]))
+    block.data(numbered(rng, tones, 0, 0, mark=True, ppdu=True))
+    out = block.data(numbered(rng, tones, 0, 1))
+    assert (out.ap_source >= 0).tolist() == [True] * 3 + [False] * (tones - 3)
+    assert block.apriori_needs[-3:] == [tones + 2] * 3
+    out = block.data(numbered(rng, tones, 0, 2))
+    assert (out.ap_source < 0).all() and block.counters[hm.C_APRIORI] == 2
+    block.apriori(tagged(1, 0, range(tones), True))
+    out = block.data(numbered(rng, tones, 1, 0, mark=True, ppdu=True))
+    assert (out.ap_source >= 0).all() and block.last_counters[hm.C_APRIORI] == 2
+
+    # without TLAST the data beat waits for a beat of a higher tag
     block = pairing_block(rng)
     block.apriori(tagged(0, 0, range(3)))
-    try:
-        block.data(short_symbol(rng, 4, mark=True, ppdu=True))
-    except hm.ModelError:
-        pass
-    else:
-        raise AssertionError("a data beat with no a priori beat to decide it must be refused")
+    assert refused(lambda: block.data(numbered(rng, tones, 0, 0, mark=True, ppdu=True)))
+
+    # a TLAST beat of another PPDU does not end the stream of this one
+    block = pairing_block(rng)
+    block.apriori(hm.AprioriBeats.concat([tagged(15, 0, 0, True), tagged(0, 0, range(3))]))
+    assert refused(lambda: block.data(numbered(rng, tones, 0, 0, mark=True, ppdu=True)))
+
+    # a TLAST inside a PPDU's stream leaves the next tone to timing: zero bytes if the slice is empty first,
+    # joined if the next beat is there
+    block = pairing_block(rng)
+    block.apriori(hm.AprioriBeats.concat([tagged(0, 0, range(3), True), tagged(0, 0, range(3, tones))]))
+    assert refused(lambda: block.data(numbered(rng, tones, 0, 0, mark=True, ppdu=True)))
+    block = pairing_block(rng)
+    block.apriori(tagged(0, 0, range(3), True))
+    block.data(numbered(rng, tones, 0, 0, mark=True, ppdu=True))
+    assert refused(lambda: block.apriori(tagged(0, 0, range(4, tones))))
+    block = pairing_block(rng)
+    block.apriori(tagged(0, 0, range(3), True))
+    block.data(numbered(rng, tones, 0, 0, mark=True, ppdu=True))
+    block.apriori(tagged(1, 0, range(tones), True))
+    assert block.counters[hm.C_APRIORI] == 1
 
 
 @test
@@ -2015,84 +2037,97 @@ def pairing_events_and_enable():
     block = pairing_block(rng)
     tones = 6
 
-    # a cut-in symbol with the enable set uses zero bytes, takes no beat and counts one event at its start;
-    # the rest of the cut symbol's stream is dropped and symbol 1 keeps its number
+    # a start bit set by mistake: the cut-in symbol takes no beat and uses zero bytes, one event on its tone
+    # 0, and the rest of the cut symbol's stream is dropped when the next symbol is considered
     block.apriori(hm.AprioriBeats.concat([tagged(0, 0, range(tones)), tagged(0, 1, range(tones))]))
-    cut = short_symbol(rng, 2 * tones, mark=True, ppdu=True)
+    cut = numbered(rng, 2 * tones, 0, 0, mark=True, ppdu=True)
     cut.start[3] = True
     out = block.data(cut)
     assert (out.ap_source >= 0).tolist() == [True] * 3 + [False] * (2 * tones - 3)
     assert block.apriori_needs == [0, 1, 2] + [-1] * (2 * tones - 3)
-    assert block.counters[hm.C_APRIORI] == 1 and ("apriori_framing", (0, 1, 0)) in block.events
-    assert block.counters[hm.C_FRAMING] == 2
-    out = block.data(short_symbol(rng, tones))
+    assert block.counters[hm.C_APRIORI] == 1 and ("apriori_framing", (0, 0, 0)) in block.events
+    assert block.counters[hm.C_FRAMING] == 2 and block.apriori_pairing.waiting == 2 * tones - 3
+    out = block.data(numbered(rng, tones, 0, 1))
     assert out.ap_source.tolist() == list(range(tones, 2 * tones)) and block.apriori_pairing.dropped == 3
+
+    # a start beat of another symbol cuts symbol 2 short: its tone 0 takes zero bytes without looking at the
+    # slice (one event), its later tones join, and the cut symbol's remaining beats are dropped
+    block.apriori(hm.AprioriBeats.concat([tagged(0, 2, range(tones)), tagged(0, 3, range(2 * tones))]))
+    cut = numbered(rng, 2 * tones, 0, 2)
+    cut.start[2] = True
+    cut.symbol_number[2:] = 3
+    out = block.data(cut)
+    assert out.ap_source.tolist() == [12, 13, -1] + list(range(19, 19 + 2 * tones - 3))
+    assert block.apriori_needs[-(2 * tones - 2):] == [-1] + list(range(19, 19 + 2 * tones - 3))
+    assert block.counters[hm.C_APRIORI] == 2 and ("apriori_framing", (0, 3, 0)) in block.events
 
     # a PPDU start decided by a higher head counts its event toward the new PPDU
     block.apriori(tagged(1, 0, range(1, tones)))
-    out = block.data(short_symbol(rng, tones, mark=True, ppdu=True))
+    out = block.data(numbered(rng, tones, 1, 0, mark=True, ppdu=True))
     assert out.ap_source[0] == -1 and (out.ap_source[1:] >= 0).all()
-    assert block.last_counters[hm.C_APRIORI] == 1 and block.counters[hm.C_APRIORI] == 1
+    assert block.last_counters[hm.C_APRIORI] == 2 and block.counters[hm.C_APRIORI] == 1
 
-    # a commit that clears the enable applies to its PPDU start, which takes no beat, and beats of that
-    # PPDU's number are dropped once the next PPDU starts
+    # a commit that clears the enable applies to its PPDU start, which takes no beat, and beats of a later
+    # PPDU stay while the enable is clear
     pairing_commit(block, False)
     assert block.apriori_enable_term
-    block.apriori(hm.AprioriBeats.concat([tagged(2, 0, range(tones)), tagged(3, 0, range(tones))]))
-    out = block.data(short_symbol(rng, tones, mark=True, ppdu=True))
+    block.apriori(tagged(3, 0, range(tones)))
+    out = block.data(numbered(rng, tones, 2, 0, mark=True, ppdu=True))
     assert (out.ap_source < 0).all() and not out.ap_llr.any() and block.apriori_needs[-tones:] == [-1] * tones
-    assert not block.apriori_enable_term and block.apriori_left() == 2 * tones
+    assert not block.apriori_enable_term and block.apriori_left() == tones
 
     # a cut-in symbol with the enable clear counts nothing
-    cut = short_symbol(rng, 2 * tones)
+    cut = numbered(rng, 2 * tones, 2, 1)
     cut.start[2] = True
     block.data(cut)
     assert block.counters[hm.C_APRIORI] == 0
 
     # the commit that sets the enable again applies to its own PPDU start, which joins its stream
     pairing_commit(block, True)
-    out = block.data(short_symbol(rng, tones, mark=True, ppdu=True))
-    assert out.ap_source.tolist() == list(range(3 * tones + 5, 4 * tones + 5))
-    assert block.counters[hm.C_APRIORI] == 0 and block.apriori_left() == 0
+    out = block.data(numbered(rng, tones, 3, 0, mark=True, ppdu=True))
+    assert (out.ap_source >= 0).all() and block.counters[hm.C_APRIORI] == 0 and block.apriori_left() == 0
 
     # the flag clears by W1C, and a reset with a priori beats given and not taken has no defined outcome
     block.write(hm.A_IRQ_STATUS, 1 << hm.IRQ_APRIORI)
     assert not block.irq_status >> hm.IRQ_APRIORI & 1
     block.apriori(tagged(4, 0, 0))
-    try:
-        block.reset()
-    except hm.ModelError:
-        pass
-    else:
-        raise AssertionError("a reset with a priori beats waiting must be refused")
+    assert refused(block.reset), "a reset with a priori beats waiting must be refused"
 
 
 @test
 def ap_framing_scenario_cases():
     scenario = scenarios.ap_framing(1)
     model = scenario.model
+    # a beat outside a symbol takes two cycles and a start beat one more while the enable is set, and a dropped
+    # a priori beat one while a data beat waits for it
     data = sum(len(beats) for beats in scenario.data_beats)
+    outside = data - sum(len(out) for out in scenario.llr_beats)
+    starts = sum(int(beats.start.sum()) for beats in scenario.data_beats)
+    cycles = data + outside + starts + model.apriori_pairing.dropped
     print(f"    {data} data beats, {model.apriori_pairing.dropped} a priori beats dropped, "
-          f"{model.apriori_pairing.joined} joined")
-    assert data <= 11 * N_TONE
+          f"{model.apriori_pairing.joined} joined, about {cycles / N_TONE:.1f} symbols of cycles")
+    assert cycles <= 12 * N_TONE
 
-    # three events in PPDU 0, none in PPDU 1, one in each delivery variant
+    # four events in PPDU 0, none in PPDU 1, two in each delivery variant
     events = [tag for kind, tag in model.events if kind == "apriori_framing"]
-    assert events == [(0, 4, 0), (0, 5, N_TONE - scenarios.FRAMING_TAIL), (0, 6, 0), (2, 0, scenarios.tones_of(50)),
-                      (3, 0, scenarios.tones_of(50)), (4, 0, scenarios.tones_of(50))], events
-    assert [event for event in model.events if event[0] == "lost_start"] == [("lost_start", 1)]
+    variant = [(ppdu, 0, scenarios.tones_of(50)) for ppdu in (2, 3, 4)]
+    variant = [tag for first in variant for tag in (first, (first[0], 1, scenarios.VARIANT_END))]
+    assert events == [(0, 2, 0), (0, 4, N_TONE - scenarios.FRAMING_TAIL), (0, 5, 0), (0, 7, 0)] + variant, events
     assert model.apriori_left() == 0 and model.irq_status >> hm.IRQ_APRIORI & 1 == 0
 
     # the variants are delivered early (the stream ahead, then a gap before the data), level and late
     lines = scenario.commands
-    variant = [n for n, line in enumerate(lines) if line.startswith("apriori") and n > 0][-3:]
-    assert lines[variant[0]].endswith(" 0 0") and lines[variant[0] + 1] == "drain"
-    assert lines[variant[0] + 2] == f"idle {scenarios.VARIANT_GAP}"
-    assert lines[variant[1] - 1] == "meet 2" and lines[variant[1]].endswith(" 0 0")
-    assert lines[variant[2]].endswith(f" {scenarios.VARIANT_GAP} 1")
+    starts = [n for n, line in enumerate(lines) if line.startswith("apriori")][-3:]
+    assert lines[starts[0]].endswith(" 0 0") and lines[starts[0] + 1 : starts[0] + 3] == ["drain", f"idle {scenarios.VARIANT_GAP}"]
+    assert lines[starts[1] - 1] == "meet 2" and lines[starts[1]].endswith(" 0 0")
+    assert lines[starts[2]].endswith(f" {scenarios.VARIANT_GAP} 1")
     assert len(scenario.equal_outputs) == 2 and all(first.keep.any() for first, _ in scenario.equal_outputs)
+
+    # TLAST only on the last beat of each PPDU's stream
     beats = hm.AprioriBeats.concat(scenario.apriori_beats)
-    assert (beats.last & (beats.tone != N_TONE - 1)).sum() > N_TONE // 2 and ((beats.tone == N_TONE - 1) & ~beats.last).any()
+    ends = np.flatnonzero(beats.last)
+    assert [beats.tag(n) for n in ends] == [(0, 8, scenarios.FRAMING_EXTRA - 1), (1, 0, N_TONE - 1)] + \
+        [(ppdu, 1, scenarios.VARIANT_END - 1) for ppdu in (2, 3, 4)]
 
     # a priori bytes one tone off give other LLRs on most tones, so a join one beat off fails the comparison
     rng = np.random.default_rng(43)
@@ -2109,7 +2144,7 @@ def ap_framing_scenario_cases():
     outs = []
     for number, shift in enumerate((0, 1)):
         block.apriori(scenarios.apriori_symbol(llr[shift : count + shift], keep[shift : count + shift], number))
-        outs.append(block.data(hm.DataBeats.symbol(y, mark=True, ppdu=True)))
+        outs.append(block.data(hm.DataBeats.symbol(y, mark=True, ppdu=True, ppdu_number=number)))
     differ = (outs[0].llr != outs[1].llr).any(axis=(1, 2)).mean()
     print(f"    a one-beat shift changes the LLRs of {100 * differ:.0f} percent of the tones")
     assert differ > 0.8
