@@ -202,17 +202,21 @@ module tb_cover
     reset_before = 1;
   end
 
-  // the a priori tag taken last and the data side's ppdu number, which reset sets to 15
+  // the a priori tag taken last, and the current ppdu: the field of the last start beat accepted, 0 after reset
   ap_tag_t ap_taken;
   bit ap_taken_valid;
   logic [PPDU_NUM_W-1:0] data_ppdu;
   bit data_open;
   int data_tone;
+  logic [SYMCNT_W-1:0] open_symbol;
 
   wire ap_repeats = ap_taken_valid && ap_tag_order(ap_now, ap_taken) <= 0;
   wire ap_skips = ap_taken_valid && ap_now.ppdu == ap_taken.ppdu && ap_now.symbol == ap_taken.symbol &&
       ap_now.tone > ap_taken.tone + TONE_W'(1);
   wire ap_next_ppdu = data_open && ap_now.ppdu == data_ppdu + PPDU_NUM_W'(1);
+  wire ap_earlier_ppdu = ap_tag_order(
+      '{ppdu: ap_now.ppdu, symbol: '0, tone: '0}, '{ppdu: data_ppdu, symbol: '0, tone: '0}
+  ) < 0;
 
   // a priori hits: a tone-0 beat taken with no data beat presented, a tone-0 beat met by a data start beat, a
   // data beat refused for eight cycles while no a priori beat is presented and the output runs, a beat
@@ -225,7 +229,7 @@ module tb_cover
       ap_valid_before <= 0;
       data_valid_before <= 0;
       ap_taken_valid <= 0;
-      data_ppdu <= '1;
+      data_ppdu <= '0;
       data_open <= 0;
       data_tone <= 0;
     end else begin
@@ -238,7 +242,8 @@ module tb_cover
         ap_taken <= ap_now;
         ap_taken_valid <= 1;
       end
-      if (ppdu_start) data_ppdu <= data_ppdu + PPDU_NUM_W'(1);
+      if (data_beat && data_tuser[DU_START]) data_ppdu <= data_tuser[DU_PPDU_NUM+:PPDU_NUM_W];
+      if (data_beat && data_tuser[DU_START]) open_symbol <= data_tuser[DU_SYMBOL+:SYMCNT_W];
       if (data_beat && (data_tuser[DU_START] || data_open)) begin
         data_tone <= data_tuser[DU_START] ? 0 : data_tone + 1;
         data_open <= !data_tlast && (data_tuser[DU_START] || data_tone < N_TONE - 2);
@@ -350,7 +355,9 @@ module tb_cover
   cover property (@(posedge clk) ppdu_start ##[1:3] rst_n && $fell(ap_tready));
   c_ap_waits :
   cover property (@(posedge clk) rst_n && ap_tvalid && !ap_tready ##1 ap_beat);
-  c_ap_tlast_ignored :
+  c_ap_stream_end :
+  cover property (@(posedge clk) ap_beat && ap_tlast);
+  c_ap_stream_end_early :
   cover property (@(posedge clk) ap_beat && ap_tlast && ap_now.tone != TONE_W'(N_TONE - 1));
   c_ap_tag_repeat :
   cover property (@(posedge clk) ap_beat && ap_repeats);
@@ -358,8 +365,14 @@ module tb_cover
   cover property (@(posedge clk) ap_beat && ap_skips);
   c_ap_next_ppdu_early :
   cover property (@(posedge clk) ap_beat && ap_next_ppdu);
-  c_ap_ppdu_after_reset :
-  cover property (@(posedge clk) ap_beat && ap_now.ppdu == '0 && data_ppdu == '1);
+  c_ap_earlier_ppdu :
+  cover property (@(posedge clk) ap_beat && ap_earlier_ppdu);
+  c_data_cut_by_mistake :
+  cover property (@(posedge clk) data_beat && data_open && data_tuser[DU_START] &&
+      data_tuser[DU_SYMBOL+:SYMCNT_W] == open_symbol && data_tuser[DU_PPDU_NUM+:PPDU_NUM_W] == data_ppdu);
+  c_data_cut_by_next_symbol :
+  cover property (@(posedge clk) data_beat && data_open && data_tuser[DU_START] &&
+      data_tuser[DU_SYMBOL+:SYMCNT_W] != open_symbol);
   c_data_held_by_apriori :
   cover property (@(posedge clk) rst_n && apriori_absent_run == 8);
   c_ap_reset_refuses :
