@@ -339,14 +339,20 @@ class AprioriPairing:
         self.joined = 0
         self.last_left = None
         self.empty_decisions = []
+        self.early_drops = set()
 
-    def give(self, beats):
+    def give(self, beats, current_ppdu):
+        """current_ppdu: the data port's current PPDU where the beats are given. A beat whose PPDU is earlier
+        may be dropped as soon as it arrives, so it must never be joined."""
         if len(beats) and self.empty_decisions and tag_order(beats.tag(0), self.empty_decisions[-1]) <= 0:
             raise ModelError(f"the empty slice gave tag {self.empty_decisions[-1]} zero bytes, but a priori beat "
                              f"{beats.tag(0)} may arrive before it is decided")
         self.empty_decisions = []
         for index in range(len(beats)):
-            self.queue.append((beats.values(index), beats.tag(index), bool(beats.last[index])))
+            tag = beats.tag(index)
+            self.queue.append((beats.values(index), tag, bool(beats.last[index])))
+            if tag_order((tag[0], 0, 0), (current_ppdu, 0, 0)) < 0:
+                self.early_drops.add(len(self.queue) - 1)
 
     @property
     def waiting(self):
@@ -394,6 +400,9 @@ class AprioriPairing:
                 self._leave(True)
                 continue
             if order == 0:
+                if index in self.early_drops:
+                    raise ModelError(f"a priori beat {head_tag} is given while its PPDU is earlier than the current "
+                                     f"one, so whether it is dropped on arrival depends on timing")
                 self._leave(False)
                 return values, index
             return None, index
@@ -632,7 +641,7 @@ class Block:
 
     # a priori port, beats in the order the port takes them
     def apriori(self, beats):
-        self.apriori_pairing.give(beats)
+        self.apriori_pairing.give(beats, self.current_ppdu)
 
     @property
     def apriori_enable(self):

@@ -1977,6 +1977,13 @@ def pairing_joins_and_drops():
     out = block.data(numbered(rng, 4, 2, 1))
     assert (out.ap_source >= 0).all() and pairing.dropped == dropped + 4 and block.counters[hm.C_APRIORI] == 0
 
+    # after a reset the current PPDU is 0, so a stream of PPDU 9 given before its start beat may be dropped on
+    # arrival, and one of PPDU 7 may not
+    for ppdu, dropped_first in ((9, True), (7, False)):
+        early = pairing_block(rng)
+        early.apriori(tagged(ppdu, 0, range(4), True))
+        assert refused(lambda: early.data(numbered(rng, 4, ppdu, 0, mark=True, ppdu=True))) == dropped_first, ppdu
+
     # a beat of an earlier PPDU is dropped whatever the enable, one of the current PPDU stays
     block.apriori(hm.AprioriBeats.concat([tagged(1, 5, 0), tagged(2, 1, 3)]))
     assert block.apriori_left() == 1
