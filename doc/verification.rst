@@ -743,7 +743,9 @@ Test plan
      - The enable switched on and off at PPDU starts, with the a priori
        stream before, with and after its data, a refused APRIORI write, and a
        COMMIT that completes in the cycle before its PPDU start is presented.
-     - AP-3, AP-11
+       The stream of the first enabled PPDU is three beats longer than its
+       data, and the next PPDU, with the enable off, drops them.
+     - AP-3, AP-11, interface section *A priori pairing*
    * - ap_framing
      - A PPDU with misframed streams, each followed by symbols that must join
        their own a priori beats. The first symbol's stream carries a beat of
@@ -770,8 +772,12 @@ Test plan
    * - ap_late
      - An a priori stream 300 cycles late at tone 0 and at tone 2,000, an RU
        switch from four streams to one, a midamble swap while frozen and a
-       missing channel, with a priori information enabled.
-     - AP-9, AP-12, requirement 1 with a priori
+       missing channel, with a priori information enabled. The first beat of
+       a channel set meets the last midamble start, which waits for the a
+       priori slice and holds the claim, so the mark finds nothing to swap
+       in and the set claims the other bank after it.
+     - AP-9, AP-12, requirement 1 with a priori, interface section *Requests
+       that meet*
    * - ap_late_reset
      - ``ap_random`` cut by a reset in mid-traffic, then a phase with a
        transfer on every port and an APB access in the first cycle after the

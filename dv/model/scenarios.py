@@ -1589,6 +1589,7 @@ AP_GAIN = 0x0040
 
 
 SWITCH_SHORT = tones_of(64)
+SWITCH_EXTRA = 3
 
 
 def ap_enable_switch(seed):
@@ -1620,10 +1621,14 @@ def ap_enable_switch(seed):
     set_apriori(scenario, False, 0x0001, refused=True)
     scenario.read(hm.A_APRIORI)
     scenario.read(hm.A_CTRL)
+    # the stream of PPDU 1 is longer than its data by SWITCH_EXTRA beats, which PPDU 2 drops with the enable off
     for number, gap in enumerate((0, 20)):
         stream = apriori_random(rng)
-        out, _, _ = ap_symbol(scenario, rng, h, stream, AP_NOISE, gap=gap, wait=gap > 0, mark=number == 0,
-                              ppdu=number == 0, pair=(1, number), last=number == 1)
+        beats = apriori_symbol(*stream, 1, number, last=False)
+        if number:
+            beats = hm.AprioriBeats.concat([beats, apriori_symbol(*apriori_random(rng, SWITCH_EXTRA), 1, 2)])
+        out, _, _ = ap_symbol(scenario, rng, h, beats, AP_NOISE, gap=gap, wait=gap > 0, mark=number == 0,
+                              ppdu=number == 0, pair=(1, number))
         require_joined(scenario, out, *stream)
 
     # PPDU 2 off again, short
@@ -1631,6 +1636,8 @@ def ap_enable_switch(seed):
     scenario.write_ru(table)
     scenario.commit()
     require_zero(scenario, scenario.data(short_ppdu(2)))
+    if scenario.model.apriori_pairing.waiting or scenario.model.apriori_pairing.dropped != SWITCH_EXTRA:
+        raise hm.ModelError("ap_enable_switch: PPDU 2 does not drop the rest of PPDU 1's stream")
     scenario.drain()
     counter_reads(scenario)
 
@@ -1895,10 +1902,22 @@ def ap_late(seed):
 
     scenario.channel(hm.ChannelBeats.channel_set(second, AP_NV))
     scenario.idle(SETTLE_CYCLES)
-    for number in (1, 2):
-        stream = apriori_random(rng)
-        out, _, _ = ap_symbol(scenario, rng, second, stream, AP_NOISE, mark=True, pair=(0, number), last=number == 2)
-        require_joined(scenario, out, *stream)
+    stream = apriori_random(rng)
+    out, _, _ = ap_symbol(scenario, rng, second, stream, AP_NOISE, mark=True, pair=(0, 1), last=False)
+    require_joined(scenario, out, *stream)
+
+    # the first beat of a third set meets the last midamble start, which waits for the slice and holds the
+    # claim, so the mark finds nothing to swap in and the set claims the other bank after it
+    stream = apriori_random(rng)
+    scenario.apriori(apriori_symbol(*stream, 0, 2))
+    modulation, streams = tone_config(scenario, False)
+    x, _ = transmit(rng, modulation, streams)
+    scenario.meet(2)
+    out = scenario.data(hm.DataBeats.symbol(received(rng, second, x, AP_NOISE), SKIPPED, mark=True, symbol_number=2))
+    scenario.channel(hm.ChannelBeats.channel_set(rayleigh(rng, 300.0), AP_NV))
+    require_joined(scenario, out, *stream)
+    if scenario.model.events[-1] != ("channel_set", 1 - scenario.model.active_bank) or out.no_channel.any():
+        raise hm.ModelError("ap_late: the set that meets the last midamble is not claimed after the mark")
     scenario.drain()
     register_checks(scenario)
     return scenario
