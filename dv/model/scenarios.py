@@ -1678,10 +1678,7 @@ def ap_enable_switch(seed):
     return scenario
 
 
-# ap_framing: the tone of symbol 2 that carries a start bit by mistake, the a priori beats missing at the end
-# of symbol 4 and at the start of symbol 5, the tone of symbol 6 at which symbol 7 starts, the early TLAST of
-# symbol 7 and the beats outside a symbol after it, the beats of a symbol 8 whose data never come, and the
-# short symbols of the delivery variants, whose second stream ends early with TLAST
+# ap_framing tones and lengths
 FRAMING_MISTAKE = tones_of(3000)
 FRAMING_TAIL = tones_of(96)
 FRAMING_HEAD = tones_of(40)
