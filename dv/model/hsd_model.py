@@ -288,10 +288,6 @@ class AprioriBeats:
         return AprioriBeats(llr, keep, ppdu, symbol, first_tone + np.arange(count), final)
 
     @staticmethod
-    def zeros(count=N_TONE, ppdu=0, symbol=0):
-        return AprioriBeats.symbol_stream(np.zeros((count, N_STREAM, LANE_LLR), dtype=np.int64), True, ppdu, symbol)
-
-    @staticmethod
     def select(beats, rows):
         return AprioriBeats(*(getattr(beats, name)[rows] for name in AprioriBeats.FIELDS))
 
