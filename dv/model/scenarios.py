@@ -1983,18 +1983,18 @@ def ap_missing_tail(seed):
     h = rayleigh(rng, 300.0)
     scenario.channel(hm.ChannelBeats.channel_set(h, AP_NV))
     values = [apriori_random(rng) for _ in range(3)]
-    streams = [apriori_symbol(llr, keep) for llr, keep in values]
-    want = [np.where(keep, llr, 0) for llr, keep in values]
-    want[1][MISSING_FROM:] = 0
 
-    # the third stream follows the cut one at once, so the tones without a beat find a later beat at the head
+    # TLAST only at the end of the PPDU's stream, and the third symbol's beats follow the cut stream at once,
+    # so the tones without a beat find a later beat at the head
+    streams = [apriori_symbol(llr, keep, 0, number, last=number == 2) for number, (llr, keep) in enumerate(values)]
     streams[1] = hm.AprioriBeats.concat([hm.AprioriBeats.select(streams[1], slice(0, MISSING_FROM)), streams[2]])
     streams[2] = None
     for number in range(3):
-        out, _, _ = ap_symbol(scenario, rng, h, streams[number], AP_NOISE, mark=number == 0, ppdu=number == 0)
-        if out.ap_llr.tolist() != want[number].tolist():
-            raise hm.ModelError(f"ap_missing_tail: symbol {number} does not take its own a priori bytes")
+        out, _, _ = ap_symbol(scenario, rng, h, streams[number], AP_NOISE, pair=(0, number), mark=number == 0,
+                              ppdu=number == 0)
+        require_joined(scenario, out, *values[number], np.arange(MISSING_FROM if number == 1 else N_TONE))
         if number == 1:
+            require_zero(scenario, out, np.arange(MISSING_FROM, N_TONE))
             counter_reads(scenario)
     if scenario.model.counters[hm.C_APRIORI] != 1:
         raise hm.ModelError("ap_missing_tail: the missing beats do not count exactly one a priori framing event")
