@@ -797,7 +797,8 @@ Test plan
    * - ap_missing_tail_reduced (``top_reduced``)
      - Three symbols of 256 tones with the enable on, 16-QAM on two streams
        and then QPSK with 16-QAM. The a priori stream of the second symbol
-       ends after tone 149, and the third symbol's stream follows at once.
+       ends after tone 149, and the third symbol's stream follows at once,
+       with TLAST only on the last beat of the PPDU's stream.
        Tones 150 to 255 of the second symbol must use zero bytes and raise
        one a priori framing event, and every other tone must join its own
        bytes, which the model also checks before it writes the vectors.
