@@ -404,9 +404,14 @@ options are columns of ``run.cfg``.
        every phase of every group. The others name outcomes
        that the phase must produce: the deadline outcomes ``miss``,
        ``meet``, ``edge`` (last LLR beats 1 cycle before, at and 1 cycle
-       after a deadline) and ``overflow``, and the cover points
+       after a deadline) and ``overflow``, the cover points
        ``claim_behind_swap``, ``slice_full``, ``held_by_channel`` and
-       ``released_by_cut``
+       ``released_by_cut``, and at the a priori port ``apriori_joined``
+       (every beat taken), ``apriori_early``, ``apriori_met``,
+       ``held_by_apriori``, ``apriori_refused_after_reset``,
+       ``apriori_repeat`` (a beat whose tag repeats or falls below the one
+       taken before) and ``apriori_skip`` (a beat that skips tones of its
+       symbol)
 
 Stalls, gaps and cut points come from fixed seeds, so a run is repeatable.
 
@@ -738,27 +743,75 @@ Test plan
      - The enable switched on and off at PPDU starts, with the a priori
        stream before, with and after its data, a refused APRIORI write, and a
        COMMIT that completes in the cycle before its PPDU start is presented.
-     - AP-3, AP-11
+       The stream of the first enabled PPDU is three beats longer than its
+       data, and the next PPDU, with the enable off, drops them.
+     - AP-3, AP-11, interface section *A priori pairing*
    * - ap_framing
-     - A good a priori symbol, then a missing start bit, a short symbol, a
-       long symbol and a missing TLAST, each followed by a good symbol that
-       must join with its own a priori values, with the events and counter 9
-       read back.
-     - AP-4, AP-10
+     - A PPDU with misframed streams, each followed by symbols that must join
+       their own a priori beats. The first symbol's stream carries a beat of
+       PPDU 15 ahead, a repeated beat and a late beat of an earlier tone,
+       which are dropped without an event. The a priori beats of a data
+       symbol without its start bit are dropped when the next symbol is
+       considered. A start bit set by mistake on tone 3,000, with the tag
+       fields of the symbol it cuts, opens a cut-in symbol with zero bytes
+       and one event. The last 96 a priori beats of one symbol and the first
+       40 of the next are missing (one event each). The start of the next
+       symbol cuts a symbol short at tone 3,500, so its tone 0 uses zero
+       bytes (one event) and its later tones join. That symbol ends early by
+       TLAST on tone 3,500 and is followed by 20 beats outside a symbol, and
+       the PPDU's stream ends, with TLAST, in beats of a symbol whose data
+       never come, which the next PPDU start drops. That PPDU joins its own
+       stream. Three more PPDUs carry the same two short symbols (a missing
+       beat, a repeated and a late beat, a beat past the data's TLAST, and a
+       stream that ends with TLAST ten tones before its data) with the a
+       priori source early, level with the data and late, and ``gen.py``
+       fails unless the model's three outputs are equal. The model checks
+       every join and event of the scenario against its own expectation,
+       and counter 9 and IRQ_STATUS bit 5 with its clear are read back.
+     - AP-4, AP-7, AP-10, interface section *A priori pairing*
    * - ap_late
      - An a priori stream 300 cycles late at tone 0 and at tone 2,000, an RU
        switch from four streams to one, a midamble swap while frozen and a
-       missing channel, with a priori information enabled.
-     - AP-9, AP-12, requirement 1 with a priori
+       missing channel, with a priori information enabled. The first beat of
+       a channel set meets the last midamble start, which waits for the a
+       priori slice and holds the claim, so the mark finds nothing to swap
+       in and the set claims the other bank after it.
+     - AP-9, AP-12, requirement 1 with a priori, interface section *Requests
+       that meet*
    * - ap_late_reset
-     - ``ap_random`` cut by a reset in mid-traffic with a transfer on every
-       port and an APB access in the first cycle after it, then an a priori
-       stream that starts inside a symbol (one framing event, zero a priori
-       bytes for the first data symbol) and a well-framed symbol that joins
-       its own data symbol.
+     - ``ap_random`` cut by a reset in mid-traffic, then a phase with a
+       transfer on every port and an APB access in the first cycle after the
+       reset. The a priori source has discarded the cut stream and begins
+       with the stream of PPDU 0, whose first beat is refused in that cycle
+       because the enable is clear. PPDU 0 runs with the enable clear, its
+       beats are dropped when PPDU 1 starts with the enable set, and PPDU 1
+       joins its own stream without an a priori framing event.
      - reset of the a priori port, requirement (reset in mid-traffic)
+   * - ap_zero_reduced, ap_random_reduced (``top_reduced``)
+     - ``ap_zero`` and ``ap_random`` on the reduced build, two symbols of
+       256 tones each over a table of 16 entries with BPSK, QPSK and 16-QAM
+       on one and two streams. ``ap_random`` runs with random stalls and
+       data gaps and must take every a priori beat.
+     - the a priori slice, buffer, penalties and extrinsic LLRs of the
+       layout build against the model
+   * - ap_missing_tail_reduced (``top_reduced``)
+     - Three symbols of 256 tones with the enable on, 16-QAM on two streams
+       and then QPSK with 16-QAM. The a priori stream of the second symbol
+       ends after tone 149, and the third symbol's stream follows at once,
+       with TLAST only on the last beat of the PPDU's stream.
+       Tones 150 to 255 of the second symbol must use zero bytes and raise
+       one a priori framing event, and every other tone must join its own
+       bytes, which the model also checks before it writes the vectors.
+       Counter 9 is read after the second symbol, and IRQ_STATUS bit 5 is
+       read, cleared and read again at the end. Run with single-cycle
+       stalls and data gaps. The same scenario runs on the synthesized
+       netlist of the reduced build (``make pnr-gates``), from unknown
+       state in a run of its own.
+     - *Interface*, *A priori pairing* (a priori beats missing), on the
+       layout build and its netlist
 
-The a priori scenarios run in both groups, ``top`` and ``top_rx8``. The
+The a priori scenarios run in both groups, ``top`` and ``top_rx8``, and
+``top_reduced`` runs the three above at the reduced sizes. The
 testbench ``ingress_apriori`` drives the a priori slice and pairing of the
 ingress alone against a cycle reference and an order-only reference of the
 pairing rules, with every misframed case of *A priori pairing*, each run
@@ -862,6 +915,19 @@ whose length was cut must still reach.
      - One claim held behind a swap. The phase runs with the output never
        stalled and without gaps, so each repetition had the same timing and
        the same bank roles with other data.
+   * - ``ap_framing``
+     - 9, 1
+     - One symbol for each misframing case and symbols that join after
+       each. The cut-in symbol fits in the length of the symbol it cuts, and
+       the symbol cut short by the next start and the one ended early by
+       TLAST share one symbol's length. The symbol without a start bit takes
+       the time of three symbols, because its beats outside a symbol are
+       taken one every second cycle and its 4,096 a priori beats are dropped
+       one a cycle before the next symbol can join. The delivery variants use
+       two symbols of 200 tones each. The phase has 36,893 data beats on both
+       shipped builds and 6,428 a priori beats dropped while a data beat
+       waits, about 11.6 symbols of cycles in all, which the model's
+       self-test keeps below 12.
 
 The other scenarios keep their length. ``deadline`` needs one full symbol
 for each of the six stretch lengths, ``ppdu_boundary`` its three PPDUs and

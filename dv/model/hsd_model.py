@@ -8,9 +8,11 @@ from dv.model.pkg import (
     DU_MARK,
     DU_PHASE,
     DU_PPDU,
+    DU_PPDU_NUM,
     DU_SKIP,
     DU_SLOPE,
     DU_START,
+    DU_SYMBOL,
     LANE_LLR,
     CHAINS_CODE,
     LATENCY,
@@ -30,12 +32,13 @@ from dv.model.pkg import (
 )
 from dv.model.record import Records
 
-try:
-    from dv.model.pkg import AP_TKEEP_W, AU_START, GAIN_A_W
-except ImportError:
-    AP_TKEEP_W, AU_START, GAIN_A_W = N_STREAM * LANE_LLR, 0, 15
+from dv.model.pkg import AP_TKEEP_W, AU_PPDU, AU_SYMBOL, AU_TONE, GAIN_A_W, PPDU_NUM_W
 
 BLOCK_ID = 0x48534401
+
+# a priori tags
+PPDU_COUNT = 1 << PPDU_NUM_W
+SYMBOL_MASK = (1 << SYMCNT_W) - 1
 
 # whether detect.ToneJob takes the a priori bytes and gain of each tone
 APRIORI_CORE = "ap_llr" in detect_unit.ToneJob.__init__.__code__.co_varnames
@@ -185,7 +188,11 @@ class ChannelBeats:
 
 
 class DataBeats:
-    def __init__(self, y, skip, start, mark, ppdu, phase, slope, last):
+    """Data port beats. symbol_number and ppdu_number are the sender's tag fields, read on start beats."""
+
+    FIELDS = ("y", "skip", "start", "mark", "ppdu", "phase", "slope", "last", "symbol_number", "ppdu_number")
+
+    def __init__(self, y, skip, start, mark, ppdu, phase, slope, last, symbol_number=0, ppdu_number=0):
         self.y = np.asarray(y, dtype=np.int64).reshape(-1, N_RX, 2)
         count = self.y.shape[0]
 
@@ -199,12 +206,14 @@ class DataBeats:
         self.phase = vector(phase, np.int64)
         self.slope = vector(slope, np.int64)
         self.last = vector(last, bool)
+        self.symbol_number = vector(symbol_number, np.int64) & SYMBOL_MASK
+        self.ppdu_number = vector(ppdu_number, np.int64) & (PPDU_COUNT - 1)
 
     def __len__(self):
         return self.y.shape[0]
 
     @staticmethod
-    def symbol(y, skip=False, mark=False, ppdu=False, phase=0, slope=0):
+    def symbol(y, skip=False, mark=False, ppdu=False, phase=0, slope=0, symbol_number=0, ppdu_number=0):
         y = np.asarray(y, dtype=np.int64).reshape(-1, N_RX, 2)
         count = y.shape[0]
         start = np.zeros(count, dtype=bool)
@@ -214,17 +223,15 @@ class DataBeats:
         flags = np.zeros(count, dtype=bool)
         mark_flags, ppdu_flags = flags.copy(), flags.copy()
         mark_flags[0], ppdu_flags[0] = mark, ppdu
-        return DataBeats(y, skip, start, mark_flags, ppdu_flags, phase, slope, last)
+        return DataBeats(y, skip, start, mark_flags, ppdu_flags, phase, slope, last, symbol_number, ppdu_number)
 
     @staticmethod
     def select(beats, rows):
-        return DataBeats(*(getattr(beats, name)[rows] for name in ("y", "skip", "start", "mark", "ppdu", "phase", "slope", "last")))
+        return DataBeats(*(getattr(beats, name)[rows] for name in DataBeats.FIELDS))
 
     @staticmethod
     def concat(parts):
-        return DataBeats(
-            *(np.concatenate([getattr(p, name) for p in parts]) for name in ("y", "skip", "start", "mark", "ppdu", "phase", "slope", "last"))
-        )
+        return DataBeats(*(np.concatenate([getattr(p, name) for p in parts]) for name in DataBeats.FIELDS))
 
     def tdata(self, index):
         value = 0
@@ -241,18 +248,29 @@ class DataBeats:
             | (int(self.ppdu[index]) << DU_PPDU)
             | ((int(self.phase[index]) & 0xFFFF) << DU_PHASE)
             | ((int(self.slope[index]) & 0xFFFF) << DU_SLOPE)
+            | (int(self.symbol_number[index]) << DU_SYMBOL)
+            | (int(self.ppdu_number[index]) << DU_PPDU_NUM)
         )
 
 
 class AprioriBeats:
-    """A priori port beats: signed bytes in the LLR port's layout, TKEEP per byte, start bit and TLAST."""
+    """A priori port beats: signed bytes in the LLR port's layout, TKEEP per byte, the tag (PPDU number, symbol,
+    tone) that TUSER carries, and TLAST, which the port ignores."""
 
-    def __init__(self, llr, keep, start, last):
+    FIELDS = ("llr", "keep", "ppdu", "symbol", "tone", "last")
+
+    def __init__(self, llr, keep, ppdu, symbol, tone, last=False):
         self.llr = np.asarray(llr, dtype=np.int64).reshape(-1, N_STREAM, LANE_LLR)
         count = self.llr.shape[0]
+
+        def vector(value, dtype):
+            return np.broadcast_to(np.asarray(value, dtype=dtype), (count,)).copy()
+
         self.keep = np.broadcast_to(np.asarray(keep, dtype=bool), (count, N_STREAM, LANE_LLR)).copy()
-        self.start = np.broadcast_to(np.asarray(start, dtype=bool), (count,)).copy()
-        self.last = np.broadcast_to(np.asarray(last, dtype=bool), (count,)).copy()
+        self.ppdu = vector(ppdu, np.int64) & (PPDU_COUNT - 1)
+        self.symbol = vector(symbol, np.int64) & SYMBOL_MASK
+        self.tone = vector(tone, np.int64) & (N_TONE - 1)
+        self.last = vector(last, bool)
         if (self.llr < -128).any() or (self.llr > 127).any():
             raise ValueError("a priori bytes are signed 8-bit values")
 
@@ -260,27 +278,25 @@ class AprioriBeats:
         return self.llr.shape[0]
 
     @staticmethod
-    def symbol(llr, keep=True, start=True, last=True):
-        """One a priori symbol with the start bit on its first beat and TLAST on its last, unless asked not to."""
+    def symbol_stream(llr, keep=True, ppdu=0, symbol=0, first_tone=0, last=True):
+        """The beats of one symbol's tones from first_tone on, with TLAST on the final beat unless asked not to."""
         llr = np.asarray(llr, dtype=np.int64).reshape(-1, N_STREAM, LANE_LLR)
         count = llr.shape[0]
-        first = np.zeros(count, dtype=bool)
         final = np.zeros(count, dtype=bool)
-        first[0] = start
-        final[-1] = last
-        return AprioriBeats(llr, keep, first, final)
-
-    @staticmethod
-    def zeros(count=N_TONE):
-        return AprioriBeats.symbol(np.zeros((count, N_STREAM, LANE_LLR), dtype=np.int64))
+        if count:
+            final[-1] = last
+        return AprioriBeats(llr, keep, ppdu, symbol, first_tone + np.arange(count), final)
 
     @staticmethod
     def select(beats, rows):
-        return AprioriBeats(*(getattr(beats, name)[rows] for name in ("llr", "keep", "start", "last")))
+        return AprioriBeats(*(getattr(beats, name)[rows] for name in AprioriBeats.FIELDS))
 
     @staticmethod
     def concat(parts):
-        return AprioriBeats(*(np.concatenate([getattr(p, name) for p in parts]) for name in ("llr", "keep", "start", "last")))
+        return AprioriBeats(*(np.concatenate([getattr(p, name) for p in parts]) for name in AprioriBeats.FIELDS))
+
+    def tag(self, index):
+        return int(self.ppdu[index]), int(self.symbol[index]), int(self.tone[index])
 
     def values(self, index):
         """The bytes as the port reads them, a byte without its TKEEP bit as 0."""
@@ -293,99 +309,99 @@ class AprioriBeats:
         return lane_tkeep(self.keep[index])
 
     def tuser(self, index):
-        return int(self.start[index]) << AU_START
+        return int(self.tone[index]) << AU_TONE | int(self.symbol[index]) << AU_SYMBOL | int(self.ppdu[index]) << AU_PPDU
 
 
-class AprioriFraming:
-    """Position, hunt and zero_rest of the a priori side. The beats of the port are queued in order, and each
-    data beat whose enable is set takes what the framing rules give it. Beats that the hunt drops are taken
-    at the latest when the next data beat looks at the head, which gives the same order as dropping them at
-    once."""
+def tag_order(first, second):
+    """-1, 0 or 1 as tag first is below, equal to or above tag second. Tags are (PPDU, symbol, tone), and PPDU
+    numbers 1 to 7 above another are later, 8 to 15 above it earlier."""
+    distance = (first[0] - second[0]) % PPDU_COUNT
+    if distance:
+        return 1 if distance < PPDU_COUNT // 2 else -1
+    return (first[1:] > second[1:]) - (first[1:] < second[1:])
+
+
+class AprioriPairing:
+    """The a priori beats in the order the port takes them and the slice's decision for each data beat. The
+    hardware drops a head as soon as a data beat above it is considered, or its PPDU is earlier than the
+    current one, and the model when the next data beat looks past it. Heads leave in order either way, so
+    both give the same joins and the same last beat to leave. Where the empty-slice rule decides a beat,
+    the outcome must not depend on whether the next beat has arrived, which give() and decide() check."""
 
     def __init__(self):
         self.queue = []
         self.head = 0
-        self.reset()
-
-    def reset(self):
-        self.position = 0
-        self.hunt = False
-        self.zero_rest = False
         self.dropped = 0
-        self.discarded = 0
         self.joined = 0
-        self.inspected = -1
+        self.last_left = None
+        self.empty_decisions = []
+        self.early_drops = set()
 
-    def give(self, beats):
+    def give(self, beats, current_ppdu):
+        """current_ppdu: the data port's current PPDU where the beats are given. A beat whose PPDU is earlier
+        may be dropped as soon as it arrives, so it must never be joined."""
+        if len(beats) and self.empty_decisions and tag_order(beats.tag(0), self.empty_decisions[-1]) <= 0:
+            raise ModelError(f"the empty slice gave tag {self.empty_decisions[-1]} zero bytes, but a priori beat "
+                             f"{beats.tag(0)} may arrive before it is decided")
+        self.empty_decisions = []
         for index in range(len(beats)):
-            self.queue.append((beats.values(index), bool(beats.start[index]), bool(beats.last[index])))
+            tag = beats.tag(index)
+            self.queue.append((beats.values(index), tag, bool(beats.last[index])))
+            if tag_order((tag[0], 0, 0), (current_ppdu, 0, 0)) < 0:
+                self.early_drops.add(len(self.queue) - 1)
 
     @property
     def waiting(self):
         return len(self.queue) - self.head
 
-    def _pop(self):
+    def _leave(self, dropped):
+        self.last_left = (self.head, self.queue[self.head][1], self.queue[self.head][2])
         self.head += 1
-
-    def _peek(self, tone):
-        while self.hunt and self.head < len(self.queue) and not self.queue[self.head][1]:
-            self._pop()
+        if dropped:
             self.dropped += 1
-        if self.head >= len(self.queue):
-            raise ModelError(f"data tone {tone} waits for an a priori beat that was never given")
-        self.inspected = self.head
-        if self.hunt:
-            self.hunt = False
-            self.position = 0
-        return self.queue[self.head]
+        else:
+            self.joined += 1
 
-    def take(self, tone):
-        """A data beat at tone of its symbol with its enable set. Returns (bytes or None, framing error)."""
-        self.inspected = -1
-        if tone == 0:
-            self.zero_rest = False
-        if self.zero_rest:
-            return None, False
-        error = False
-        if tone == 0:
-            if not self.hunt and self.position != 0:
-                error = True
-                self.hunt = True
-            values, start, last = self._peek(tone)
-            if start and not last:
-                self._pop()
-                self.joined += 1
-                self.position = 1
-                return values, error
-            # early tlast on a one-beat symbol, or a missing start bit
-            self._pop()
-            if start:
-                self.discarded += 1
-            else:
-                self.dropped += 1
-            self.hunt = True
-            self.zero_rest = True
-            return None, True
-        values, start, last = self._peek(tone)
-        if start:
-            self.position = 0
-            self.zero_rest = True
-            return None, True
-        if last and tone != N_TONE - 1:
-            self._pop()
-            self.discarded += 1
-            self.hunt = True
-            self.zero_rest = True
-            return None, True
-        if tone == N_TONE - 1 and not last:
-            self._pop()
-            self.discarded += 1
-            self.hunt = True
-            return None, True
-        self._pop()
-        self.joined += 1
-        self.position = (tone + 1) % N_TONE
-        return values, False
+    def drop_earlier_ppdu(self, ppdu):
+        while self.head < len(self.queue) and tag_order(self.queue[self.head][1][:1] + (0, 0), (ppdu, 0, 0)) < 0:
+            self._leave(True)
+
+    def drop_below(self, tag):
+        while self.head < len(self.queue) and tag_order(self.queue[self.head][1], tag) < 0:
+            self._leave(True)
+
+    def _ended(self, tag):
+        """The last beat to leave had TLAST, belongs to the PPDU of tag and lies below it."""
+        if self.last_left is None:
+            return False
+        _, left, tlast = self.last_left
+        return tlast and left[0] == tag[0] and tag_order(left, tag) < 0
+
+    def decide(self, tag):
+        """A data beat with this tag needs an a priori beat. Returns (bytes or None, index of the a priori beat
+        that decides it, or of the last one to leave before an empty slice decides it)."""
+        while True:
+            if self.head >= len(self.queue):
+                if self._ended(tag):
+                    self.empty_decisions.append(tag)
+                    return None, self.last_left[0]
+                raise ModelError(f"the data beat of tag {tag} waits for an a priori beat that was never given")
+            index = self.head
+            values, head_tag, _ = self.queue[index]
+            order = tag_order(head_tag, tag)
+            if order <= 0 and self._ended(tag):
+                raise ModelError(f"whether the data beat of tag {tag} takes zero bytes from an empty slice or "
+                                 f"meets a priori beat {head_tag} depends on timing")
+            if order < 0:
+                self._leave(True)
+                continue
+            if order == 0:
+                if index in self.early_drops:
+                    raise ModelError(f"a priori beat {head_tag} is given while its PPDU is earlier than the current "
+                                     f"one, so whether it is dropped on arrival depends on timing")
+                self._leave(False)
+                return values, index
+            return None, index
 
 
 TUSER_ALL = (1 << LLR_TUSER_W) - 1
@@ -411,8 +427,11 @@ class LlrBeats:
         self.unsorted = np.zeros(count, dtype=bool)
         self.ap_llr = np.zeros((count, N_STREAM, LANE_LLR), dtype=np.int64)
         self.ap_gain = np.zeros(count, dtype=np.int64)
+        # the pairing tag of each tone, and the a priori beat it joined (counted from 0 at the port) or -1
+        self.pair_tag = np.zeros((count, 3), dtype=np.int64)
+        self.ap_source = np.full(count, -1, dtype=np.int64)
 
-    FIELDS = ("llr", "keep", "tone", "symbol", "users", "lane_valid", "ru_index", "ppdu", "no_channel", "last", "tuser_mask", "saturated", "clipped", "unsorted", "ap_llr", "ap_gain")
+    FIELDS = ("llr", "keep", "tone", "symbol", "users", "lane_valid", "ru_index", "ppdu", "no_channel", "last", "tuser_mask", "saturated", "clipped", "unsorted", "ap_llr", "ap_gain", "pair_tag", "ap_source")
 
     def __len__(self):
         return self.tone.shape[0]
@@ -485,6 +504,8 @@ class Block:
 
     # reset keeps ram contents, as the hardware does
     def reset(self):
+        if getattr(self, "apriori_pairing", None) is not None and self.apriori_left():
+            raise ModelError("a priori beats given before a reset are in the slice or still presented, as timing decides")
         self.banks = [Bank(), Bank()]
         self.active_bank = 0
         self.target_bank = None
@@ -513,8 +534,13 @@ class Block:
         self.beat_needs = []
         self.dropping = False
         self.events = []
-        self.apriori_framing = AprioriFraming()
+        self.apriori_pairing = AprioriPairing()
         self.apriori_needs = []
+        self.current_ppdu = 0
+        self.symbol_tag = (0, 0)
+        self.cut_in = False
+        self.cut_by_mistake = False
+        self.apriori_event = False
 
     # events
     def _count(self, counter, flag=None, events=1):
@@ -611,11 +637,24 @@ class Block:
 
     # a priori port, beats in the order the port takes them
     def apriori(self, beats):
-        self.apriori_framing.give(beats)
+        self.apriori_pairing.give(beats, self.current_ppdu)
 
     @property
     def apriori_enable(self):
         return bool(self.active["apriori"] & AP_ENABLE)
+
+    @property
+    def apriori_enable_term(self):
+        return self.apriori_enable or self.commit_pending and bool(self.shadow["apriori"] & AP_ENABLE)
+
+    def apriori_left(self):
+        """A priori beats that no data beat will ever take, once the heads that the slice drops by itself are
+        dropped: those of PPDUs earlier than the current one, and those below the next tone of an open symbol
+        that needs an a priori beat."""
+        self.apriori_pairing.drop_earlier_ppdu(self.current_ppdu)
+        if self.in_symbol and self.apriori_enable and not self.cut_by_mistake:
+            self.apriori_pairing.drop_below(self.symbol_tag + (self.tone_index + 1,))
+        return self.apriori_pairing.waiting
 
     @property
     def apriori_gain(self):
@@ -743,10 +782,17 @@ class Block:
                 ppdu_start = bool(beats.mark[index] and beats.ppdu[index])
                 if ppdu_start:
                     self._ppdu_start()
-                elif self.symbol_count is None:
-                    self.symbol_count = 0
                 else:
-                    self.symbol_count = (self.symbol_count + 1) & ((1 << SYMCNT_W) - 1)
+                    self.symbol_count = 0 if self.symbol_count is None else (self.symbol_count + 1) & SYMBOL_MASK
+
+                # the tag fields of the symbol, and a start bit set by mistake when they repeat the cut symbol's
+                tag_fields = (int(beats.ppdu_number[index]), int(beats.symbol_number[index]))
+                self.cut_in = self.in_symbol
+                self.cut_by_mistake = self.in_symbol and tag_fields == self.symbol_tag
+                self.symbol_tag = tag_fields
+                self.current_ppdu = tag_fields[0]
+                self.apriori_pairing.drop_earlier_ppdu(self.current_ppdu)
+                self.apriori_event = False
                 if self.in_symbol:
                     framing = True
                     self.events.append(("framing", "start inside a symbol"))
@@ -776,19 +822,29 @@ class Block:
                 framing = True
                 self.events.append(("framing", "missing tlast"))
             out_last = last or tone == N_TONE - 1
+            pair_tag = self.symbol_tag + (tone,)
+            blind = self.cut_in and (tone == 0 or self.cut_by_mistake)
             if out_last:
                 self.in_symbol = False
             tag = self._tag(beats, index, tone, start, out_last)
+            tag["pair_tag"] = pair_tag
+            tag["ap_source"] = -1
             tags.append(tag)
 
-            # the enable of a ppdu-start beat is the one its commit has just made active
+            # the enable of a ppdu-start beat is the one its commit has just made active; tone 0 of a cut-in
+            # symbol, and every tone of one cut in by mistake, take zero bytes without looking at the slice
             apriori_error = False
             needed = -1
             if self.apriori_enable:
-                values, apriori_error = self.apriori_framing.take(tone)
-                needed = self.apriori_framing.inspected
+                values = None
+                if not blind:
+                    values, needed = self.apriori_pairing.decide(pair_tag)
                 if values is not None:
                     tag["ap_llr"] = values
+                    tag["ap_source"] = needed
+                else:
+                    apriori_error = not self.apriori_event
+                    self.apriori_event = True
             self.apriori_needs.append(needed)
             tag["ap_gain"] = self.apriori_gain
             if self.release_beat is not None:
@@ -803,7 +859,7 @@ class Block:
                 self._count(C_MISSING, IRQ_MISSING)
             if apriori_error:
                 self._count(C_APRIORI, IRQ_APRIORI)
-                self.events.append(("apriori_framing", tone))
+                self.events.append(("apriori_framing", pair_tag))
         return self._detect(beats, tags)
 
     def _tag(self, beats, index, tone, start, out_last):
@@ -902,6 +958,8 @@ class Block:
         ap_gain = np.array([tag["ap_gain"] for tag in tags], dtype=np.int64)
         out.ap_llr = ap_llr
         out.ap_gain = ap_gain
+        out.pair_tag = np.array([tag["pair_tag"] for tag in tags], dtype=np.int64).reshape(count, 3)
+        out.ap_source = np.array([tag["ap_source"] for tag in tags], dtype=np.int64)
         arguments = (
             records,
             beats.y[beat_index],

@@ -39,6 +39,8 @@ LLR_W = 8
 LLR_MAX = 127
 CH_TDATA_W = N_RX * N_STREAM * 2 * SAMPLE_W + NV_W
 DATA_TDATA_W = N_RX * 2 * SAMPLE_W
+SYMCNT_W = 16
+PPDU_NUM_W = 4
 PHASE_W = 16
 SLOPE_W = 16
 DU_SKIP = 0
@@ -47,20 +49,24 @@ DU_MARK = 2
 DU_PPDU = 3
 DU_PHASE = 4
 DU_SLOPE = DU_PHASE + PHASE_W
-DATA_TUSER_W = DU_SLOPE + SLOPE_W
+DU_SYMBOL = DU_SLOPE + SLOPE_W
+DU_PPDU_NUM = DU_SYMBOL + SYMCNT_W
+DATA_TUSER_W = DU_PPDU_NUM + PPDU_NUM_W
 LANE_LLR = 2 * BITS_AXIS_MAX
 LLR_TDATA_W = N_STREAM * LANE_LLR * LLR_W
 LLR_TKEEP_W = LLR_TDATA_W // 8
 
-# a priori port, the llr layout with a start bit in tuser
+USER_W = 8
+
+# a priori port, the llr layout with the tag of its data beat in tuser
 AP_TDATA_W = LLR_TDATA_W
 AP_TKEEP_W = LLR_TKEEP_W
-AU_START = 0
-AP_TUSER_W = 1
+AU_TONE = 0
+AU_SYMBOL = AU_TONE + TONE_W
+AU_PPDU = AU_SYMBOL + SYMCNT_W
+AP_TUSER_W = AU_PPDU + PPDU_NUM_W
 AP_SLOTS = 512
 AP_SLOT_W = (AP_SLOTS - 1).bit_length()
-SYMCNT_W = 16
-USER_W = 8
 RU_ENTRIES = 256
 
 # channel store floorplan, macros of one bank
