@@ -4,6 +4,10 @@ FLOW_TOOLS := gatesyn poppy
 # four-state run of a testbench: file list, seed
 fourstate_run = poppy sim --timescale 1ns/1ps -f $(1) --top tb --seed $(2)
 
+# true when a four-state log holds a message of the simulation itself, which poppy prints only once the compile
+# has passed: a failed run without one stopped in compilation
+fourstate_simulated = grep -qE '^(ERROR|FATAL): |^[0-9]+ passed, [0-9]+ failed$$' $(1)
+
 # the macro models are read as trusted files and kept as boxes, one module per file of the same name
 ELAB_TRUSTED = $(shell cat $(MODEL_LIST))
 ELAB_BLACKBOX = $(basename $(notdir $(ELAB_TRUSTED)))
