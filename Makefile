@@ -71,10 +71,6 @@ TEST_VERILATOR_FLAGS = $(VERILATOR_FLAGS) $(call coverage_flags,$*) $(TEST_BUILD
 # optimizer
 TEST_BUILD_FLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
-# A test that mutants name compiles every C++ file alone, so that a mutant build finds all but the few files that
-# the fault changes in the compiler cache. Grouped files shift their borders with any change in size.
-group_flags = $(if $(filter $(1),$(MUTANT_TESTS)),--output-groups 0)
-
 # tests whose chains take longest, started first
 LONG_TESTS := top top_rx8 tree enum sqr_rx8
 TEST_DIRS := $(addprefix $(BUILD)/test/,$(foreach test,$(LONG_TESTS),$(filter $(test),$(TESTS))) $(filter-out $(LONG_TESTS),$(TESTS)))
@@ -152,10 +148,9 @@ format:
 format-check:
 	$(FORMAT) --verify --inplace $(FORMAT_FILES)
 
-# Each row is compared with its test's own run, from the same build folder and vectors. Every row is a target of
-# its own that waits only for the test it names, so under make test a row starts as soon as its test has passed.
+# Each row is compared with its test's own four-state run, on the same vectors. Every row is a target of its own
+# that waits only for the test it names, so under make test a row starts as soon as that run has passed.
 MUTANT_ROWS := $(shell grep -v '^#' dv/mutants/table.tsv | cut -f1,6 | tr '\t' ':')
-MUTANT_TESTS = $(sort $(foreach row,$(MUTANT_ROWS),$(call row_test,$(row))))
 MUTANT_STATUS := $(BUILD)/mutants/run.status
 
 # rows of the tests that start first come first, rows of tests outside TESTS last
@@ -176,7 +171,7 @@ mutant-runs:
 	  || echo "mutants: some runs stopped early"
 
 $(foreach row,$(MUTANT_ROWS),$(eval $(BUILD)/mutants/$(call row_id,$(row)).result: \
-  $(filter $(VERILATOR_STATUS),$(BUILD)/test/$(call row_test,$(row))/verilator.status)))
+  $(filter $(FOURSTATE_STATUS),$(BUILD)/test/$(call row_test,$(row))/fourstate.status)))
 
 $(MUTANT_RESULTS): $(BUILD)/mutants/%.result: FORCE
 	mkdir -p $(@D)
@@ -355,7 +350,7 @@ $(BUILD_STATUS): $(BUILD)/test/%/build.status: FORCE
 	# a test without flags of its own takes those of the testbench whose list it includes
 	flags=dv/tb/$*/verilator.flags
 	[ -f $$flags ] || flags=$$(sed -n 's|^-f \(dv/tb/[a-z0-9_]*/\)tb\.f$$|\1verilator.flags|p' dv/tb/$*/tb.f | tail -n 1)
-	if verilator $(TEST_VERILATOR_FLAGS) $(call group_flags,$*) $$(cat $${flags:-/dev/null} 2>/dev/null) \
+	if verilator $(TEST_VERILATOR_FLAGS) $$(cat $${flags:-/dev/null} 2>/dev/null) \
 	  --top-module tb -Mdir $(@D)/verilator \
 	  -o Vtb -f dv/tb/$*/tb.f >$(@D)/verilator.build.log 2>&1; then echo pass >$@; else echo build-error >$@; fi
 
@@ -435,6 +430,7 @@ $(FOURSTATE_STATUS): $(BUILD)/test/%/fourstate.status: $(BUILD)/test/%/vectors.s
 	  fi
 	fi
 	$(call classify_run,$(call fourstate_run,dv/tb/$*/tb.f,$(SEED)) +vecdir=$$vecdir,$(@D)/fourstate)
+	if [ "$$(cat $@)" = fail ] && ! $(call fourstate_simulated,$(@D)/fourstate.log); then echo build-error >$@; fi
 
 # synthesis of the whole design or of one unit (SYNTH_TOP=hsd_llr, SYNTH_PARAMS="LEVEL=7" for a tree level)
 SYNTH_TOP ?= hsd_top

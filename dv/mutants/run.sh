@@ -2,7 +2,7 @@
 # usage: run.sh [ID..]         run every row of the table, or the rows named, then report
 #        run.sh --row ID       run one row and leave its result for a later report
 #        run.sh --report [ID..] report the rows' results from earlier runs
-# make mutants runs each row's test first, and that run is the row's baseline
+# make mutants runs each row's test first, and its four-state run is the row's baseline
 set -euo pipefail
 shopt -s nullglob
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -12,7 +12,6 @@ table=dv/mutants/table.tsv
 work=build/mutants
 tests=build/test
 timeout_floor=${MUTANT_TIMEOUT:-300}
-export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
 mode=all
 case ${1:-} in
@@ -45,7 +44,7 @@ prepare() {
   done
   for entry in "$tests/$test"/*; do
     case ${entry##*/} in
-      verilator | *.status | *.log | *.seconds | coverage.dat) ;;
+      verilator | fourstate | part[0-9]* | *.status | *.log | *.seconds | coverage.dat) ;;
       *) ln -s "$root/$entry" "$dir/build/test/$test/" ;;
     esac
   done
@@ -55,50 +54,25 @@ prepare() {
 # the wall-clock limit grows with the baseline's run time, since a slow machine must not turn a kill into a time-out
 limit() {
   local seconds
-  seconds=$(cat "$tests/$1/verilator.seconds" 2>/dev/null || echo 0)
+  seconds=$(cat "$tests/$1/fourstate.seconds" 2>/dev/null || echo 0)
   echo $((5 * seconds + 60 > timeout_floor ? 5 * seconds + 60 : timeout_floor))
 }
 
-# one status word from the make rule of the test's Verilator run, with the test's own build flags
+# One status word from the make rule of the test's four-state run. That simulator compiles a testbench in seconds,
+# where a Verilator rebuild of a mutated copy takes minutes.
 run_test() {
   make -C "$1" --no-print-directory TESTS="$2" TEST_TIMEOUT="$(limit "$2")" VECTORS=keep \
-    VERILATOR_JOBS="$build_jobs" "build/test/$2/verilator.status" >"$1/make.log" 2>&1 || true
-  cat "$1/build/test/$2/verilator.status" 2>/dev/null || echo no-status
+    "build/test/$2/fourstate.status" >"$1/make.log" 2>&1 || true
+  cat "$1/build/test/$2/fourstate.status" 2>/dev/null || echo no-status
 }
 
-# The enumerator testbench takes about 5 GB to elaborate, so its mutants hold one of two slots while they build
-# and run. Seven of them side by side ran the machine out of memory.
-heavy_tests=" ${MUTANT_HEAVY_TESTS:-enum} "
-heavy_slots=${MUTANT_HEAVY_SLOTS:-2}
-
-run_limited() {
-  local slot lock
-  if [[ $heavy_tests != *" $2 "* ]]; then
-    run_test "$1" "$2"
-    return
-  fi
-  while :; do
-    for ((slot = 0; slot < heavy_slots; slot++)); do
-      exec {lock}>"$work/heavy.$slot.lock"
-      if flock -n "$lock"; then
-        run_test "$1" "$2"
-        exec {lock}>&-
-        return
-      fi
-      exec {lock}>&-
-    done
-    sleep 10
-  done
-}
-
-build_jobs=${MUTANT_BUILD_JOBS:-2}
 mkdir -p "$work"
 
 # a row's result word into its own file, so rows can run side by side
 mutate() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 dir=$work/$1 base
   if [[ -z $test ]]; then echo no-test >"$work/$id.result"; return; fi
-  base=$(cat "$tests/$test/verilator.status" 2>/dev/null || echo missing)
+  base=$(cat "$tests/$test/fourstate.status" 2>/dev/null || echo missing)
   if [[ $base != pass ]]; then echo "baseline-$base" >"$work/$id.result"; return; fi
   prepare "$dir" "$test"
   if ! OLD=$old NEW=$new awk -v target="$line" '
@@ -110,12 +84,11 @@ mutate() {
     echo line-gone >"$work/$id.result"; return
   fi
   mv "$dir/mutated.sv" "$dir/$file"
-  case $(run_limited "$dir" "$test") in
+  case $(run_test "$dir" "$test") in
     fail) echo killed ;;
     pass) echo survived ;;
-    *) echo "not-killed-$(cat "$dir/build/test/$test/verilator.status" 2>/dev/null || echo no-status)" ;;
+    *) echo "not-killed-$(cat "$dir/build/test/$test/fourstate.status" 2>/dev/null || echo no-status)" ;;
   esac >"$work/$id.result"
-  rm -rf "$dir"/build/test/*/verilator
 }
 
 # rows asked for
@@ -144,7 +117,7 @@ if [[ $mode == all ]]; then
   mapfile -t order < <(
     for row in "${selected[@]}"; do
       IFS=$'\037' read -r id file line old new test status kind <<<"$row"
-      printf '%s\t%s\n' "$(cat "$tests/$test/verilator.seconds" 2>/dev/null || echo 0)" "$row"
+      printf '%s\t%s\n' "$(cat "$tests/$test/fourstate.seconds" 2>/dev/null || echo 0)" "$row"
     done | sort -t $'\t' -k1,1nr -s | cut -f2-
   )
 
