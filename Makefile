@@ -52,7 +52,8 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
   --x-assign unique --x-initial unique -j $(VERILATOR_JOBS)
 VERILATOR_RUN_FLAGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-# the C++ compiles go through a cache in the build folder, so a mutant build recompiles only the files it changes
+# the C++ compiles go through a cache in the build folder, so the Verilator runtime that every testbench links is
+# compiled once
 export OBJCACHE := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
@@ -62,17 +63,24 @@ export OPENBLAS_NUM_THREADS := 1
 # The test builds count coverage, so make test coverage builds and runs each testbench once. Line and branch
 # points are counted by the top-level tests and, for the few points that only unit tests reach, by llr and the
 # 8-chain rotate, chstore and regs tests. The unit tests below count their cover points only, which makes their C++
-# and every mutant build on it a fifth to two fifths smaller.
+# a fifth to two fifths smaller.
 LINE_COVERAGE_OFF := sqr sqr_rx8 rotate chstore regs regs_reduced enum kbest tree egress
 coverage_flags = $(if $(filter 1,$(COVERAGE)),$(if $(filter $(1),$(LINE_COVERAGE_OFF)),,--coverage-line) --coverage-user)
-TEST_VERILATOR_FLAGS = $(VERILATOR_FLAGS) $(call coverage_flags,$*) $(TEST_BUILD_FLAGS)
+TEST_VERILATOR_FLAGS = $(VERILATOR_FLAGS) $(call coverage_flags,$*) $(call unroll_flags,$*) $(TEST_BUILD_FLAGS)
 
 # unoptimized C++ unless a test's verilator.flags asks for more, because most runs take less time than the
 # optimizer
 TEST_BUILD_FLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
+# Verilator unrolls loops of up to 64 passes unless told otherwise. With four, the top-level testbench compiles to
+# half the C++ and runs twice as fast, the enumerator, tree and merge testbenches build in half the time, and every
+# line of their logs stays the same. Only these tests take it: in the QR testbench a loop kept rolled loses the
+# non-blocking writes that load each merge case, so sqr and sqr_rx8 fail with it.
+UNROLL_TESTS := top top_rx8 enum tree kbest
+unroll_flags = $(if $(filter $(1),$(UNROLL_TESTS)),--unroll-count 4)
+
 # tests whose chains take longest, started first
-LONG_TESTS := top top_rx8 tree enum sqr_rx8
+LONG_TESTS := top top_rx8 enum tree sqr_rx8
 TEST_DIRS := $(addprefix $(BUILD)/test/,$(foreach test,$(LONG_TESTS),$(filter $(test),$(TESTS))) $(filter-out $(LONG_TESTS),$(TESTS)))
 VECTOR_STATUS := $(TEST_DIRS:%=%/vectors.status)
 VERILATOR_STATUS := $(TEST_DIRS:%=%/verilator.status)
