@@ -103,7 +103,7 @@ other scenarios of ``top`` reach no state of this kind: ``gain_change``, for
 example, commits new gain and clip values over registers and banks that the
 phase has written, and runs in Verilator only.
 
-In Verilator the ``top`` and ``top_rx8`` groups each run as three parts side
+In Verilator the ``top`` and ``top_rx8`` groups each run as five parts side
 by side on one build (``VERILATOR_PARTS_top`` and ``VERILATOR_PARTS_top_rx8``), so that on many
 cores their longest run does not set the wall time. Every part but the last
 names its scenarios and the last takes the rest, so a new scenario cannot be
@@ -112,254 +112,146 @@ streams, and checks that every phase reads the same LATENCY register, equal
 to the package constant.
 The test passes when every part passes, and the parts' coverage is merged.
 
-``make mutants`` compares each row of ``dv/mutants/table.tsv`` with the run
-of its test that ``make test`` made. Each row gets a copy of ``rtl/`` with the
-fault planted, built with the test's own flags and run on the test's
-vectors. The test builds go through ``ccache`` (cache in ``build/ccache``),
-and the tests that rows name compile each C++ file alone, so a row
-recompiles only the few files that its fault changes. Under ``make test
-mutants`` the rows start as soon as the tests they name have passed. A row
-is killed only when its run fails a check or the testbench's cycle
-watchdog. A build error, a crash or a run past the wall-clock limit (five
-times the test's own run, at least ``MUTANT_TIMEOUT`` seconds) leaves it
-open.
+``make mutants`` compares each row of ``dv/mutants/table.tsv`` with the
+four-state run of its test that ``make test`` made. Each row gets a copy of
+``rtl/`` with the fault planted, and the test's four-state run is repeated
+on that copy with the test's vectors. The four-state simulator compiles a
+testbench in seconds, where a Verilator build of the copy takes minutes.
+Under ``make test mutants`` a row starts as soon as its test has passed that
+run.
+A row is killed only when its run fails a check or the testbench's cycle
+watchdog. A run that stops while compiling is a build error, and it leaves
+the row open, as do a crash and a run past the wall-clock limit (five times
+the test's own run, at least ``MUTANT_TIMEOUT`` seconds).
 
 CI run time
 ^^^^^^^^^^^
 
 CI runs ``.ci/run`` on a clean clone with an empty ``HOME``. It installs the
 host packages that are missing (``ccache`` among them) and NumPy, then runs
-``make lint test elab coverage mutants`` with ``make formal`` beside it, and
-it must finish within two hours on two cores. Nearly every step is a
-single-threaded process, so on two cores the CPU time divided by two bounds
-the wall time from below.
+``make lint elab test coverage mutants`` with ``make formal`` beside it. One
+run must finish within two hours, and the target is 75 minutes, both on two
+cores. Nearly every step is a single-threaded process, so on two cores half
+the CPU time bounds the wall time from below.
 
-With the a priori input a clean-clone run took 33 min 39 s on the eight
-cores of an otherwise quiet machine and 209 CPU-minutes (187 user, 22
-system), against 117 CPU-minutes for release 1.1, so a two-core run needs at
-least 104 minutes. No run pinned to two cores was made. The figures below
-are release 1.1's breakdown. The enumerator testbench now takes about 5 GB
-to elaborate, so ``dv/mutants/run.sh`` lets at most two of its mutant builds
-run at once (``MUTANT_HEAVY_TESTS``, ``MUTANT_HEAVY_SLOTS``), after seven of
-them side by side ran the machine out of memory.
+The CPU time is kept down in the following ways, none of which leaves out a
+test, scenario, proof, threshold or mutant row:
 
-The CPU time is cut where it is spent, without dropping a check:
-
-* the testbenches' C++ is compiled without optimization, except for the
-  tests whose runs are long (``tree``, ``enum``, ``kbest`` and ``chstore``
-  optimize their per-cycle code at ``-O1`` in their ``verilator.flags``, and
-  the top-level tests at ``-Og``), and code that runs once is never
-  optimized. The top-level model compiles at ``-Og`` in two thirds of the
-  time of ``-O1`` and runs a quarter slower, and unoptimized it runs six
-  times slower than at ``-O1``,
-* every compile goes through ``ccache``, and the tests that mutants name
-  compile each C++ file alone, so a mutant rebuilds its verilated model but
-  finds most objects in the cache,
-* a mutant takes its test's vectors and build flags, and its test's run is
-  its baseline, instead of a copy that writes vectors and builds from
-  scratch,
-* the four-state simulator runs the ``top`` and ``top_rx8`` scenarios of
-  the table above, and Verilator runs each of the two groups in three
-  parts side by side,
-* the top-level scenarios hold only the symbols that their checks need, and
+* Each mutant row repeats its test's four-state run on the mutated copy
+  (see *Running*). A Verilator rebuild of the copy had cost up to 23 CPU
+  minutes for a row of the enumerator.
+* The top-level, enumerator, tree and merge testbenches are verilated with
+  ``--unroll-count 4`` (``UNROLL_TESTS`` in the Makefile), so that loops of
+  more than four passes stay loops in the C++, where Verilator's default
+  unrolls up to 64. The top-level testbench then compiles to 161 MB of C++
+  instead of 348 MB in half the CPU time, and it runs twice as fast (16.6
+  against 36.2 CPU seconds for ``qpsk_ppdu``, run one after the other). The
+  tree testbench compiles to 72 MB instead of 192 MB, and the enumerator's
+  verilation takes 3.1 GB instead of 4.6 GB. Every line of these tests'
+  Verilator logs is the same as without the option, the counts of checks,
+  tones and cover hits included. Their coverage files hold 23 more points,
+  in package functions that the kept loops call. The QR tests are left out,
+  because a loop kept rolled in their testbench loses the non-blocking
+  writes that load each merge case, and ``sqr`` and ``sqr_rx8`` then fail.
+* The testbenches' C++ is compiled without optimization, except the
+  per-cycle code of the top-level tests (``-Og``) and of ``kbest`` and
+  ``chstore`` (``-O1``), whose runs are long. Code that runs once is never
+  optimized. With the loop option, the top-level model built at ``-O1``
+  took 418 CPU seconds against 299 at ``-Og`` and ran about a sixth faster,
+  which over a CI run about equals the longer build. Unoptimized it runs six
+  times slower than at ``-O1``.
+* Every compile goes through ``ccache``, so the Verilator runtime that every
+  testbench links is compiled once.
+* The unit tests of ``LINE_COVERAGE_OFF`` count their cover points only,
+  since the top-level tests, ``llr`` and the other 8-chain unit tests reach
+  every line and branch point that they reach.
+* The four-state simulator runs the ``top`` and ``top_rx8`` scenarios of
+  the table above, and Verilator runs each of the two groups in five parts
+  side by side.
+* The top-level scenarios hold only the symbols that their checks need, and
   write a channel set alongside a symbol where the set is not under test
-  (see *Phase lengths*),
-* the vector writer keeps the model's beats in memory for the stimulus
+  (see *Phase lengths*).
+* The vector writer keeps the model's beats in memory for the stimulus
   files and writes the transmitted bits only for the phases that check
-  signs,
-* the enumerator proof runs on Bitwuzla, which decides its 19 steps in
-  3.5 CPU minutes, where Yices had needed about 19.
+  signs.
+* The enumerator proof runs on Bitwuzla, which decides it in 2 to 4 CPU
+  minutes, where Yices had needed about 19.
 
-The table gives the CPU time (user and system) of every make recipe, by
-step. Each recipe was timed by a make ``SHELL`` that runs bash under
-``/usr/bin/time``, which also times the C++ compiles of Verilator's own
-makefiles. Both runs shared an eight-core machine with other builds, which
-inflates CPU time as well as wall time. The earlier scheme's run stopped
-after ``make test``, because the ``top`` runs of both simulators reached
-the 20-minute limit of that version (Verilator after 11 of 31 phases, the
-four-state simulator after 15), and the enumerator proof reached its
-limit too. Its coverage, elaboration and mutants did not run. A clean-clone
-run of that scheme on a quieter machine had taken 42 minutes 52 seconds
-and 241 CPU minutes in all.
+The table gives the CPU time (user and system) of every make recipe by step,
+for this version and the version before it. Both were measured on a clean
+clone with an empty ``HOME``, with a make ``SHELL`` that runs bash under
+``/usr/bin/time`` and so also times the C++ compiles of Verilator's own
+makefiles. A recipe that calls make again is counted once. Both runs shared
+the eight-core machine with other builds, which inflates CPU time as well
+as wall time, and this version's run shared it with more: its unchanged
+steps (four-state runs, proofs, vectors, model self-tests, lint,
+elaboration and coverage) took 27 percent more CPU time than in the run
+before. That run also had to be limited to ``JOBS=4`` and
+``VERILATOR_JOBS=1``, because at one job per core the other builds left too
+little memory for the first verilations.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20
+   :widths: 28 14 14 44
 
    * - step
-     - CPU minutes, earlier scheme
-     - CPU minutes, this scheme
-   * - Verilator builds (verilation and C++), 12 builds
-     - 115.3 (verilation 4.4)
-     - 72.6 (verilation 5.1)
-   * - Verilator runs
-     - 20.2, ``top`` stopped
-     - 25.3 (``top`` 19.1)
-   * - four-state runs
-     - 17.5, ``top`` stopped
-     - 15.3 (``top`` 5.6)
-   * - vector generation
-     - 5.1
-     - 5.9
-   * - model self-tests
-     - 3.2
-     - 3.2
-   * - mutants, 30 rows
-     - did not run (each row built its test from scratch)
-     - 43.1 (builds 41.3)
-   * - proofs
-     - 2.1, enumerator stopped after 20 minutes
-     - 6.1
-   * - lint, elaboration and coverage
-     - 0.8 (lint of two builds)
-     - 2.3 (three builds)
-   * - total
-     - 164.3, incomplete
-     - 173.8
-
-The whole run of this scheme was measured as follows, on a clean clone, with
-the timing shell of the table given to every make through ``MAKEFLAGS``.
-``taskset`` pins the second run to two cores, so that ``nproc`` gives 2:
-
-.. code-block:: sh
-
-   git clone REPOSITORY /tmp/ci-clone && cd /tmp/ci-clone
-   export HOME=$(mktemp -d) CI=true MAKEFLAGS=SHELL=/PATH/TO/TIMING-SHELL
-   /usr/bin/time -f "%e s %U s %S s" bash .ci/run
-   /usr/bin/time -f "%e s %U s %S s" taskset -c 6,7 bash .ci/run
-
-.. list-table::
-   :header-rows: 1
-
-   * - cores
-     - wall time
-     - user CPU
-     - system CPU
-     - result
-   * - 8, shared with other builds
-     - 42 min 14 s
-     - 162.3 min
-     - 11.7 min
-     - every target passed
-
-On two cores the same work needs at least 87 minutes of wall time, half of
-its CPU time, on a machine as loaded as this one, and the steps that take it
-are the Verilator builds, the mutants and the ``top`` runs. The largest
-single items are the build of the ``top`` testbench (23.5 CPU minutes, 214
-MB of C++), its Verilator run (19.1) and the enumerator and tree builds
-(12.6 and 15.5).
-
-The figures above leave out the 8-chain build's tests. Their cost is
-estimated from their 4-chain counterparts in the same run, scaled by the
-size of the C++ that Verilator wrote for the 8-chain unit testbenches
-(``sqr_rx8`` 81 MB against 28 MB, ``chstore_rx8`` 11.6 MB against 9.3 MB,
-``regs_rx8`` and ``rotate_rx8`` within 10 percent) and, for ``top_rx8``, by
-its phases and the larger QR:
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - estimate
-     - CPU minutes
-   * - ``sqr_rx8``
-     - build and runs of ``sqr`` times 2.9
-     - 9
-   * - ``rotate_rx8``, ``chstore_rx8``, ``regs_rx8``
-     - their 4-chain counterparts, 10 to 25 percent more
-     - 8
-   * - ``top_rx8``
-     - build of ``top`` times 1.25, with the QR's share tripled; the
-       Verilator run of ``top`` times 0.9 (19 phases, 290,000 data beats
-       against 31 and 418,000, each cycle 1.3 times as long); the
-       four-state run of ``top`` times 0.9; vectors of ``top`` times 1
-     - 56
-   * - ``model_rx8``
-     - ``model`` times 1.5
-     - 4
-
-With them the run takes about 77 more CPU minutes, 250 in all on a machine
-as loaded as this one, which on two cores is at least two hours. The
-8-chain top-level build and run are two thirds of it.
-
-The version with the 8-chain build's tests was then measured on a clean
-clone with an empty ``HOME``, without the timing shell. Pinned to six cores
-(``taskset -c 0-5 bash .ci/run``, with a second clean-clone run pinned to
-the other two cores beside it), every target passed in 37 minutes 3 seconds
-of wall time and 214 CPU minutes (201.4 user, 13.0 system). Half of that,
-107 minutes, bounds a two-core run from below, so CI misses the 75-minute
-target on two cores and is close to the two-hour limit there. The run
-pinned to two cores (``taskset -c 6,7 bash .ci/run``) had not finished its
-builds after 38 minutes and gave no figure. The longest single runs were
-the Verilator parts of ``top_rx8`` (909 s) and ``top`` (625 s).
-
-The same version was timed again per make recipe, on a clean clone with an
-empty ``HOME`` and the timing shell, pinned to six cores while other work
-shared the machine. It took 214 CPU minutes (201.3 user, 12.6 system) in 51
-minutes of wall time:
-
-.. list-table::
-   :header-rows: 1
-
-   * - step
-     - CPU minutes
-     - largest items
+     - CPU minutes, version before
+     - CPU minutes, this version
+     - largest items, before and now
    * - Verilator builds
-     - 88.3
-     - ``top_rx8`` 22.7, ``top`` 18.6, ``tree`` 12.5, ``enum`` 10.3
-   * - mutant builds, 36 rows
-     - 45.5
-     - ``enum`` rows 13.3 (3 rows), ``sqr`` 8.9, ``chstore`` 6.8, ``regs``
-       5.4, the ``top_reduced`` row 4.2
+     - 51.9
+     - 34.3
+     - ``enum`` 17.7 and 11.8, ``top_rx8`` 10.9 and 6.8, ``top`` 9.5 and
+       5.6, ``tree`` 4.8 and 2.1
    * - Verilator runs
-     - 38.6
-     - ``top`` 17.2, ``top_rx8`` 15.1
+     - 58.2
+     - 37.1
+     - ``top`` 29.3 and 17.2, ``top_rx8`` 20.8 and 14.4, ``top_ingress``
+       4.1 and 2.2
+   * - mutants, 42 rows
+     - 88.7
+     - 6.3
+     - the six ``enum`` rows 75.8 and 2.4
    * - four-state runs
-     - 18.5
-     - ``top_rx8`` 5.4, ``top`` 4.1, ``top_ingress`` 3.9
-   * - vector generation
      - 8.0
-     - ``top`` 4.3, ``top_rx8`` 2.3
-   * - model self-tests, proofs, lint, elaboration and coverage
-     - 13.2
-     - model 6.5, proofs 4.8
-
-The cuts made after that run (shorter top-level phases, ``-Og`` for the top-level tests, ``-O0`` for the
-enumerator and tree tests, line points only where they are needed, the
-register and egress checks in a process of their own, each mutant row a
-make target that starts when its test has passed) keep every test,
-proof, cover point and mutant row. The unit tests ``sqr``, ``sqr_rx8``,
-``rotate``, ``chstore``, ``regs``, ``regs_reduced``, ``enum``, ``kbest``,
-``tree`` and ``egress`` count cover points only (``LINE_COVERAGE_OFF`` in
-the Makefile), since the top-level tests, ``llr`` and the other 8-chain unit
-tests reach every line and branch point that they reach. The cuts were then
-measured
-together on a clean clone with an empty ``HOME``, without the timing shell:
-
-.. list-table::
-   :header-rows: 1
-
-   * - command
-     - wall time
-     - CPU time (user and system)
-     - result
-   * - ``taskset -c 2-7 bash .ci/run``, beside a layout run on four of
-       those cores, the two-core run below and other test runs
-     - 57 min 9 s
-     - 177.8 min (167.6 user, 10.2 system)
-     - every target passed: 22 tests, coverage 99.4 % line and 100 %
-       branch, 63 + 21 cover points, 34 mutants killed and 2 waived, 4
-       proofs
-   * - ``taskset -c 0,1 bash .ci/run``, started at the same time
-     - had not finished when the figures were written (see the known
-       issues)
-     -
+     - 10.0
+     - ``top`` 2.0 and 2.5, ``top_rx8`` 1.9 and 2.3
+   * - proofs
+     - 5.2
+     - 7.3
+     - ``kbest`` 2.7 and 3.8, ``enum`` 2.2 and 3.1
+   * - vector generation
+     - 4.5
+     - 5.6
+     - ``top`` 1.9 and 2.5, ``top_rx8`` 1.4 and 1.8
+   * - model self-tests
+     - 3.4
+     - 3.8
+     - ``model_rx8`` 1.7 and 1.9
+   * - lint, elaboration and coverage
+     - 1.5
+     - 2.1
+     - lint 1.4 and 2.0
+   * - total
+     - 221.4
+     - 106.7
      -
 
-The cut is 17 percent of the CPU time. Half of 177.8 minutes, 89 minutes,
-bounds a two-core run from below, so CI still misses the 75-minute target on
-two cores, and no eight-core figure was measured on a quiet machine. The
-run times above are inflated by the shared machine.
+The run before took 61 minutes 16 seconds of wall time (207.3 minutes user,
+14.2 system) and failed, because the copy of one enumerator mutant row lost
+its build folder in mid-compile and the row stayed open. This version's run
+took 27 minutes 15 seconds (103.4 minutes user, 3.3 system) at four jobs. In
+it the loop option still applied to every test, so ``sqr`` and ``sqr_rx8``
+failed. With the option limited to ``UNROLL_TESTS`` both were run again in
+the same clone and passed, and ``make coverage`` then passed over every
+test (99.2 percent of lines and 98.1 percent of branches, every cover
+point hit). Every other test, 41 mutant rows killed and one waived, and all
+four proofs passed in that run.
+
+Half of 106.7 CPU minutes, 53 minutes, bounds a two-core run from below.
+Scaled by the unchanged steps to the load of the run before, the run takes
+about 84 CPU minutes, which gives at least 42 minutes on two cores. No run
+pinned to two cores was made.
 
 Phases
 ------

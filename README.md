@@ -100,8 +100,8 @@ priori scenarios (`ap_zero`, `ap_random`, `ap_strong`, `ap_saturation`,
 `ap_enable_switch`, `ap_framing`, `ap_late`, `ap_late_reset`), and
 `ingress_apriori` tests the a priori slice, framing and join of the ingress
 on its own. Lint and the elaboration check cover all three builds. `make mutants` plants each row of `dv/mutants/table.tsv`
-(deliberate test bugs) in a copy of `rtl/` and runs the named test against
-it.
+(deliberate test bugs) in a copy of `rtl/` and runs the named test's
+four-state run against it.
 
 Three targets run outside CI. `make accuracy` runs 20,000 tones per
 constellation through the RTL in Verilator and compares every LLR beat with
@@ -212,9 +212,10 @@ on the lines that the a priori change added, four in control logic. One of
 them (m52) left the table because its fault does not build, and so did
 m02, whose line the change rewrote. The walk pointer row m28, waived in
 release 1.1, is now caught by the walk's own checks. Rows whose lines only
-moved follow their text to its new line number. The enumerator's mutants
-hold one of two build slots at a time (`dv/mutants/run.sh`), because its
-testbench takes about 5 GB to elaborate.
+moved follow their text to its new line number. Each row is run in the
+four-state simulator. The version before this one ran the rows in Verilator,
+and the same rows were caught there, except m17, whose copy lost its build
+folder in mid-compile in that run.
 
 `make formal` proves four properties with SymbiYosys, each also written as a
 concurrent assertion that the simulations run (see *Verification*, *Formal
@@ -306,8 +307,9 @@ were not run there again.
   symbol on a set whose first pair may not be written yet, because their
   outcome depends on a gap's length. The directed scenarios
   `claim_meets_swap` and `start_inside_fresh` cover those two cases.
-- `make mutants` runs each mutant's test in Verilator only, while `make
-  test` runs every testbench in both simulators.
+- `make mutants` runs each mutant's test in the four-state simulator only,
+  while `make test` runs every testbench in both simulators. A fault that
+  only Verilator's random initial values would expose is not counted.
 - The four-state simulator runs only some scenarios of the `top` and
   `top_rx8` groups (start-up, reset, registers, tables read before they are
   written and the numeric corners, listed in *Verification*, *Running*),
@@ -345,15 +347,18 @@ were not run there again.
   field only for LLR gains of 1/8 and above.
 - Verilator 5.052 takes `$past` of a signal inside a generate loop from the
   loop's first pass, so the QR's checks keep `$past` outside generate loops.
-- CI's time grew with the a priori input. A clean-clone `.ci/run` with an
-  empty HOME passed in 33 min 39 s on eight cores of this machine (not
-  pinned, with only editing beside it) and took 209 CPU-minutes (187 user,
-  22 system), against 117 for release 1.1. A run pinned to two cores would
-  need at least 104 minutes, against the 75-minute target and close to the
-  120-minute limit of a CI run, and was not measured. The a priori tests
-  do not yet pay for their time. Most of the CPU goes to the larger `top`
-  and `top_rx8` builds, the seven enumerator mutant rebuilds and the
-  `top` and `top_rx8` runs (see *Verification*, *CI run time*).
+- CI has not been run pinned to two cores. A clean-clone `.ci/run` with an
+  empty HOME took 106.7 CPU-minutes (103.4 user, 3.3 system) in 27 minutes
+  15 seconds on eight cores shared with other builds, against 221.4 for the
+  version before it in the same way, so a two-core run needs at least 53
+  minutes against the 75-minute target. The run was made before the loop option was limited to
+  `UNROLL_TESTS`, so `sqr` and `sqr_rx8` failed in it and were run again
+  (see *Verification*, *CI run time*). The top-level tests, enumerator,
+  tree and merge testbenches are verilated with `--unroll-count 4`, which
+  halves their build and the top-level run time and leaves their logs
+  unchanged. A loop kept rolled loses non-blocking writes in the QR
+  testbench, so a new testbench that takes the option must be checked
+  against a run without it.
 - Verilator 5.052 never counts the taken side of an `if` whose body is a
   `return`, so both clamps of the enumerator's distance saturation
   (`usat_wide` in `rtl/hsd_enum_list.sv`) are
