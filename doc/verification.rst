@@ -243,9 +243,9 @@ its build folder in mid-compile and the row stayed open. This version's run
 took 27 minutes 15 seconds (103.4 minutes user, 3.3 system) at four jobs. In
 it the loop option still applied to every test, so ``sqr`` and ``sqr_rx8``
 failed. With the option limited to ``UNROLL_TESTS`` both were run again in
-the same clone and passed, and ``make coverage`` then passed over every
-test (99.2 percent of lines and 98.1 percent of branches, every cover
-point hit). Every other test, 41 mutant rows killed and one waived, and all
+the same clone and passed, and the coverage report of ``make coverage``
+then passed over every test's run (99.2 percent of lines and 98.1 percent
+of branches, every cover point hit). Every other test, 41 mutant rows killed and one waived, and all
 four proofs passed in that run.
 
 Half of 106.7 CPU minutes, 53 minutes, bounds a two-core run from below.
