@@ -52,7 +52,8 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
   --x-assign unique --x-initial unique -j $(VERILATOR_JOBS)
 VERILATOR_RUN_FLAGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-# the C++ compiles go through a cache in the build folder, so a mutant build recompiles only the files it changes
+# the C++ compiles go through a cache in the build folder, so the Verilator runtime that every testbench links is
+# compiled once
 export OBJCACHE := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
@@ -62,21 +63,24 @@ export OPENBLAS_NUM_THREADS := 1
 # The test builds count coverage, so make test coverage builds and runs each testbench once. Line and branch
 # points are counted by the top-level tests and, for the few points that only unit tests reach, by llr and the
 # 8-chain rotate, chstore and regs tests. The unit tests below count their cover points only, which makes their C++
-# and every mutant build on it a fifth to two fifths smaller.
+# a fifth to two fifths smaller.
 LINE_COVERAGE_OFF := sqr sqr_rx8 rotate chstore regs regs_reduced enum kbest tree egress
 coverage_flags = $(if $(filter 1,$(COVERAGE)),$(if $(filter $(1),$(LINE_COVERAGE_OFF)),,--coverage-line) --coverage-user)
-TEST_VERILATOR_FLAGS = $(VERILATOR_FLAGS) $(call coverage_flags,$*) $(TEST_BUILD_FLAGS)
+TEST_VERILATOR_FLAGS = $(VERILATOR_FLAGS) $(call coverage_flags,$*) $(call unroll_flags,$*) $(TEST_BUILD_FLAGS)
 
 # unoptimized C++ unless a test's verilator.flags asks for more, because most runs take less time than the
 # optimizer
 TEST_BUILD_FLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
-# A test that mutants name compiles every C++ file alone, so that a mutant build finds all but the few files that
-# the fault changes in the compiler cache. Grouped files shift their borders with any change in size.
-group_flags = $(if $(filter $(1),$(MUTANT_TESTS)),--output-groups 0)
+# Verilator unrolls loops of up to 64 passes unless told otherwise. With four, the top-level testbench compiles to
+# half the C++ and runs twice as fast, the enumerator, tree and merge testbenches build in half the time, and every
+# line of their logs stays the same. Only these tests take it: in the QR testbench a loop kept rolled loses the
+# non-blocking writes that load each merge case, so sqr and sqr_rx8 fail with it.
+UNROLL_TESTS := top top_rx8 enum tree kbest
+unroll_flags = $(if $(filter $(1),$(UNROLL_TESTS)),--unroll-count 4)
 
 # tests whose chains take longest, started first
-LONG_TESTS := top top_rx8 tree enum sqr_rx8
+LONG_TESTS := top top_rx8 enum tree sqr_rx8
 TEST_DIRS := $(addprefix $(BUILD)/test/,$(foreach test,$(LONG_TESTS),$(filter $(test),$(TESTS))) $(filter-out $(LONG_TESTS),$(TESTS)))
 VECTOR_STATUS := $(TEST_DIRS:%=%/vectors.status)
 VERILATOR_STATUS := $(TEST_DIRS:%=%/verilator.status)
@@ -152,10 +156,9 @@ format:
 format-check:
 	$(FORMAT) --verify --inplace $(FORMAT_FILES)
 
-# Each row is compared with its test's own run, from the same build folder and vectors. Every row is a target of
-# its own that waits only for the test it names, so under make test a row starts as soon as its test has passed.
+# Each row is compared with its test's own four-state run, on the same vectors. Every row is a target of its own
+# that waits only for the test it names, so under make test a row starts as soon as that run has passed.
 MUTANT_ROWS := $(shell grep -v '^#' dv/mutants/table.tsv | cut -f1,6 | tr '\t' ':')
-MUTANT_TESTS = $(sort $(foreach row,$(MUTANT_ROWS),$(call row_test,$(row))))
 MUTANT_STATUS := $(BUILD)/mutants/run.status
 
 # rows of the tests that start first come first, rows of tests outside TESTS last
@@ -176,7 +179,7 @@ mutant-runs:
 	  || echo "mutants: some runs stopped early"
 
 $(foreach row,$(MUTANT_ROWS),$(eval $(BUILD)/mutants/$(call row_id,$(row)).result: \
-  $(filter $(VERILATOR_STATUS),$(BUILD)/test/$(call row_test,$(row))/verilator.status)))
+  $(filter $(FOURSTATE_STATUS),$(BUILD)/test/$(call row_test,$(row))/fourstate.status)))
 
 $(MUTANT_RESULTS): $(BUILD)/mutants/%.result: FORCE
 	mkdir -p $(@D)
@@ -357,7 +360,7 @@ $(BUILD_STATUS): $(BUILD)/test/%/build.status: FORCE
 	# a test without flags of its own takes those of the testbench whose list it includes
 	flags=dv/tb/$*/verilator.flags
 	[ -f $$flags ] || flags=$$(sed -n 's|^-f \(dv/tb/[a-z0-9_]*/\)tb\.f$$|\1verilator.flags|p' dv/tb/$*/tb.f | tail -n 1)
-	if verilator $(TEST_VERILATOR_FLAGS) $(call group_flags,$*) $$(cat $${flags:-/dev/null} 2>/dev/null) \
+	if verilator $(TEST_VERILATOR_FLAGS) $$(cat $${flags:-/dev/null} 2>/dev/null) \
 	  --top-module tb -Mdir $(@D)/verilator \
 	  -o Vtb -f dv/tb/$*/tb.f >$(@D)/verilator.build.log 2>&1; then echo pass >$@; else echo build-error >$@; fi
 
@@ -437,6 +440,7 @@ $(FOURSTATE_STATUS): $(BUILD)/test/%/fourstate.status: $(BUILD)/test/%/vectors.s
 	  fi
 	fi
 	$(call classify_run,$(call fourstate_run,dv/tb/$*/tb.f,$(SEED)) +vecdir=$$vecdir,$(@D)/fourstate)
+	if [ "$$(cat $@)" = fail ] && ! $(call fourstate_simulated,$(@D)/fourstate.log); then echo build-error >$@; fi
 
 # synthesis of the whole design or of one unit (SYNTH_TOP=hsd_llr, SYNTH_PARAMS="LEVEL=7" for a tree level)
 SYNTH_TOP ?= hsd_top
