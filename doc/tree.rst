@@ -384,6 +384,9 @@ Each one is also written as a single clocked expression.
   level with ``n = 0`` has the single child 0.
 * Without a priori weights, a list's first child is never behind the front
   of either ray, and a ray never steps to a smaller metric.
+* Each of the enumerator's two emissions takes an open front, and every
+  front ahead of it in the tie order nearest, toward, away is strictly
+  heavier.
 * The ranks at entry are distinct, and the lists of every merge step are in
   head order.
 * Every select bit that a merge step receives equals the comparison of its

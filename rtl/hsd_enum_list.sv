@@ -629,6 +629,38 @@ module hsd_enum_list
     return least;
   endfunction
 
+  // an emission takes an open front, and every front ahead of it in the tie order is strictly heavier
+  function automatic logic front_in_order(input emit_t list, input child_t child);
+    logic nearest_open;
+    logic toward_open;
+    logic away_open;
+    nearest_open = list.nearest.valid;
+    toward_open = list.toward.count != '0;
+    away_open = list.away.count != '0;
+    if (!child.valid) return 1'b1;
+    if (nearest_open && child.symbol == list.nearest.symbol) return child.metric == list.nearest.metric;
+    if (toward_open && child.symbol == list.toward.symbol)
+      return child.metric == list.toward.metric && (!nearest_open || list.nearest.metric > child.metric);
+    if (away_open && child.symbol == list.away.symbol)
+      return child.metric == list.away.metric && (!nearest_open || list.nearest.metric > child.metric) &&
+          (!toward_open || list.toward.metric > child.metric);
+    return 1'b0;
+  endfunction
+
+  logic emissions_ordered;
+
+  always_comb begin
+    emissions_ordered = 1'b1;
+    for (int parent = 0; parent < K_BEST; parent++) begin
+      if (valid_tap[PAD+ST_FIRST-1] && parents_tap[PAD+ST_FIRST-1][parent].valid &&
+          !front_in_order(front_r[parent], first_child[parent]))
+        emissions_ordered = 1'b0;
+      if (valid_tap[PAD+ST_SECOND-1] && parents_tap[PAD+ST_SECOND-1][parent].valid &&
+          !front_in_order(first_r[parent], second_child[parent]))
+        emissions_ordered = 1'b0;
+    end
+  end
+
   always_comb begin
     emissions_least = 1'b1;
     for (int parent = 0; parent < K_BEST; parent++) begin
@@ -645,12 +677,14 @@ module hsd_enum_list
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_tap[ENUM_DEPTH] |-> lists_in_constellation);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_tap[ENUM_DEPTH] |-> lists_ordered);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_freeze |-> emissions_least);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_freeze |-> emissions_ordered);
 `endif
 
   // one-expression forms
   assert property (@(posedge i_clk) !i_rst_n || !valid_tap[ENUM_DEPTH] || lists_in_constellation);
   assert property (@(posedge i_clk) !i_rst_n || !valid_tap[ENUM_DEPTH] || lists_ordered);
   assert property (@(posedge i_clk) !i_rst_n || i_freeze || emissions_least);
+  assert property (@(posedge i_clk) !i_rst_n || i_freeze || emissions_ordered);
   // verilator lint_on UNUSEDSIGNAL
 `endif
 
