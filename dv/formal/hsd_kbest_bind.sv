@@ -12,6 +12,5 @@ bind hsd_kbest hsd_kbest_check #(
     .i_apriori  (i_apriori),
     .o_valid    (o_valid),
     .o_survivors(o_survivors),
-    .i_track    (8'd0),
     .o_sorted   ()
 );

@@ -2,9 +2,9 @@ module formal_kbest
   import hsd_pkg::*;
   import hsd_kbest_pkg::*;
 #(
-    parameter int LEVEL   = 1,
+    parameter int LEVEL = 1,
     // verilator lint_off VARHIDDEN
-    parameter int K_BEST  = 4,
+    parameter int K_BEST = 4,
     parameter int SMALL_W = 3,
     parameter int BITS_MAX = 2
     // verilator lint_on VARHIDDEN
@@ -15,11 +15,11 @@ module formal_kbest
 );
 
   // the merge keeps nothing from one tone to the next, so one tone held at the input stands for all
-  logic                     i_freeze;
-  logic                     i_valid;
-  child_list_t [K_BEST-1:0] i_lists;
-  logic        [  PD_W-1:0] i_r2x8;
-  level_apriori_t           i_apriori;
+  logic                        i_freeze;
+  logic                        i_valid;
+  child_list_t    [K_BEST-1:0] i_lists;
+  logic           [  PD_W-1:0] i_r2x8;
+  level_apriori_t              i_apriori;
 
   assign i_freeze = 1'b0;
   assign i_valid  = 1'b1;
@@ -36,7 +36,6 @@ module formal_kbest
   path_t     [K_BEST-1:0] paths;
   logic                   started = 1'b0;
   logic                   lists_sorted;
-  logic      [       7:0] track_r;
 
   // each parent's path names its list, so a survivor shows where it came from
   always_comb begin
@@ -78,7 +77,6 @@ module formal_kbest
       .i_apriori  (i_apriori),
       .o_valid    (o_valid),
       .o_survivors(o_survivors),
-      .i_track    (track_r),
       .o_sorted   (lists_sorted)
   );
 
@@ -88,10 +86,9 @@ module formal_kbest
   endfunction
 
   function automatic logic narrow_list(input child_list_t list);
-    return narrow(list.head.metric, PM_SAT) && narrow(list.next.metric, PM_SAT) &&
-        narrow(list.nearest.metric, PM_SAT) && narrow(list.toward.metric, PM_SAT) &&
-        narrow(PM_W'(list.toward.delta), PM_W'(PD_SAT)) && narrow(list.away.metric, PM_SAT) &&
-        narrow(PM_W'(list.away.delta), PM_W'(PD_SAT));
+    return narrow(list.head.metric, PM_SAT) && narrow(list.next.metric, PM_SAT) && narrow(list.nearest.metric, PM_SAT)
+        && narrow(list.toward.metric, PM_SAT) && narrow(PM_W'(list.toward.delta), PM_W'(PD_SAT)) &&
+        narrow(list.away.metric, PM_SAT) && narrow(PM_W'(list.away.delta), PM_W'(PD_SAT));
   endfunction
 
   logic values_narrow;
@@ -119,18 +116,14 @@ module formal_kbest
     end
   end
 
-  // the tracked child has no reset and never changes, so the proof covers every choice
-  always_ff @(posedge i_clk) begin
-    started <= 1'b1;
-    track_r <= track_r;
-  end
+  always_ff @(posedge i_clk) started <= 1'b1;
 
+  // lists are arbitrary, except that a level without a priori weight gets sorted ones, as the enumerator proof shows
   always_comb begin
     if (!started) assume (!i_rst_n);
-    assume (!i_valid || lists_sorted);
+    assume (!i_valid || !apriori_plain(i_apriori) || lists_sorted);
     assume (values_narrow);
     assume (lists_inside);
-    assume (track_r < 8'(K_BEST * K_BEST));
   end
 
 endmodule
