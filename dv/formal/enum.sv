@@ -8,7 +8,8 @@ module formal_enum
     parameter int K_BEST   = 4,
     parameter int PAM_MAX  = 4,
     parameter int R_MAX_W  = 6,
-    parameter int Z_MAX_W  = 9
+    parameter int Z_MAX_W  = 9,
+    parameter int P_MAX_W  = 3
     // verilator lint_on VARHIDDEN
 ) (
     input logic i_clk,
@@ -30,16 +31,16 @@ module formal_enum
     i_row <= i_row;
   end
 
-  logic                     o_valid;
-  child_list_t [K_BEST-1:0] o_lists;
-  path_t       [K_BEST-1:0] o_paths;
-  logic        [  PD_W-1:0] o_r2x8;
-  level_apriori_t           o_apriori;
-  logic                     o_overflow;
-  level_row_t               row_tied;
-  level_apriori_t           setup_zero;
-  logic                     started = 1'b0;
-  logic                     row_consistent;
+  logic                                o_valid;
+  child_list_t    [        K_BEST-1:0] o_lists;
+  path_t          [        K_BEST-1:0] o_paths;
+  logic           [          PD_W-1:0] o_r2x8;
+  level_apriori_t                      o_apriori;
+  logic                                o_overflow;
+  level_apriori_t                      setup_expected;
+  logic                                started = 1'b0;
+  logic           [$clog2(K_BEST)-1:0] track_r;
+  logic                                row_consistent;
 
   hsd_enum #(
       .LEVEL   (LEVEL),
@@ -52,7 +53,7 @@ module formal_enum
       .i_freeze  (i_freeze),
       .i_valid   (i_valid),
       .i_parents (i_parents),
-      .i_row     (row_tied),
+      .i_row     (i_row),
       .i_overflow(i_overflow),
       .o_valid   (o_valid),
       .o_lists   (o_lists),
@@ -71,19 +72,33 @@ module formal_enum
       .o_valid  (o_valid),
       .o_lists  (o_lists),
       .o_r2x8   (o_r2x8),
-      .o_apriori(setup_zero)
+      .o_apriori(o_apriori),
+      .i_track  (track_r)
   );
 
-  // every a priori byte is 0, so the weights are 0 and the lists must come out sorted
+  // the level's setup: below n, w_k = min(|L_k|, 127) * P * 256 and the hard bit is the sign of L_k, zero above
+  localparam int BITS_MAX = $clog2(PAM_MAX);
+
   always_comb begin
-    row_tied = i_row;
-    row_tied.ap_llr = '0;
+    logic [2:0] bits;
+    bits = (i_row.cfg.bits > 3'(BITS_MAX)) ? 3'(BITS_MAX) : i_row.cfg.bits;
+    setup_expected = '0;
+    setup_expected.bits = bits;
+    for (int k = 0; k < BITS_AXIS_MAX; k++) begin
+      logic signed [LLR_W-1:0] llr;
+      logic signed [LLR_W:0] magnitude;
+      logic [6:0] size;
+      llr = i_row.ap_llr[k];
+      magnitude = llr < 0 ? -(LLR_W + 1)'(llr) : (LLR_W + 1)'(llr);
+      size = (magnitude > (LLR_W + 1)'(AP_MAG_MAX)) ? 7'(AP_MAG_MAX) : magnitude[6:0];
+      if (k < int'(bits)) begin
+        setup_expected.hard[k]   = llr < 0;
+        setup_expected.weight[k] = WEIGHT_W'(size) * WEIGHT_W'(i_row.ap_product) * WEIGHT_W'(256);
+      end
+    end
   end
 
-  // the walk reads the zero weights as constants, which the assertion below justifies
-  assign setup_zero = '{bits: o_apriori.bits, hard: '0, weight: '0};
-
-  assert property (@(posedge i_clk) !i_rst_n || !o_valid || (o_apriori.weight == '0 && o_apriori.hard == '0));
+  assert property (@(posedge i_clk) !i_rst_n || !o_valid || o_apriori == setup_expected);
 
   // inv_r as the rotate stage delivers it: mantissa * 2^-(exponent + 12) within 2^-10 of 1 / r_diag,
   // or the no-channel code for a zero diagonal
@@ -100,13 +115,17 @@ module formal_enum
           product + slack >= unit && product <= unit + slack;
   end
 
-  // a narrower diagonal and residual keep the products small enough for the solver
+  // a narrower diagonal, residual and a priori product keep the products small enough for the solver
   logic row_narrow;
 
   assign row_narrow = i_row.r_diag < REFF_W'(1 << R_MAX_W) && i_row.z < Z_W'(1 << Z_MAX_W) &&
-      i_row.z >= -Z_W'(1 << Z_MAX_W);
+      i_row.z >= -Z_W'(1 << Z_MAX_W) && i_row.ap_product < AP_PRODUCT_W'(1 << P_MAX_W);
 
-  always_ff @(posedge i_clk) started <= 1'b1;
+  // the tracked list has no reset and never changes, so the proof covers every choice
+  always_ff @(posedge i_clk) begin
+    started <= 1'b1;
+    track_r <= track_r;
+  end
 
   always_comb begin
     if (!started) assume (!i_rst_n);

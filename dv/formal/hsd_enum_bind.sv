@@ -7,5 +7,6 @@ bind hsd_enum hsd_enum_check #(
     .o_valid  (o_valid),
     .o_lists  (o_lists),
     .o_r2x8   (o_r2x8),
-    .o_apriori(o_apriori)
+    .o_apriori(o_apriori),
+    .i_track  ('0)
 );
