@@ -247,7 +247,7 @@ module hsd_enum_check
   assert property (@(posedge i_clk) !i_rst_n || !o_valid || &list_ordered);
   assert property (@(posedge i_clk) !i_rst_n || !o_valid || &list_complete);
 
-  // the emission order takes the enumerator proof about three times as long, so a proof includes it on request only
+  // the emission order more than doubles the enumerator proof's run time, so a proof includes it on request only
 `ifdef HSD_PROVE_EMISSION_ORDER
   assert property (@(posedge i_clk) !i_rst_n || !o_valid || lists_least);
 `endif
