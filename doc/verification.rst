@@ -1117,11 +1117,13 @@ check fails, when a file is missing or when the testbench does not build.
 Formal proofs
 -------------
 
-``make formal`` runs every proof with SymbiYosys and prints one line per
-proof with its result, its depth or ``unbounded``, and its run time, then a
-line ``N passed, M failed``. Anything but a pass counts as a failure, which
-includes a counterexample, an undecided result, an error and a run that
-exceeds ``FORMAL_TIMEOUT`` (1,200 s). ``FORMAL_JOBS`` (2) proofs run at a time,
+``make formal`` runs every proof of ``FORMAL_PROOFS`` with SymbiYosys and
+prints one line per proof with its result, its depth or ``unbounded``, and
+its run time, then a line ``N passed, M failed``. By default the list holds
+the four proofs that CI runs, each a task of a ``.sby`` file (``kbest:bmc
+enum:bmc latency:prove chstore:prove``). Anything but a pass counts as a
+failure, which includes a counterexample, an undecided result, an error
+and a run that exceeds ``FORMAL_TIMEOUT`` (1,200 s). ``FORMAL_JOBS`` (2) proofs run at a time,
 each with one solver process. Yosys reads the sources through ``read_slang``
 with ``FORMAL`` defined, so a proof checks the one-expression form of each
 property. The concurrent form of the same property runs in simulation (see
@@ -1137,13 +1139,19 @@ property. The concurrent form of the same property runs in simulation (see
      - engine
      - depth
    * - ``kbest``
-     - ``hsd_kbest`` with ``K_BEST`` = 4 and ``LEVEL`` = 1
+     - ``hsd_kbest`` with ``K_BEST`` = 4 and ``LEVEL`` = 1, arbitrary lists
+       wherever the level has a priori weight
      - smtbmc with Bitwuzla
      - bounded, 24 steps
    * - ``enum``
      - ``hsd_enum`` with ``N_STREAM`` = 2, ``LEVEL`` = 0, ``K_BEST`` = 4 and
-       ``PAM_MAX`` = 4, every a priori byte 0, walked by the package's
-       ``front_pick`` and ``ray_step``
+       ``PAM_MAX`` = 4, free a priori bytes, walked by the package's
+       ``ray_step``
+     - smtbmc with Bitwuzla
+     - bounded, 22 steps
+   * - ``enum``, task ``order``
+     - the ``enum`` harness with ``a_enum_children_least`` added, outside
+       the default ``FORMAL_PROOFS``
      - smtbmc with Bitwuzla
      - bounded, 22 steps
    * - ``latency``
@@ -1162,8 +1170,13 @@ K-selection, enumerator, timing and egress units have the same sizes in
 both shipped builds, and the channel store's record grows from 808 to 1,336
 bits at eight chains. ``make formal FORMAL_DEFINES=HSD_RX8_BUILD`` runs the
 same proofs with the 8-chain build's package, with results under
-``build/formal-HSD_RX8_BUILD``, and all four passed there with the depths
-above.
+``build/formal-HSD_RX8_BUILD``. All four passed there in release 1.1, and
+the K-selection and enumerator proofs in their present form have not been
+run there.
+
+``read_slang`` also defines ``SYNTHESIS``, so the assertions at the end of
+the RTL modules, which sit under ``ifndef SYNTHESIS``, are not part of any
+proof. They run in simulation only.
 
 The harnesses are in ``dv/formal`` and drive the units at their ports only.
 Each starts from reset. A bounded proof ends one step after the first
@@ -1174,57 +1187,96 @@ K-best selection
 ^^^^^^^^^^^^^^^^
 
 The checker ``hsd_kbest_check`` expands every list of a tone into its first
-``K_BEST`` emissions by the list order of the numerics chapter (the
-nearest symbol and the two ray fronts, each ray stepped by ``ray_step`` of
-the package, the least metric emitted first). Children are ordered by
-validity, path metric, list index and position in the list, which is the
-emission order when every list is non-decreasing. The rank of a child is the number
-of valid children ahead of it. The proof shows that survivor ``r`` is the
-child of rank ``r`` with its distance and its path, that exactly
-``min(K_BEST, n)`` survivors are valid for ``n`` valid children, and that
-the tone leaves ``KBEST_DEPTH`` cycles after it enters. So the survivors
-are exactly the ``K_BEST`` least children in order, and none is lost or
-repeated. The proof follows one child chosen freely for the whole run,
-which covers every choice.
+``K_BEST`` children in the list order of the numerics chapter: the head,
+the next child, and then the least of the nearest symbol while it is
+pending and the two ray fronts, ties in the order nearest, toward, away,
+each ray stepped by the package's ``ray_step``. The checker makes this
+choice itself rather than through the package's ``front_pick``, which the
+RTL uses. A survivor names its list by its parent's path, which the
+checks below need to be unique among the valid parents. The proof shows,
+for every tone:
 
-The proof assumes that every list's emissions are non-decreasing, which
-the enumerator proof shows without a priori information, and which is the
-condition under which the merge returns the K least children. The level
-has at most two bits a level and small nonzero a priori weights, so rays
-carry penalty changes. Metrics, increments and ``8R^2`` are small or equal
-to the saturation value, which keeps the solver fast while still covering
-ties, empty and exhausted lists and saturation. With unsorted lists the
-merge emits the least current head at each step, which the select-bit and
-head-order assertions check in the kbest and tree testbenches; a proof of
-that property is not part of ``make formal``.
-The freeze is held low and one tone is held at the input. The merge keeps
-nothing from one tone to the next, so its output depends only on the tone
-that entered ``KBEST_DEPTH`` cycles before, and the run covers that case.
-The unit testbench exercises the freeze with the concurrent form.
+* survivor ``r`` is the head of the list it names once the survivors
+  before it have taken theirs, with that child's metric and path
+  (``a_kbest_list_order``). Every list therefore gives its children in
+  list order, each at most once, and every advance of a list in the merge
+  emits the least of its three fronts in the tie order above,
+* no current head of any list sorts ahead of survivor ``r`` by validity,
+  path metric and list index (``a_kbest_head_least``). Every step
+  therefore emits the least current head, ties to the lower list index,
+  and a survivor is invalid only when every list is exhausted, so no child
+  is lost,
+* the valid survivors have distinct paths whenever the children of each
+  list have distinct symbols (``a_kbest_distinct``),
+* with sorted lists the survivors ascend and every child left behind sorts
+  after the last of them (``a_kbest_least``), so they are exactly the
+  ``K_BEST`` least children in ascending metric, ties to the lower list
+  index and then to the earlier position,
+* the tone leaves ``KBEST_DEPTH`` cycles after it enters
+  (``a_kbest_timing``).
+
+The lists are arbitrary, except that a level without a priori weight gets
+sorted lists, which the enumerator proof shows and which the merge's own
+input check requires. The level has at most two bits and a priori weights
+below 8, so rays carry penalty changes and lists fall as well as rise.
+Metrics, increments and ``8R^2`` are below 8 or equal to the saturation
+value, which keeps the solver fast while still covering ties, empty and
+exhausted lists and saturation. The freeze is held low and one tone is held
+at the input. The merge keeps nothing from one tone to the next, so its
+output depends only on the tone that entered ``KBEST_DEPTH`` cycles
+before, and the run covers that case. The unit testbench exercises the
+freeze with the concurrent forms.
+
+Planted in copies of the RTL, a list advance that takes the away ray on a
+tie with the toward ray, a merge order that breaks metric ties toward the
+higher list index, and a package ``front_pick`` that takes the toward ray
+on a tie with the nearest symbol each give a counterexample.
 
 Enumerator order
 ^^^^^^^^^^^^^^^^
 
 The checker ``hsd_enum_check`` walks every child list of a tone from its
-head and next child with the package's ``front_pick`` and ``ray_step``, the
-functions whose results the merge's list advance must equal. The harness
-ties every a priori byte to 0 (a separate assertion shows that the level's
-weights and hard bits are then 0), since with a priori weights a list need
-not be non-decreasing. The proof shows that the children come out in
-non-decreasing path metric, that they are distinct and inside the
-constellation, and that a valid list gives exactly ``1 + n_toward +
-n_away`` children.
+head and next child, with its own choice of the least front and the
+package's ``ray_step``. The harness leaves the a priori bytes free and an
+assertion shows that the level's weights and hard bits are those of the
+numerics chapter's *A priori penalty* for the row's bytes and product. The
+proof shows:
+
+* every valid list gives each of its children exactly once: the children
+  are distinct and inside the constellation, the walk ends with the list
+  empty, and a valid list gives at least ``min(M, K_BEST)`` children
+  (``a_enum_children_complete``), which at ``PAM_MAX`` = 4 and ``K_BEST``
+  = 4 is the whole constellation. Without a priori weight it gives exactly
+  ``1 + n_toward + n_away``,
+* without a priori weight the children come out in non-decreasing path
+  metric (``a_enum_children_ordered``).
+
+The task ``order`` (``make formal FORMAL_PROOFS=enum:order``) also proves
+``a_enum_children_least``: the head and the next child are each the least
+front open at their emission, ties in the order nearest, toward, away,
+each ray's children follow one another from the nearest symbol outward,
+and the rays that the list holds after both emissions continue from them.
+It took 524 s of that target beside other work, against 296 s for the
+task ``bmc`` in a ``make formal`` run beside other work, so the default
+list of ``make formal`` leaves it out, and CI checks the assertion in
+simulation only. The list keeps the nearest symbol after emitting it, a
+field that the numerics chapter leaves free, and the assertion reads it
+to tell the nearest symbol from the ray children. The task checks the
+assertion on one list chosen freely for the whole run, which covers every
+choice, and a simulation checks every list.
 
 The proof assumes that ``inv_r`` is within a relative ``2^-10`` of
 ``1 / r_diag`` with an exponent of 4 to 22 (the numerics chapter states
 less than ``2^-11 + 2.5e-5``), or carries the no-channel code when
-``r_diag`` is 0. It limits ``r_diag`` to less than 64 and ``|z|`` to less
-than 512, which still reaches both constellation edges, the one-step
-correction and rays of every length. The level has no interference
-products. The freeze is held low and one tone is held at the input, for
-the same reason as in the merge proof. Without the ``inv_r`` assumption
-the solver finds an unsorted list in under a minute, which shows that the
-check can fail.
+``r_diag`` is 0. It limits ``r_diag`` to less than 64, ``|z|`` to less
+than 512 and the tone's a priori product ``P`` to less than 8, which
+still reaches both constellation edges, the one-step correction, rays of
+every length, weights up to ``127 * 7 * 256`` that reorder a list, and
+ties. The level has no interference products. The freeze is held low and
+one tone is held at the input, for the same reason as in the merge proof.
+Planted in a copy of the RTL, an enumerator emission that takes the away
+ray on a tie with the toward ray gives a counterexample in the task
+``order``, and none in the task ``bmc``.
 
 Latency and order
 ^^^^^^^^^^^^^^^^^
@@ -1293,11 +1345,13 @@ in the four-state simulator.
    * - assertion
      - where
      - test
-   * - ``a_kbest_timing``, ``a_kbest_least``
-     - ``hsd_kbest_check``, every child checked
+   * - ``a_kbest_timing``, ``a_kbest_list_order``, ``a_kbest_head_least``,
+       ``a_kbest_distinct``, ``a_kbest_least``
+     - ``hsd_kbest_check``
      - kbest
-   * - ``a_enum_children_ordered``, ``a_enum_children_complete``
-     - ``hsd_enum_check``
+   * - ``a_enum_children_ordered``, ``a_enum_children_complete``,
+       ``a_enum_children_least``
+     - ``hsd_enum_check``, every list checked
      - enum
    * - ``a_latency_exact``, ``a_latency_order``
      - ``hsd_latency_check`` on ``hsd_top``

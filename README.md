@@ -218,13 +218,15 @@ testbench takes about 5 GB to elaborate.
 
 `make formal` proves four properties with SymbiYosys, each also written as a
 concurrent assertion that the simulations run (see *Verification*, *Formal
-proofs*). The run times are those of the clean-clone CI run of this version,
-beside the other targets:
+proofs*). The run times of the first three rows come from `make formal`
+runs on this machine beside other work, and those of the last two from the
+clean-clone CI run of this version, beside the other targets:
 
 | proof | configuration | depth | run time |
 | --- | --- | --- | --- |
-| K-selection returns exactly the K least children of sorted three-ray lists, in order | hsd_kbest, K = 4, small a priori weights | bounded, 24 cycles | 212 s |
-| every child list comes out complete and in non-decreasing path metric without a priori information | hsd_enum walked by the package's front choice and ray step, 2 streams, K = 4, PAM 4 | bounded, 22 cycles | 174 s |
+| K-selection of arbitrary lists: every step emits the least current head, ties to the lower list index, every list gives its children in list order, each the least of its three fronts and none twice, and none is lost; with sorted lists the survivors are exactly the K least, in order | hsd_kbest, K = 4, small a priori weights | bounded, 24 cycles | 299 s |
+| every child list gives each of its children once, with or without a priori information, and without it the list is non-decreasing | hsd_enum with free a priori bytes, walked by the package's ray step, 2 streams, K = 4, PAM 4 | bounded, 22 cycles | 296 s |
+| the head and next child of every list are each the least open front at their emission, ties nearest, toward, away (task `order`, outside CI) | hsd_enum as above | bounded, 22 cycles | 524 s |
 | every accepted tone leaves exactly L non-stall cycles later, in order, under any stall pattern | hsd_timing and hsd_egress, shipped freeze delay and FIFO, segments of 2 stages | unbounded | 7 s |
 | a tone gets the whole record of its bank's current set | hsd_chstore, 4 tones | unbounded | 21 s |
 
@@ -259,17 +261,23 @@ were not run there again.
   to the tree's list state and to the LLR unit, and this version has not been
   synthesized, so its counts are not known.
 - The K-selection and enumerator proofs are bounded (24 and 22 cycles) over
-  narrowed value ranges, and they need sorted lists (the enumerator proof
-  runs with every a priori byte 0). That the merge emits the least current
-  head at every step for unsorted lists, and that the list advance with
-  penalties emits every child once as the least of its three fronts, is
-  checked in simulation only. The two bounded proofs take 212 and 174 s
-  in a CI run, against 64 and 189 s in release 1.1. The latency proof runs
-  on two-stage segments (L = 14) with the valid lines inside the rotate,
-  tree and LLR units taken equal to the tag line, and the channel-store
-  proof covers the store's ports only, at 4 tones, so the ingress's choice
-  of bank and tone is checked in simulation only. No proof covers the a
-  priori join. The data wait bound W is measured, not proved.
+  narrowed value ranges (metrics, increments and weights below 8 in the
+  merge, `r_diag` below 64, `|z|` below 512 and the a priori product below 8
+  in the enumerator). The two took 299 and 296 s in a `make formal` run
+  beside other work, and the whole `make formal` took 456 CPU seconds. That
+  the enumerator's head and next child are each the least open front with a
+  priori weights is proved only by the task `order` (`make formal
+  FORMAL_PROOFS=enum:order`, 524 s), which CI leaves out for its CPU time,
+  so CI checks it in simulation only. That task reads the nearest symbol
+  that a list keeps after emitting it, a field the specification leaves
+  free, and checks one list chosen freely. The assertions at the end of the
+  RTL modules sit under `ifndef SYNTHESIS`, which `read_slang` defines, so
+  no proof includes them and they run in simulation only. The latency proof
+  runs on two-stage segments (L = 14) with the valid lines inside the
+  rotate, tree and LLR units taken equal to the tag line, and the
+  channel-store proof covers the store's ports only, at 4 tones, so the
+  ingress's choice of bank and tone is checked in simulation only. No proof
+  covers the a priori join. The data wait bound W is measured, not proved.
 - The top-level wait check cannot exclude cycles in which two record pairs
   wait to be written, since they are not visible at the ports. A channel
   source that pauses inside a set delays the data beats that need that set,
