@@ -650,26 +650,17 @@ module hsd_enum_list
   logic emissions_ordered;
 
   always_comb begin
+    emissions_least = 1'b1;
     emissions_ordered = 1'b1;
     for (int parent = 0; parent < K_BEST; parent++) begin
-      if (valid_tap[PAD+ST_FIRST-1] && parents_tap[PAD+ST_FIRST-1][parent].valid &&
-          !front_in_order(front_r[parent], first_child[parent]))
-        emissions_ordered = 1'b0;
-      if (valid_tap[PAD+ST_SECOND-1] && parents_tap[PAD+ST_SECOND-1][parent].valid &&
-          !front_in_order(first_r[parent], second_child[parent]))
-        emissions_ordered = 1'b0;
-    end
-  end
-
-  always_comb begin
-    emissions_least = 1'b1;
-    for (int parent = 0; parent < K_BEST; parent++) begin
-      if (valid_tap[PAD+ST_FIRST-1] && parents_tap[PAD+ST_FIRST-1][parent].valid &&
-          !least_front(front_r[parent], first_child[parent]))
-        emissions_least = 1'b0;
-      if (valid_tap[PAD+ST_SECOND-1] && parents_tap[PAD+ST_SECOND-1][parent].valid &&
-          !least_front(first_r[parent], second_child[parent]))
-        emissions_least = 1'b0;
+      if (valid_tap[PAD+ST_FIRST-1] && parents_tap[PAD+ST_FIRST-1][parent].valid) begin
+        if (!least_front(front_r[parent], first_child[parent])) emissions_least = 1'b0;
+        if (!front_in_order(front_r[parent], first_child[parent])) emissions_ordered = 1'b0;
+      end
+      if (valid_tap[PAD+ST_SECOND-1] && parents_tap[PAD+ST_SECOND-1][parent].valid) begin
+        if (!least_front(first_r[parent], second_child[parent])) emissions_least = 1'b0;
+        if (!front_in_order(first_r[parent], second_child[parent])) emissions_ordered = 1'b0;
+      end
     end
   end
 
