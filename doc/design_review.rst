@@ -499,8 +499,9 @@ five faults AP-1 to AP-5.
        on the next TLAST drops all of symbol n+1's a priori beats and
        shifts every later symbol by one.
      - medium
-     - The a priori port carries a start bit, and a framing error realigns
-       on the next start bit, so one error costs one symbol.
+     - First a start bit with realignment on the next start bit, now the
+       pairing by tag of AP-7, under which a missing TLAST changes nothing
+       and missing beats cost only their own tones.
      - top and top_rx8 scenario ap_framing (a priori beats missing at the end and at the start of symbols, repeated and late beats, a stream that ends with TLAST before its data, each followed by symbols that join their own beats), ingress_apriori testbench
    * - AP-5
      - 4x4 QPSK with 16 parents whose nearest symbol disagrees with
@@ -531,9 +532,11 @@ before the units were joined at the top. Its findings are AP-6 to AP-14.
        both take the head in one cycle, so the symbol is shifted by one
        tone or zeroed.
      - high
-     - While a beat is owed, a data tone above 0 takes no head, and its
-       readiness stays low until the cycle after the owed beat has left.
-     - ingress_apriori testbench (owed beats, tones refused while a beat is owed, late starts after cut data symbols)
+     - First an owed beat that held the later tones, now the pairing by tag
+       of AP-7: a start beat is refused in its first cycle until its tag is
+       known, and a start inside a symbol gives its tone 0 zero bytes
+       without a head, so no beat is owed.
+     - ingress_apriori testbench (stray_start, short_data, every case with the a priori source early, level and late)
    * - AP-7
      - A data symbol without its start bit, or a stray data start inside a
        symbol, leaves every later data symbol paired with the next a priori
@@ -566,9 +569,11 @@ before the units were joined at the top. Its findings are AP-6 to AP-14.
      - After a data framing error the hunt waits for a start beat, but a
        full a priori slice stops the drops, so the data port waits forever.
      - medium
-     - The hunt drops head beats whenever the enable term holds, whatever
-       the slice's fill.
-     - ingress_apriori testbench (every drop of a hunt against its reference), top and top_rx8 scenario ap_framing
+     - First a hunt that dropped heads whenever the enable term held, now
+       the pairing by tag of AP-7, which drops a head below the beat
+       considered whatever the slice's fill, and a head of an earlier PPDU
+       in every cycle.
+     - ingress_apriori testbench (extra, old_ppdu_dropped, disabled_with_beats), top and top_rx8 scenario ap_framing
    * - AP-11
      - The PPDU-start beat already waits at the data port when the COMMIT
        write that enables a priori completes. Its readiness was computed

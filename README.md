@@ -51,8 +51,9 @@ LATENCY register.
   tree and latency, selected by the package (`HSD_RX8_BUILD`) and its own
   file list
 - an a priori LLR input on both builds: a fourth AXI4-Stream port with the
-  LLR port's layout and a start bit, joined beat by beat with the data port
-  under a shadowed enable and gain, a penalty per bit in a 50-bit path
+  LLR port's layout whose beats are joined with the data beats by equal
+  tags of PPDU, symbol and tone, which both ports carry, under a shadowed
+  enable and gain, a penalty per bit in a 50-bit path
   metric, the nearest symbol as a third ray of every child list, best
   candidate and counter-hypotheses by masked minima, extrinsic LLRs formed
   before scaling, an a priori framing flag and counter, and the a priori
@@ -100,8 +101,8 @@ priori scenarios (`ap_zero`, `ap_random`, `ap_strong`, `ap_saturation`,
 `ap_enable_switch`, `ap_framing`, `ap_late`, `ap_late_reset`), the
 reduced build's group runs `ap_zero`, `ap_random` and a symbol with
 missing a priori beats (`ap_missing_tail`) at its own sizes, and
-`ingress_apriori` tests the a priori slice, framing and join of the ingress
-on its own. Lint and the elaboration check cover all three builds. `make mutants` plants each row of `dv/mutants/table.tsv`
+`ingress_apriori` tests the a priori slice, the pairing by tag and the join
+of the ingress on its own. Lint and the elaboration check cover all three builds. `make mutants` plants each row of `dv/mutants/table.tsv`
 (deliberate test bugs) in a copy of `rtl/` and runs the named test's
 four-state run against it.
 
@@ -136,11 +137,14 @@ control output checked and once each through the `reduced_ppdu` and
 Release 1.1 is the 4-chain build of release 1.0 and the 8-chain build
 beside it, from the same RTL. This version adds the a priori LLR input to
 both builds and is not a release. CI (`make lint test elab coverage formal
-mutants`) passes on it, and so do `make accuracy` and `make accuracy
-ACCURACY_BUILD=rx8`. `make synth`, `make synth-rx8` and `make pnr` have not
-been run on its RTL, so the synthesis and layout figures below are release
-1.1's and are listed apart. The known issues below say what remains before
-a release.
+mutants`) passes on it. The a priori input pairs its beats with the data
+beats by tags that both ports carry, which replaces the start-bit framing of
+the version before and changes the a priori port's TUSER, its TLAST and the
+data port's TUSER (*Interface*, *A priori pairing*). `make accuracy` ran on
+the RTL before that change, and the synthesis and layout of this version
+did not complete (see *Known issues*), so the release 1.1 synthesis and
+layout figures below are listed apart. The known issues below say what
+remains before a release.
 
 ## Measured results
 
@@ -164,8 +168,9 @@ Figures of this version, from a clean-clone `.ci/run` with an empty HOME:
 | data wait behind a channel set, QR depth D | 4-chain | worst D + 4 at D = 41 and 301, bound W = D + 8 | about the QR depth | `test` (chstore) |
 | reduced build against the model at its own sizes | reduced | top_reduced (latency 200), regs_reduced and model_reduced pass | pass | `test` |
 
-Accuracy figures of this version's RTL, from `make accuracy` on each build
-beside other runs on the machine:
+Accuracy figures from `make accuracy` on each build beside other runs on
+the machine, on the RTL of this version before the pairing by tag, which
+changed the ingress only:
 
 | figure | build | result | requirement | make target |
 | --- | --- | --- | --- | --- |
@@ -183,6 +188,19 @@ beside other runs on the machine:
 The figures without a priori LLRs equal release 1.1's to the last digit.
 The a priori cases count a zero sum of an extrinsic and an a priori byte
 as half an error (see *Verification*, *Detection accuracy*).
+
+Synthesis and layout runs of this version's RTL, with the pairing by tag
+(slow corner, 1,876 ps):
+
+| figure | build | result | requirement | make target |
+| --- | --- | --- | --- | --- |
+| QR alone | 4-chain | worst setup slack +148 ps by the synthesis layout estimate (-135 ps with ideal clocks), 774,065 cells, 172,024 flip-flops, 0.129 mm2 | 533 MHz | `synth-rx8 SYNTH_RX8_LIST=rtl/hsd.f`, first job |
+| rest of the top with the QR as a box, and the flat top | 4-chain | stopped out of memory at about 17.4 GB, twice, with other work on the machine | 533 MHz | `synth-rx8 SYNTH_RX8_LIST=rtl/hsd.f`, `synth` |
+| hsd_llr alone (masked minima, a priori penalty) | 4-chain | +167 ps by the layout estimate, -20 ps with ideal clocks on a 16x16 multiplier stage, 425,613 cells, 46,950 flip-flops | 533 MHz | `synth SYNTH_TOP=hsd_llr` |
+| last tree level's merge alone | 4-chain | +165 ps by the layout estimate, -210 ps with ideal clocks from an input port budgeted at 20 percent of the period, 542,871 cells, 97,178 flip-flops | 533 MHz | `synth SYNTH_TOP=hsd_kbest SYNTH_PARAMS=LEVEL=7` |
+| layout build synthesis | reduced | 784,643 cells, 200,175 flip-flops, clock missed by 90 ps by the layout estimate on a QR path (reciprocal square root to a rotation product) | 533 MHz | `pnr` |
+| layout | reduced | stopped out of memory at clock-tree repair, with a worst setup slack of -130 ps on a QR rotation register, so no routed netlist and no equivalence check | no negative slack, no violation | `pnr` |
+| synthesized reduced netlist from X in the four-state simulator | reduced | reset leaves every control output known; `reduced_ppdu` and `ap_missing_tail_reduced` match the model | pass | `pnr` |
 
 Figures of release 1.1's RTL, not run again on this version:
 
@@ -276,8 +294,8 @@ were not run there again.
 - In release 1.1 the tree held 0.91 million flip-flops against the 0.5
   million planned (the QR 0.17 million against 0.5 million, and the total of
   1.16 million was within the 1.2 million planned). The a priori input adds
-  to the tree's list state and to the LLR unit, and this version has not been
-  synthesized, so its counts are not known.
+  to the tree's list state and to the LLR unit, and the synthesis of this
+  version did not complete, so its counts are not known.
 - The K-selection and enumerator proofs are bounded (24 and 22 cycles) over
   narrowed value ranges (metrics, increments and weights below 8 in the
   merge, `r_diag` below 64, `|z|` below 512 and the a priori product below 8
@@ -322,10 +340,20 @@ were not run there again.
   carry no assertions.
 - The gate-level run of the reduced netlist leaves out the latency check
   that binds to nets inside `hsd_top`, which a flat netlist does not keep.
-  Latency is still checked at the ports. It runs two scenarios, and the
-  second of them (`ap_missing_tail_reduced`) has not yet run on a netlist.
-- The synthesis, layout and equivalence runs of release 1.1 have not been
-  repeated on this version's RTL.
+  Latency is still checked at the ports. It runs two scenarios,
+  `reduced_ppdu` and `ap_missing_tail_reduced`.
+- The synthesis of the whole 4-chain build, flat or as two jobs, was stopped
+  out of memory twice at about 17.4 GB, where release 1.1's flat run needed
+  15 GB, so no whole-design figure of this version exists and `make
+  synth-rx8` was not tried. The QR job and the unit runs of hsd_llr and the
+  last merge level met the clock by the layout estimate.
+- The layout build's synthesis misses the clock by 90 ps by the layout
+  estimate on a QR path, from the reciprocal square root to a rotation
+  product, and the layout stopped out of memory at clock-tree repair with
+  -130 ps on a QR rotation register. The reduced build grew from 531,556 to
+  784,643 cells in synthesis with the a priori input, so the die of 488 x
+  488 um and the QR's stages need a second look before `make pnr` can pass.
+  Its equivalence check did not run.
 - Exhaustive max-log in `make accuracy` is an exact search bounded by a beam
   candidate, not a visit of every candidate, which at 64-QAM would take
   about 50 minutes a case (extrapolated from 32 tones). Each run compares
@@ -353,20 +381,22 @@ were not run there again.
   hsd_llr run at the shipped sizes only. A fault of the reduced build (the
   enumerator's penalty sums read past its two label bits) was found by
   `top_reduced`, not by a unit test.
-- A data framing error can leave the pairing of data and a priori symbols
-  shifted by one symbol without a further event: a data symbol without its
-  start bit, or a data start inside an unfinished a priori symbol, whose
-  tone 0 then gets zero a priori bytes or its own beat depending on whether
-  the head had arrived. Two a priori framing errors in a row (a missing
-  TLAST followed by a missing start bit) shift the pairing the same way
-  (*Interface*, *A priori port*). No scenario drives these cases.
-- After a reset, the first a priori beat is taken as the first beat of a
-  symbol, so a stream cut by the reset costs one framing event and zero a
-  priori bytes for the first data symbol.
-- No cover point shows a hunt that drops beats while the a priori slice is
-  full (review row AP-10). The `ap_enable_switch` scenario runs without
-  output stalls so that a COMMIT can complete right before its PPDU start;
-  a priori joins under boundary stalls come from `ap_late`.
+- The pairing by tag relies on the sender: it drives the PPDU and symbol
+  numbers on every data beat, keeps the a priori stream within seven PPDUs
+  of the data port, sends no a priori beat of a PPDU after that PPDU's
+  TLAST beat, and discards a stream cut by a reset before it sets
+  AP_ENABLE. A short a priori stream without TLAST on its last beat holds
+  the data port like a late stream (*Interface*, *A priori pairing*).
+- With a priori information enabled every start beat is refused in its
+  first cycle, because its tag is not known before it is presented, so
+  consecutive symbols take 4,097 cycles each and beats outside a symbol pass
+  at one every second cycle.
+- The LLR port's symbol field keeps release 1.1's count of start beats, so
+  after a data framing error it can differ from the symbol number that the
+  data port carried.
+- The `ap_enable_switch` scenario runs without output stalls so that a
+  COMMIT can complete right before its PPDU start; a priori joins under
+  boundary stalls come from `ap_late`.
 - Without a priori information the LLRs equal release 1.1's, except where
   release 1.1 saturated a path distance at 2^40 - 1: the path metric is 50
   bits wide now, so such tones give the unsaturated value, and a
@@ -407,4 +437,11 @@ were not run there again.
   from an input port budgeted at 20 percent of the period, and a synthesis
   of hsd_llr alone met it by the layout estimate (+158 ps) but missed it by
   25 ps with ideal clocks on its 16x16 multiplier stage. Neither unit has
-  been synthesized since its last change.
+  been synthesized since its last change. This version's unit runs (see
+  *Measured results*) met the clock by the layout estimate with +167 ps and
+  +165 ps, and missed it with ideal clocks by 20 ps on the LLR unit's
+  multiplier stage and by 210 ps on the merge's first stage from its input
+  ports.
+- `make format-check` fails on 19 files of release 1.1 and the first a
+  priori version (among them `rtl/hsd_pkg.sv`, `rtl/hsd_llr.sv` and the
+  tree's units). They were left unformatted to keep the mutant rows' lines.
