@@ -576,7 +576,10 @@ beat is earlier. A sender keeps the a priori stream within seven PPDUs of
 the data port.
 
 The current PPDU is the PPDU field of the last start beat accepted at the
-data port, whatever its enable, and 0 after reset. In every cycle, a head
+data port, whatever its enable, and 0 after reset. A sender therefore
+numbers the first PPDU after a reset from 0 to 7 (it normally restarts its
+count at 0), or its a priori beats that arrive before that PPDU's start
+beat count as earlier and are dropped. In every cycle, a head
 whose PPDU field is earlier than the current PPDU at the start of the cycle
 is dropped, whether or not the enable term holds. A head is also dropped in cycle ``c`` when it is below the tag of
 the data beat presented in ``c``, or with none presented, below the tag of
