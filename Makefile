@@ -218,7 +218,8 @@ accuracy:
 	fi
 	$(ACCURACY_MODEL) --rtl $(ACCURACY_DIR)
 
-# proofs, each a task of a .sby file under dv/formal, run FORMAL_JOBS at a time with one solver each
+# proofs, each a task of a .sby file under dv/formal, run FORMAL_JOBS at a time with one solver each; enum:order
+# also proves the order of the enumerator's two emissions and is left out for its run time
 FORMAL_PROOFS := kbest:bmc enum:bmc latency:prove chstore:prove
 FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 1200
