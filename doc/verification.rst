@@ -250,8 +250,16 @@ four proofs passed in that run.
 
 Half of 106.7 CPU minutes, 53 minutes, bounds a two-core run from below.
 Scaled by the unchanged steps to the load of the run before, the run takes
-about 84 CPU minutes, which gives at least 42 minutes on two cores. No run
-pinned to two cores was made.
+about 84 CPU minutes, which gives at least 42 minutes on two cores.
+
+With the pairing by tag, the reduced build's a priori scenarios and the
+widened proofs merged, a clean-clone run pinned to two cores (``taskset -c
+0,1``) had passed lint, elaboration, every test in both simulators and the
+four proofs 64 minutes after it started, and it had run all but the last
+mutant row, when the disk filled at 66 minutes and the coverage report and
+the last row could not write their files. Both then ran on that run's build
+folder and passed. The mutant rows' four-state logs reach 3 GB for a row of
+``chstore`` and about 17 GB for the whole build folder.
 
 Phases
 ------

@@ -148,14 +148,15 @@ remains before a release.
 
 ## Measured results
 
-Figures of this version, from a clean-clone `.ci/run` with an empty HOME:
+Figures of this version, from a clean-clone `.ci/run` with an empty HOME,
+pinned to two cores (see *Known issues* for how that run ended):
 
 | figure | build | result | requirement | make target |
 | --- | --- | --- | --- | --- |
-| latency, every tone of every top-level phase, a priori enabled or not | 4-chain | 360 cycles (one value) on 396,498 tones in Verilator and 86,689 in the four-state simulator | one value, at most 400 | `test` (top) |
-| latency, every tone of every top-level phase, a priori enabled or not | 8-chain | 360 cycles (one value) on 209,054 tones in Verilator and 69,275 in the four-state simulator | one value, at most 400 | `test` (top_rx8) |
-| 4,096-tone symbols with TREADY high | 4-chain | 4,096 + 360 cycles, 43 symbols | 4,096 + L | `test` (top) |
-| 4,096-tone symbols with TREADY high, 4096-QAM among them | 8-chain | 4,096 + 360 cycles, 24 symbols | 4,096 + L | `test` (top_rx8) |
+| latency, every tone of every top-level phase, a priori enabled or not | 4-chain | 360 cycles (one value) on 408,776 tones in Verilator and 90,768 in the four-state simulator | one value, at most 400 | `test` (top) |
+| latency, every tone of every top-level phase, a priori enabled or not | 8-chain | 360 cycles (one value) on 221,340 tones in Verilator and 73,354 in the four-state simulator | one value, at most 400 | `test` (top_rx8) |
+| 4,096-tone symbols with TREADY high | 4-chain | 4,096 + 360 cycles, 46 symbols | 4,096 + L | `test` (top) |
+| 4,096-tone symbols with TREADY high, 4096-QAM among them | 8-chain | 4,096 + 360 cycles, 27 symbols | 4,096 + L | `test` (top_rx8) |
 | every LLR beat of the a priori scenarios against the model | 4-chain and 8-chain | bit for bit, 0 failed checks | model matches RTL | `test` (top, top_rx8) |
 | a priori enabled with every byte 0 against a priori disabled | 4-chain and 8-chain | equal on every beat of `ap_zero` | equal | `test` (top, top_rx8) |
 | QR depth, every tone | 4-chain | 118 cycles | at most 300 | `test` (sqr) |
@@ -407,18 +408,29 @@ were not run there again.
   field only for LLR gains of 1/8 and above.
 - Verilator 5.052 takes `$past` of a signal inside a generate loop from the
   loop's first pass, so the QR's checks keep `$past` outside generate loops.
-- CI has not been run pinned to two cores. A clean-clone `.ci/run` with an
-  empty HOME took 106.7 CPU-minutes (103.4 user, 3.3 system) in 27 minutes
-  15 seconds on eight cores shared with other builds, against 221.4 for the
-  version before it in the same way, so a two-core run needs at least 53
-  minutes against the 75-minute target. The run was made before the loop option was limited to
-  `UNROLL_TESTS`, so `sqr` and `sqr_rx8` failed in it and were run again
-  (see *Verification*, *CI run time*). The top-level tests, enumerator,
-  tree and merge testbenches are verilated with `--unroll-count 4`, which
-  halves their build and the top-level run time and leaves their logs
-  unchanged. A loop kept rolled loses non-blocking writes in the QR
-  testbench, so a new testbench that takes the option must be checked
-  against a run without it.
+- A clean-clone `.ci/run` with an empty HOME, pinned to two cores
+  (`taskset -c 0,1`), finished its lint, elaboration, every test in both
+  simulators, the four proofs and all but the last mutant row 64 minutes
+  after it started, and then stopped at 66 minutes because the disk was
+  full. The mutant rows' four-state logs take up to 3 GB each (a `chstore`
+  row) and about 17 GB in all, and other work had filled the rest of the
+  disk. The coverage report and every mutant row were then run on that
+  run's build folder and passed (`coverage`, `mutants`: 44 caught, one
+  waived). A run pinned to two cores that ends in a pass has therefore not
+  been made, and its CPU time was lost with the disk. For its first 25
+  minutes a second CI run shared the machine's other six cores. The version
+  before this one took 221.4 CPU-minutes, and a clean-clone run of this
+  version's CI changes alone took 106.7 (see *Verification*, *CI run
+  time*). The top-level tests, enumerator, tree and merge testbenches are
+  verilated with `--unroll-count 4`, which halves their build and the
+  top-level run time and leaves their logs unchanged. A loop kept rolled
+  loses non-blocking writes in the QR testbench, so a new testbench that
+  takes the option must be checked against a run without it.
+- The top-level cover point `c_ap_before_ppdu_start` (an a priori beat of
+  tone 0 accepted while no data beat is presented, one cycle before a PPDU
+  start) is not hit, because a start beat is now refused in its first cycle
+  and so is presented in the cycle before it is accepted. The coverage
+  report lists cover points that are not hit but does not fail on them.
 - Verilator 5.052 never counts the taken side of an `if` whose body is a
   `return`, so both clamps of the enumerator's distance saturation
   (`usat_wide` in `rtl/hsd_enum_list.sv`) are
