@@ -238,10 +238,12 @@ in `dv/coverage/exclusions.txt`, each with its reason, and 96.4 and 97.2
 percent per instance before them. Line and branch points are counted in the
 top-level tests, `llr` and the 8-chain rotate, store and register tests,
 which reach every point that the other unit tests reach. Every cover point
-of the testbenches (73) and of the RTL (41) is hit (`coverage`). Of the 42
-mutants in `dv/mutants/table.tsv` (deliberate test bugs), 41 are caught by
+of the testbenches (73) and of the RTL (41) is hit (`coverage`). Of the 45
+mutants in `dv/mutants/table.tsv` (deliberate test bugs), 44 are caught by
 their tests and one survives as waived, with its reason in the table
-(`mutants`). Eight rows were drawn by `dv/mutants/draw.sh --add 8 --since`
+(`mutants`). Row m45 left the table because the pairing by tag removed
+its line, and four rows (m56 to m59) were drawn by `dv/mutants/draw.sh
+--add 4 --since` on the pairing's new lines, two in control logic. Eight rows were drawn by `dv/mutants/draw.sh --add 8 --since`
 on the lines that the a priori change added, four in control logic. One of
 them (m52) left the table because its fault does not build, and so did
 m02, whose line the change rewrote. The walk pointer row m28, waived in
