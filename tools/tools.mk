@@ -1,8 +1,9 @@
 # flow tools, see tools/README.rst
 FLOW_TOOLS := gatesyn poppy
 
-# four-state run of a testbench: file list, seed
-fourstate_run = poppy sim --timescale 1ns/1ps -f $(1) --top tb --seed $(2)
+# four-state run of a testbench: file list, seed; FOURSTATE_FIRST_ERROR=1 ends the run at its first error
+fourstate_run = poppy sim --timescale 1ns/1ps $(if $(filter 1,$(FOURSTATE_FIRST_ERROR)),--stop-after-errors 1) \
+  -f $(1) --top tb --seed $(2)
 
 # true when a four-state log holds a message of the simulation itself, which poppy prints only once the compile
 # has passed: a failed run without one stopped in compilation
