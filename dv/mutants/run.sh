@@ -59,9 +59,10 @@ limit() {
 }
 
 # One status word from the make rule of the test's four-state run. That simulator compiles a testbench in seconds,
-# where a Verilator rebuild of a mutated copy takes minutes.
+# where a Verilator rebuild of a mutated copy takes minutes. The run ends at its first error, because one failed
+# check kills the row and a faulty copy of the channel store printed 3 GB of errors before its testbench ended.
 run_test() {
-  make -C "$1" --no-print-directory TESTS="$2" TEST_TIMEOUT="$(limit "$2")" VECTORS=keep \
+  make -C "$1" --no-print-directory TESTS="$2" TEST_TIMEOUT="$(limit "$2")" VECTORS=keep FOURSTATE_FIRST_ERROR=1 \
     "build/test/$2/fourstate.status" >"$1/make.log" 2>&1 || true
   cat "$1/build/test/$2/fourstate.status" 2>/dev/null || echo no-status
 }
