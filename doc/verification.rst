@@ -115,8 +115,9 @@ The test passes when every part passes, and the parts' coverage is merged.
 ``make mutants`` compares each row of ``dv/mutants/table.tsv`` with the
 four-state run of its test that ``make test`` made. Each row gets a copy of
 ``rtl/`` with the fault planted, and the test's four-state run is repeated
-on that copy with the test's vectors. The four-state simulator compiles a
-testbench in seconds, where a Verilator build of the copy takes minutes.
+on that copy with the test's vectors, up to its first error. The
+four-state simulator compiles a testbench in seconds, where a Verilator
+build of the copy takes minutes.
 Under ``make test mutants`` a row starts as soon as its test has passed that
 run.
 A row is killed only when its run fails a check or the testbench's cycle
@@ -138,8 +139,10 @@ The CPU time is kept down in the following ways, none of which leaves out a
 test, scenario, proof, threshold or mutant row:
 
 * Each mutant row repeats its test's four-state run on the mutated copy
-  (see *Running*). A Verilator rebuild of the copy had cost up to 23 CPU
-  minutes for a row of the enumerator.
+  (see *Running*), and the run ends at its first error. A Verilator
+  rebuild of the copy had cost up to 23 CPU minutes for a row of the
+  enumerator, and a faulty copy of the channel store printed 3 GB of errors
+  when its run went on to the end of the testbench.
 * The top-level, enumerator, tree and merge testbenches are verilated with
   ``--unroll-count 4`` (``UNROLL_TESTS`` in the Makefile), so that loops of
   more than four passes stay loops in the C++, where Verilator's default
