@@ -94,7 +94,7 @@ build_of = $(shell set -- $$(cat dv/tb/$(1)/tb.f 2>/dev/null); base=$${2:-}; bas
 BUILD_STATUS :=
 $(foreach dir,$(TEST_DIRS),$(eval BUILD_STATUS += $(filter-out $(BUILD_STATUS),$(BUILD)/test/$(call build_of,$(notdir $(dir)))/build.status)))
 
-.PHONY: all lint test elab format format-check mutants mutant-runs accuracy check-tools clean FORCE test-runs synth synth-rx8 formal formal-runs pnr
+.PHONY: all lint test elab format format-check mutants mutant-runs accuracy check-tools clean FORCE test-runs synth synth-split synth-rx8 formal formal-runs pnr
 
 all: lint test elab
 
@@ -460,21 +460,24 @@ SYNTH_CLOCK := i_clk
 SYNTH_RESET := i_rst_n
 SYNTH_APB_PORTS := i_psel i_penable i_pwrite i_paddr i_pwdata i_pstrb i_pprot o_prdata o_pready o_pslverr
 SYNTH_UNITS := hsd_ingress hsd_chstore hsd_sqr hsd_rotate hsd_tree hsd_enum hsd_kbest hsd_llr hsd_egress hsd_timing hsd_regs
-SYNTH_KEEP ?= $(if $(filter hsd_top,$(SYNTH_TOP)),$(filter-out $(SYNTH_BOXES),$(SYNTH_UNITS)))
+SYNTH_TREE_UNITS := hsd_enum hsd_kbest
+SYNTH_KEEP ?= $(if $(filter hsd_top,$(SYNTH_TOP)),$(filter-out $(SYNTH_BOXES) $(if $(filter hsd_tree,$(SYNTH_BOXES)),$(SYNTH_TREE_UNITS)),$(SYNTH_UNITS)),$(if $(filter hsd_tree,$(SYNTH_TOP)),$(SYNTH_TREE_UNITS)))
 
 # freeze copies to report: the replicated registers, or the freeze input of a unit that has one
 SYNTH_UNFROZEN := hsd_sqr hsd_regs
 SYNTH_FREEZE ?= $(if $(filter hsd_top hsd_timing,$(SYNTH_TOP)),*freeze_far_r*,$(if $(filter $(SYNTH_UNFROZEN),$(SYNTH_TOP)),,i_freeze))
 
-# The 8-chain build is too large for one flat run in the memory of the
-# machine. It runs as two jobs, one after the other: the QR alone, then the
-# rest of the top with the QR as a box.
+# The whole design of either shipped build is too large for one flat run in
+# the memory of the machine. synth-split runs it as jobs, one after the other:
+# each unit of SYNTH_SPLIT_BOXES alone, then the rest of the top with those
+# units as boxes. synth-rx8 does the same for the 8-chain build. The tree is
+# the same in both builds, and each build's jobs synthesize it from its own list.
+SYNTH_SPLIT_BOXES ?= hsd_sqr hsd_tree
+SYNTH_SPLIT_JOBS ?= $(SYNTH_SPLIT_BOXES) rest
+SYNTH_SPLIT_LIST ?= $(RTL_LIST)
+SYNTH_SPLIT_DIR = $(BUILD)/synth$(if $(filter-out $(RTL_LIST),$(SYNTH_SPLIT_LIST)),/$(basename $(notdir $(SYNTH_SPLIT_LIST))))
+SYNTH_SPLIT_REST_DIR = $(SYNTH_SPLIT_DIR)/hsd_top-without-$(subst $(space),-,$(strip $(SYNTH_SPLIT_BOXES)))
 SYNTH_RX8_LIST := rtl/hsd_rx8.f
-SYNTH_RX8_BOX := hsd_sqr
-SYNTH_RX8_JOBS ?= qr rest
-SYNTH_RX8_DIR = $(BUILD)/synth/$(basename $(notdir $(SYNTH_RX8_LIST)))
-SYNTH_RX8_QR_DIR = $(SYNTH_RX8_DIR)/$(SYNTH_RX8_BOX)
-SYNTH_RX8_REST_DIR = $(SYNTH_RX8_DIR)/hsd_top-without-$(SYNTH_RX8_BOX)
 
 space := $(subst ,, )
 
@@ -492,18 +495,25 @@ synth:
 	echo "wall $$(($$(date +%s) - start)) s" >$(SYNTH_DIR)/wall.txt
 	$(SYNTH_REPORT_COMMAND)
 
-# both jobs run, and the joint report fails if either did
-synth-rx8:
+# every job runs, and the joint report fails if any did
+synth-split:
 	status=0
-	for job in $(SYNTH_RX8_JOBS); do
-	  case $$job in
-	    qr) $(MAKE) --no-print-directory synth SYNTH_LIST=$(SYNTH_RX8_LIST) SYNTH_TOP=$(SYNTH_RX8_BOX) || status=1 ;;
-	    rest) $(MAKE) --no-print-directory synth SYNTH_LIST=$(SYNTH_RX8_LIST) SYNTH_BOXES=$(SYNTH_RX8_BOX) || status=1 ;;
-	    *) echo "synth-rx8: FAILED, unknown job $$job"; exit 1 ;;
+	for job in $(SYNTH_SPLIT_JOBS); do
+	  case " $(SYNTH_SPLIT_BOXES) rest " in
+	    *" $$job "*) ;;
+	    *) echo "synth-split: FAILED, unknown job $$job"; exit 1 ;;
 	  esac
+	  if [ $$job = rest ]; then
+	    $(MAKE) --no-print-directory synth SYNTH_LIST=$(SYNTH_SPLIT_LIST) SYNTH_BOXES="$(SYNTH_SPLIT_BOXES)" || status=1
+	  else
+	    $(MAKE) --no-print-directory synth SYNTH_LIST=$(SYNTH_SPLIT_LIST) SYNTH_TOP=$$job || status=1
+	  fi
 	done
 	$(SYNTH_JOINT_REPORT_COMMAND) || status=1
 	exit $$status
+
+synth-rx8:
+	$(MAKE) --no-print-directory synth-split SYNTH_SPLIT_LIST=$(SYNTH_RX8_LIST)
 
 # layout of the reduced build with syn/config.mk, from an empty folder, then the
 # equivalence of the routed netlist and the gate-level runs of the synthesized one
