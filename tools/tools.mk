@@ -48,6 +48,6 @@ SYNTH_REPORT_COMMAND = python3 tools/synth_report.py $(SYNTH_DIR) --top $(SYNTH_
   --port-rule $(if $(filter hsd_top,$(SYNTH_TOP)),apb-only,list) $(if $(strip $(SYNTH_FREEZE)),--freeze) \
   $(if $(strip $(SYNTH_BOXES)),--boxes $(SYNTH_BOXES))
 
-SYNTH_JOINT_REPORT_COMMAND = python3 tools/synth_report.py $(SYNTH_RX8_REST_DIR) --top hsd_top --port-rule apb-only \
-  --freeze --boxes $(SYNTH_RX8_BOX) --box-run $(SYNTH_RX8_BOX)=$(SYNTH_RX8_QR_DIR) \
-  --summary $(SYNTH_RX8_DIR)/summary.txt
+SYNTH_JOINT_REPORT_COMMAND = python3 tools/synth_report.py $(SYNTH_SPLIT_REST_DIR) --top hsd_top --port-rule apb-only \
+  --freeze --boxes $(SYNTH_SPLIT_BOXES) $(foreach box,$(SYNTH_SPLIT_BOXES),--box-run $(box)=$(SYNTH_SPLIT_DIR)/$(box)) \
+  --summary $(SYNTH_SPLIT_DIR)/summary.txt
