@@ -8,7 +8,7 @@ module hsd_tree
     parameter int K_BEST   = hsd_pkg::K_BEST,
     parameter int PAM_MAX  = hsd_pkg::PAM_MAX,
     // verilator lint_on VARHIDDEN
-    parameter int SIDE_W   = 1
+    parameter int SIDE_W   = $bits(llr_side_t)
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
