@@ -362,8 +362,8 @@ beat claims the same bank in that same cycle. The claim then replaces the set
 and the bank stays writing. The framing error is raised in either case.
 
 Every beat that leaves the head inside a set enters the QR one cycle later
-and its record leaves the QR ``D`` cycles after that (``D`` is 118 on the
-4-chain build and 130 on the 8-chain build, see *Architecture*, *QR*). The
+and its record leaves the QR ``D`` cycles after that (``D`` is 122 on the
+4-chain build and 134 on the 8-chain build, see *Architecture*, *QR*). The
 QR depth of the channel path is therefore the slice, one input register and
 ``D``.
 
@@ -452,7 +452,7 @@ A waiting data beat holds every claim at the channel head, so the set it
 waits for keeps its bank until the pair is written or the set is cut short.
 A set cut short is discarded when the cutting beat is the head, and a beat
 waiting on it is accepted one cycle later as a tone without channel. With
-``D`` of 118 and 130, ``W`` is 126 and 138 cycles. The channel store
+``D`` of 122 and 134, ``W`` is 130 and 142 cycles. The channel store
 testbench measured at most ``D + 4`` at QR depths of 41 and 301 cycles. A channel source that
 pauses inside a set delays only the data beats that need records of that
 set, which is an upstream stall and not a fault.

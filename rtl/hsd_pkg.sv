@@ -596,7 +596,7 @@ package hsd_pkg;
   localparam int EGRESS_FIFO_DEPTH = FREEZE_DELAY + 1;
   localparam int LATENCY = INGRESS_DEPTH + ROTATE_DEPTH + N_LEVEL * LEVEL_DEPTH + LLR_DEPTH + EGRESS_DEPTH;
   localparam int LATENCY_MAX = 400;
-  localparam int SQR_DEPTH = N_RX > 4 ? 130 : 118;
+  localparam int SQR_DEPTH = N_RX > 4 ? 134 : 122;
   localparam int SQR_DEPTH_MAX = 300;
 
 endpackage

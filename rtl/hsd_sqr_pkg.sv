@@ -27,7 +27,7 @@ package hsd_sqr_pkg;
   // stage counts
   localparam int NEWTON_DEPTH = 5;
   localparam int RSQRT_DEPTH = NEWTON_DEPTH + 4;
-  localparam int SCALE_DEPTH = 2;
+  localparam int SCALE_DEPTH = 3;
   localparam int ROT_COMPLEX_DEPTH = 4;
   localparam int ROT_REAL_DEPTH = 3;
   localparam int ROT_NOISE_DEPTH = 2;

@@ -14,15 +14,33 @@ module hsd_sqr_scale
 );
 
   localparam int PRODUCT_W = VALUE_W + RS_Y_W + 1;
+  localparam int LOW_W = RS_Y_W / 2;
+  localparam int HIGH_W = RS_Y_W - LOW_W;
+  localparam int PART_W = VALUE_W + HIGH_W + 1;
+
+  // The product takes two stages, the products of the reciprocal's two halves
+  // and then their sum, because a full multiply behind the reciprocal's
+  // fan-out missed the clock.
+  logic signed [PART_W-1:0] low_r;
+  logic signed [PART_W-1:0] high_r;
+  logic        [       5:0] shift_0_r;
+  logic                     force_0_r;
+
+  always_ff @(posedge i_clk) begin
+    low_r     <= i_value * $signed({1'b0, i_rsqrt[LOW_W-1:0]});
+    high_r    <= i_value * $signed({1'b0, i_rsqrt[RS_Y_W-1:LOW_W]});
+    shift_0_r <= i_shift;
+    force_0_r <= i_force;
+  end
 
   logic signed [PRODUCT_W-1:0] product_r;
   logic        [          5:0] shift_r;
   logic                        force_r;
 
   always_ff @(posedge i_clk) begin
-    product_r <= i_value * $signed({1'b0, i_rsqrt});
-    shift_r   <= i_shift;
-    force_r   <= i_force;
+    product_r <= (PRODUCT_W'(high_r) <<< LOW_W) + PRODUCT_W'(low_r);
+    shift_r   <= shift_0_r;
+    force_r   <= force_0_r;
   end
 
   // rnd(product, shift) for shift >= 1

@@ -8,7 +8,7 @@ from dv.model.record import Records, offdiag_index
 # element and norm formats one bit wider at eight chains
 ELEMENT_W = 19 if N_RX > 4 else 18
 NORM_W = 35 if N_RX > 4 else 34
-SQR_DEPTH = 130 if N_RX > 4 else 118
+SQR_DEPTH = 134 if N_RX > 4 else 122
 PAIR_NORM_W = 38
 
 if N_RX not in (2, 4, 8):

@@ -207,7 +207,7 @@ def qr_identical_columns_at_full_scale():
 def rotation_tree_shape():
     steps = [len(qr.tree_nodes(step)) for step in range(1, qr.TREE_STEPS + 1)]
     assert steps == {2: [1], 4: [2, 1], 8: [4, 2, 1]}[N_RX]
-    assert qr.SQR_DEPTH == {2: 118, 4: 118, 8: 130}[N_RX]
+    assert qr.SQR_DEPTH == {2: 122, 4: 122, 8: 134}[N_RX]
     assert (qr.ELEMENT_W, qr.NORM_W, pkg.R_W) == ((19, 35, 17) if N_RX == 8 else (18, 34, 16))
     # the largest legal column norm fits its format
     assert 256 * N_RX * 2 * 2048**2 + 4096 * 0xFFFF < 1 << qr.NORM_W
