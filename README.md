@@ -37,8 +37,8 @@ LATENCY register.
 
 - AXI4-Stream channel-estimate, data and LLR ports whose TREADY and TVALID
   outputs come from registers, APB4 registers, one interrupt
-- sorted MMSE QR by complex Givens rotations, one tone per clock, 118 cycles
-  deep at four chains and 130 at eight
+- sorted MMSE QR by complex Givens rotations, one tone per clock, 122 cycles
+  deep at four chains and 134 at eight
 - ping-pong channel store in single-port macros, two records per word, with
   detection trailing the QR's writes after a swap and a bounded data wait
 - K-best search with Schnorr-Euchner child lists in compact form and a
@@ -159,15 +159,18 @@ pinned to two cores (see *Known issues* for how that run ended):
 | 4,096-tone symbols with TREADY high, 4096-QAM among them | 8-chain | 4,096 + 360 cycles, 27 symbols | 4,096 + L | `test` (top_rx8) |
 | every LLR beat of the a priori scenarios against the model | 4-chain and 8-chain | bit for bit, 0 failed checks | model matches RTL | `test` (top, top_rx8) |
 | a priori enabled with every byte 0 against a priori disabled | 4-chain and 8-chain | equal on every beat of `ap_zero` | equal | `test` (top, top_rx8) |
-| QR depth, every tone | 4-chain | 118 cycles | at most 300 | `test` (sqr) |
-| QR depth, every tone | 8-chain | 130 cycles | at most 300 | `test` (sqr_rx8) |
-| full QR refresh, 4,096 tones in consecutive cycles, first beat to last record | 4-chain | 4,214 cycles (4,096 + 118) | 4,096 + QR depth | `test` (sqr) |
-| full QR refresh, 4,096 tones in consecutive cycles, first beat to last record | 8-chain | 4,226 cycles (4,096 + 130) | 4,096 + QR depth | `test` (sqr_rx8) |
+| QR depth, every tone | 4-chain | 122 cycles | at most 300 | `test` (sqr) |
+| QR depth, every tone | 8-chain | 134 cycles | at most 300 | `test` (sqr_rx8) |
+| full QR refresh, 4,096 tones in consecutive cycles, first beat to last record | 4-chain | 4,218 cycles (4,096 + 122) | 4,096 + QR depth | `test` (sqr) |
+| full QR refresh, 4,096 tones in consecutive cycles, first beat to last record | 8-chain | 4,230 cycles (4,096 + 134) | 4,096 + QR depth | `test` (sqr_rx8) |
 | QR accuracy, R against NumPy on the same column order, 1,000 random 4x4 channels with condition number up to 100 and 21 corner cases | 4-chain | worst -74.4 dB, mean -82.7 dB | below -50 dB | `test` (sqr) |
 | QR accuracy, R against NumPy on the same column order, 1,000 random 8x4 channels with condition number up to 100 and 21 corner cases | 8-chain | worst -73.9 dB, mean -84.2 dB | below -50 dB | `test` (sqr_rx8) |
 | two identical full-scale columns (every coefficient -2048 - 2048j) | 4-chain and 8-chain | QR overflow flag low, no saturation counted | no overflow on legal input | `test` (sqr, sqr_rx8, top, top_rx8) |
 | data wait behind a channel set, QR depth D | 4-chain | worst D + 4 at D = 41 and 301, bound W = D + 8 | about the QR depth | `test` (chstore) |
 | reduced build against the model at its own sizes | reduced | top_reduced (latency 200), regs_reduced and model_reduced pass | pass | `test` |
+
+The four QR depth and refresh rows come from runs of `sqr` and `sqr_rx8`
+alone, after the QR's coefficient products took two stages.
 
 Accuracy figures from `make accuracy` on each build beside other runs on
 the machine, on the RTL of this version before the pairing by tag, which
@@ -191,11 +194,13 @@ The a priori cases count a zero sum of an extrinsic and an a priori byte
 as half an error (see *Verification*, *Detection accuracy*).
 
 Synthesis and layout runs of this version's RTL, with the pairing by tag
-(slow corner, 1,876 ps):
+(slow corner, 1,876 ps). The two QR rows were run after the QR's
+coefficient products took two stages, and the other rows before:
 
 | figure | build | result | requirement | make target |
 | --- | --- | --- | --- | --- |
-| QR alone | 4-chain | worst setup slack +148 ps by the synthesis layout estimate (-135 ps with ideal clocks), 774,065 cells, 172,024 flip-flops, 0.129 mm2 | 533 MHz | `synth-rx8 SYNTH_RX8_LIST=rtl/hsd.f`, first job |
+| QR alone | 4-chain | worst setup slack +183 ps by the synthesis layout estimate (-201 ps with ideal clocks), 798,635 cells, 179,268 flip-flops, 0.132 mm2 | 533 MHz | `synth SYNTH_TOP=hsd_sqr` |
+| QR alone | 8-chain | worst setup slack +152 ps by the synthesis layout estimate (-299 ps with ideal clocks), 2,371,211 cells, 474,443 flip-flops, 0.387 mm2 | 533 MHz | `synth SYNTH_LIST=rtl/hsd_rx8.f SYNTH_TOP=hsd_sqr` |
 | rest of the top with the QR as a box, and the flat top | 4-chain | stopped out of memory at about 17.4 GB, twice, with other work on the machine | 533 MHz | `synth-rx8 SYNTH_RX8_LIST=rtl/hsd.f`, `synth` |
 | hsd_llr alone (masked minima, a priori penalty) | 4-chain | +167 ps by the layout estimate, -20 ps with ideal clocks on a 16x16 multiplier stage, 425,613 cells, 46,950 flip-flops | 533 MHz | `synth SYNTH_TOP=hsd_llr` |
 | last tree level's merge alone | 4-chain | +165 ps by the layout estimate, -210 ps with ideal clocks from an input port budgeted at 20 percent of the period, 542,871 cells, 97,178 flip-flops | 533 MHz | `synth SYNTH_TOP=hsd_kbest SYNTH_PARAMS=LEVEL=7` |
@@ -246,7 +251,9 @@ its line, and four rows (m56 to m59) were drawn by `dv/mutants/draw.sh
 --add 4 --since` on the pairing's new lines, two in control logic. Eight rows were drawn by `dv/mutants/draw.sh --add 8 --since`
 on the lines that the a priori change added, four in control logic. One of
 them (m52) left the table because its fault does not build, and so did
-m02, whose line the change rewrote. The walk pointer row m28, waived in
+m02, whose line the change rewrote. Since that run rows m18 and m32
+have left the table, because the split sums of the QR's complex rotation
+removed their lines, so it now holds 43 rows. The walk pointer row m28, waived in
 release 1.1, is now caught by the walk's own checks. Rows whose lines only
 moved follow their text to its new line number. Each row is run in the
 four-state simulator. The version before this one ran the rows in Verilator,
@@ -356,7 +363,12 @@ were not run there again.
   -130 ps on a QR rotation register. The reduced build grew from 531,556 to
   784,643 cells in synthesis with the a priori input, so the die of 488 x
   488 um and the QR's stages need a second look before `make pnr` can pass.
-  Its equivalence check did not run.
+  Its equivalence check did not run. The coefficient products now take
+  two stages and the complex rotation keeps its sums in two parts, and the
+  synthesis step of `make pnr`, run alone on this RTL, still misses by 78
+  ps by the layout estimate, now on the product of the reciprocal square
+  root's own root (786,613 cells, 201,329 flip-flops). The layout was not
+  run again.
 - Exhaustive max-log in `make accuracy` is an exact search bounded by a beam
   candidate, not a visit of every candidate, which at 64-QAM would take
   about 50 minutes a case (extrapolated from 32 tones). Each run compares
