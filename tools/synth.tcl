@@ -91,8 +91,13 @@ foreach module $keep_modules {
     lappend kept $module
   }
 }
+# SYNTH_KEEP_APART=1 builds each kept unit once, alone, which bounds the memory of a run over many large units
 if {[llength $kept] > 0} {
-  set_keep_hierarchy {*}$kept
+  if {[info exists env(SYNTH_KEEP_APART)] && $env(SYNTH_KEEP_APART) eq "1"} {
+    set_keep_hierarchy -ports {*}$kept
+  } else {
+    set_keep_hierarchy {*}$kept
+  }
 }
 set_reset_inputs $env(SYNTH_RESET)
 read_rtl {*}$read_options {*}$sources

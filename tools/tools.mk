@@ -31,7 +31,7 @@ SYNTH_COMMAND = SYNTH_AIM='$(SYNTH_AIM)' SYNTH_TOP='$(SYNTH_TOP)' SYNTH_OUT='$(S
   SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_FILES='$(SYNTH_LIST)' SYNTH_LIBS='$(SYNTH_LIBS) $(SYNTH_BOX_LIBS)' \
   SYNTH_CLOCK='$(SYNTH_CLOCK)' SYNTH_RESET='$(SYNTH_RESET)' SYNTH_APB_PORTS='$(SYNTH_APB_PORTS)' \
   SYNTH_KEEP='$(SYNTH_KEEP)' SYNTH_PARAMS='$(SYNTH_PARAMS)' SYNTH_FREEZE='$(SYNTH_FREEZE)' \
-  SYNTH_BOXES='$(SYNTH_BOXES)' SYNTH_EDGES='$(if $(filter hsd_top,$(SYNTH_TOP)),0,1)' \
+  SYNTH_BOXES='$(SYNTH_BOXES)' SYNTH_KEEP_APART='$(SYNTH_KEEP_APART)' SYNTH_EDGES='$(if $(filter hsd_top,$(SYNTH_TOP)),0,1)' \
   gatesyn tools/synth.tcl
 
 # a box takes its ports at the build's sizes and the timing of one flip-flop on every pin
