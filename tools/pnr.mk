@@ -8,9 +8,10 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   OPENROAD_EXE=$$(command -v laypnr) PNR_TOOL=laypnr \
   SYNTH_GATESYN_TCL=$(abspath tools/pnr_synth.tcl)
 
-# gatesyn's own flow script, on the variables that the flow exports
+# gatesyn's own flow script, on the variables that the flow exports, building for the same share of the
+# period as the unit runs (SYNTH_AIM), since it otherwise spends every spare ps on area and the layout misses
 pnr_synthesis = (PRESERVE_PATHS=1 $(PNR_FLOW) vars >/dev/null && \
-  source $(PNR_OBJECTS)/vars.sh && TMPDIR=/tmp gatesyn --orfs)
+  source $(PNR_OBJECTS)/vars.sh && TMPDIR=/tmp SYNTH_GATESYN_FIGURES='aim $(SYNTH_AIM)' gatesyn --orfs)
 
 
 # equivalence of the routed netlist with the reduced rtl, through gatesyn's netlist
