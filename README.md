@@ -253,7 +253,9 @@ on the lines that the a priori change added, four in control logic. One of
 them (m52) left the table because its fault does not build, and so did
 m02, whose line the change rewrote. Since that run rows m18 and m32
 have left the table, because the split sums of the QR's complex rotation
-removed their lines, so it now holds 43 rows. The walk pointer row m28, waived in
+removed their lines, and row m60 was drawn by `dv/mutants/draw.sh --add 1
+--since` on the QR's new lines, which hold no control line, so it now holds
+44 rows. The walk pointer row m28, waived in
 release 1.1, is now caught by the walk's own checks. Rows whose lines only
 moved follow their text to its new line number. Each row is run in the
 four-state simulator. The version before this one ran the rows in Verilator,
