@@ -168,6 +168,7 @@ module tb_cover
   int unsigned apriori_refused_after_reset;
   int unsigned apriori_repeat;
   int unsigned apriori_skip;
+  int unsigned apriori_ahead;
   int apriori_absent_run;
   bit ap_valid_before;
   bit data_valid_before;
@@ -188,6 +189,7 @@ module tb_cover
     apriori_refused_after_reset = 0;
     apriori_repeat = 0;
     apriori_skip = 0;
+    apriori_ahead = 0;
   endfunction
 
   initial begin
@@ -210,6 +212,10 @@ module tb_cover
   int data_tone;
   logic [SYMCNT_W-1:0] open_symbol;
 
+  // a priori head of a ppdu taken while no data beat is presented, kept until the next data beat is presented
+  bit ap_head_waiting;
+  logic [PPDU_NUM_W-1:0] ap_head_ppdu;
+
   wire ap_repeats = ap_taken_valid && ap_tag_order(ap_now, ap_taken) <= 0;
   wire ap_skips = ap_taken_valid && ap_now.ppdu == ap_taken.ppdu && ap_now.symbol == ap_taken.symbol &&
       ap_now.tone > ap_taken.tone + TONE_W'(1);
@@ -217,11 +223,13 @@ module tb_cover
   wire ap_earlier_ppdu = ap_tag_order(
       '{ppdu: ap_now.ppdu, symbol: '0, tone: '0}, '{ppdu: data_ppdu, symbol: '0, tone: '0}
   ) < 0;
+  wire ap_head_ahead = rst_n && ap_head_waiting && data_tvalid && data_tuser[DU_START] && data_tuser[DU_MARK] &&
+      data_tuser[DU_PPDU] && data_tuser[DU_PPDU_NUM+:PPDU_NUM_W] == ap_head_ppdu;
 
   // a priori hits: a tone-0 beat taken with no data beat presented, a tone-0 beat met by a data start beat, a
   // data beat refused for eight cycles while no a priori beat is presented and the output runs, a beat
-  // refused in the first cycle after reset, a beat taken whose tag repeats or falls below the one before, and
-  // a beat that skips tones of its symbol
+  // refused in the first cycle after reset, a beat taken whose tag repeats or falls below the one before, a
+  // beat that skips tones of its symbol, and a ppdu start beat presented after its a priori head
   always @(posedge clk) begin
     reset_before <= !rst_n;
     if (!rst_n) begin
@@ -232,8 +240,15 @@ module tb_cover
       data_ppdu <= '0;
       data_open <= 0;
       data_tone <= 0;
+      ap_head_waiting <= 0;
     end else begin
       if (ap_beat && ap_first_tone && !data_tvalid) apriori_early++;
+      if (ap_head_ahead) apriori_ahead++;
+      if (data_tvalid) ap_head_waiting <= 0;
+      else if (ap_beat && ap_first_tone && ap_now.symbol == '0) begin
+        ap_head_waiting <= 1;
+        ap_head_ppdu <= ap_now.ppdu;
+      end
       if (ap_tvalid && ap_first_tone && data_tvalid && data_tuser[DU_START] && !ap_valid_before && !data_valid_before)
         apriori_met++;
       if (ap_beat && ap_repeats) apriori_repeat++;
@@ -279,7 +294,7 @@ module tb_cover
 
   function automatic string hits();
     return $sformatf(
-        "claim behind swap %0d, channel slice full %0d, data held by channel %0d, wait released by cut %0d, a priori early %0d, a priori met %0d, data held by a priori %0d, a priori refused after reset %0d, a priori repeat %0d, a priori skip %0d",
+        "claim behind swap %0d, channel slice full %0d, data held by channel %0d, wait released by cut %0d, a priori early %0d, a priori met %0d, data held by a priori %0d, a priori refused after reset %0d, a priori repeat %0d, a priori skip %0d, a priori head ahead of ppdu start %0d",
         claim_behind_swap,
         channel_slice_full,
         data_held_by_channel,
@@ -289,7 +304,8 @@ module tb_cover
         data_held_by_apriori,
         apriori_refused_after_reset,
         apriori_repeat,
-        apriori_skip
+        apriori_skip,
+        apriori_ahead
     );
   endfunction
 
@@ -348,7 +364,7 @@ module tb_cover
   c_ap_with_ppdu_start :
   cover property (@(posedge clk) ap_beat && ppdu_start);
   c_ap_before_ppdu_start :
-  cover property (@(posedge clk) ap_beat && ap_first_tone && ap_now.symbol == '0 && !data_tvalid ##1 ppdu_start);
+  cover property (@(posedge clk) ap_head_ahead);
   c_ap_ready_rise :
   cover property (@(posedge clk) rst_n && $rose(ap_tready));
   c_ap_ready_fall_after_ppdu :
