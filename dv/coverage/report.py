@@ -180,6 +180,7 @@ def main():
         counter[kind + "_hit"] += entry["count"] > 0
 
     lines = []
+    lines.append(f"runs merged: {' '.join(args.tests)}")
     lines.append("coverage points of rtl/*.sv, each source point counted once over all its instances and tests")
     lines.append("line points are statement blocks and the bodies of if, else and case items, branch points are")
     lines.append("both sides of each if and ?:, and all is verilator_coverage's own total of the two")
@@ -232,8 +233,9 @@ def main():
         for (name, line, label), value in sorted(chosen.items()):
             if value == 0:
                 lines.append(f"  not hit: {name}:{line} {label}")
-        if title == "testbench" and not chosen:
-            errors.append("no testbench cover points were found")
+                errors.append(f"{title} cover point {name}:{line} {label} is not hit")
+        if not chosen:
+            errors.append(f"no {title} cover points were found")
     with open(out / "cover_points.txt", "w") as stream:
         for (name, line, label), value in sorted(user.items()):
             stream.write(f"{value:>10} {name}:{line} {label}\n")
