@@ -896,9 +896,10 @@ with the model are checked by the scoreboard (see *Checks*).
 Cover points
 ------------
 
-The covergroups and cover properties are in ``dv/tb/top/tb_cover.sv`` and
-are counted in every Verilator run of ``make test``, which ``make coverage``
-reads.
+The covergroups and cover properties of the testbench are in
+``dv/tb/top/tb_cover.sv``. The RTL has cover properties of its own in the
+ingress, channel-store and RU-walk modules. Both are counted in every
+Verilator run of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -950,6 +951,61 @@ reads.
    * - ``c_data_first_cycle``, ``c_channel_first_cycle``, ``c_apb_first_cycle``
      - a beat accepted, or an APB transfer started, in the first cycle after
        reset
+   * - ``c_ap_taken_while_frozen``
+     - an a priori beat accepted during an output stall
+   * - ``c_ap_with_ppdu_start``
+     - an a priori beat accepted in the cycle in which a PPDU start beat is
+       accepted
+   * - ``c_ap_before_ppdu_start``
+     - the a priori beat of symbol 0, tone 0 of a PPDU accepted while no data
+       beat is presented, and the start beat of that PPDU (mark, PPDU-start
+       flag and the same PPDU field) the next data beat presented, one or
+       more cycles later
+   * - ``c_ap_ready_rise``
+     - ``o_ap_tready`` rising
+   * - ``c_ap_ready_fall_after_ppdu``
+     - ``o_ap_tready`` falling 1 to 3 cycles after a PPDU start beat is
+       accepted
+   * - ``c_ap_waits``
+     - an a priori beat refused and accepted in the next cycle
+   * - ``c_ap_stream_end``, ``c_ap_stream_end_early``
+     - an a priori beat with TLAST accepted, on any tone and on a tone other
+       than 4,095
+   * - ``c_ap_tag_repeat``
+     - an a priori beat accepted whose tag repeats or falls below that of the
+       a priori beat accepted before it
+   * - ``c_ap_tag_skip``
+     - an a priori beat accepted that skips tones of its symbol
+   * - ``c_ap_next_ppdu_early``
+     - an a priori beat of the next PPDU accepted while a data symbol is open
+   * - ``c_ap_earlier_ppdu``
+     - an a priori beat of a PPDU earlier than the current one accepted
+   * - ``c_data_cut_by_mistake``
+     - a start beat accepted inside an open symbol with the PPDU and symbol
+       fields of that symbol
+   * - ``c_data_cut_by_next_symbol``
+     - a start beat accepted inside an open symbol with another symbol field
+   * - ``c_data_held_by_apriori``
+     - a data beat refused for eight cycles in a row while no a priori beat is
+       presented, with no output stall in the cycle before any of them
+   * - ``c_ap_reset_refuses``
+     - an a priori beat presented during reset
+   * - ``c_ap_first_cycle_refused``
+     - an a priori beat presented and refused in the first cycle after reset
+
+``make coverage`` merges the coverage data of the Verilator runs of every
+test in ``TESTS``, after the parts of ``top`` and ``top_rx8`` have been
+merged into the data of their test, and writes its report to
+``build/coverage``. A point is counted once for its source line over all
+instances and runs, so it is hit when any instance hits it in any run. The
+report fails when a run did not pass or left no data, when the line or
+branch coverage of the RTL is below 90 percent, when an exclusion matches no
+point, when no cover point of the testbench or of the RTL is found, and when
+any cover point of either is not hit. Each point that is not hit is named
+with its file and line. The four-state simulator counts no coverage, and
+``make accuracy``, the soak runner and the reset test of the synthesized
+netlist are not merged, so a cover point that only they reached would count
+as not hit.
 
 Vector files
 ------------
