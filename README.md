@@ -428,11 +428,14 @@ were not run there again.
   top-level run time and leaves their logs unchanged. A loop kept rolled
   loses non-blocking writes in the QR testbench, so a new testbench that
   takes the option must be checked against a run without it.
-- The top-level cover point `c_ap_before_ppdu_start` (an a priori beat of
-  tone 0 accepted while no data beat is presented, one cycle before a PPDU
-  start) is not hit, because a start beat is now refused in its first cycle
-  and so is presented in the cycle before it is accepted. The coverage
-  report lists cover points that are not hit but does not fail on them.
+- The top-level cover point `c_ap_before_ppdu_start` now asks for the a
+  priori beat of symbol 0, tone 0 of a PPDU accepted while no data beat is
+  presented, with that PPDU's start beat the next data beat presented,
+  because a start beat is refused in its first cycle while a priori
+  information is enabled. The `top` test hits it 7 times, and the coverage
+  report now fails on every cover point that is not hit. A full `make test
+  coverage` has not been run since. The `top` run holds 80 testbench and 61
+  RTL cover points, more than the counts under *Measured results*.
 - Verilator 5.052 never counts the taken side of an `if` whose body is a
   `return`, so both clamps of the enumerator's distance saturation
   (`usat_wide` in `rtl/hsd_enum_list.sv`) are
