@@ -468,15 +468,19 @@ SYNTH_UNFROZEN := hsd_sqr hsd_regs
 SYNTH_FREEZE ?= $(if $(filter hsd_top hsd_timing,$(SYNTH_TOP)),*freeze_far_r*,$(if $(filter $(SYNTH_UNFROZEN),$(SYNTH_TOP)),,i_freeze))
 
 # The whole design of either shipped build is too large for one flat run in
-# the memory of the machine. synth-split runs it as jobs, one after the other:
-# each unit of SYNTH_SPLIT_BOXES alone, then the rest of the top with those
-# units as boxes. synth-rx8 does the same for the 8-chain build. The tree is
-# the same in both builds, and each build's jobs synthesize it from its own list.
+# the memory of the machine. synth-split runs the 4-chain build as jobs, one
+# after the other: each unit of SYNTH_SPLIT_BOXES alone, then the rest of the
+# top with those units as boxes. The tree's units are built apart, which
+# bounds the memory of its job. synth-rx8 runs the 8-chain build's QR and rest,
+# and takes the tree's job from the 4-chain build after checking that the
+# tree elaborates to the same text from both file lists.
 SYNTH_SPLIT_BOXES ?= hsd_sqr hsd_tree
-SYNTH_SPLIT_JOBS ?= $(SYNTH_SPLIT_BOXES) rest
+SYNTH_SPLIT_APART := hsd_tree
 SYNTH_SPLIT_LIST ?= $(RTL_LIST)
+SYNTH_SPLIT_JOBS ?= $(if $(filter $(RTL_LIST),$(SYNTH_SPLIT_LIST)),$(SYNTH_SPLIT_BOXES),hsd_sqr) rest
 SYNTH_SPLIT_DIR = $(BUILD)/synth$(if $(filter-out $(RTL_LIST),$(SYNTH_SPLIT_LIST)),/$(basename $(notdir $(SYNTH_SPLIT_LIST))))
 SYNTH_SPLIT_REST_DIR = $(SYNTH_SPLIT_DIR)/hsd_top-without-$(subst $(space),-,$(strip $(SYNTH_SPLIT_BOXES)))
+SYNTH_BOX_RUN_DIR = $(if $(filter hsd_tree,$(1)),$(BUILD)/synth/hsd_tree,$(SYNTH_SPLIT_DIR)/$(1))
 SYNTH_RX8_LIST := rtl/hsd_rx8.f
 
 space := $(subst ,, )
@@ -506,9 +510,13 @@ synth-split:
 	  if [ $$job = rest ]; then
 	    $(MAKE) --no-print-directory synth SYNTH_LIST=$(SYNTH_SPLIT_LIST) SYNTH_BOXES="$(SYNTH_SPLIT_BOXES)" || status=1
 	  else
-	    $(MAKE) --no-print-directory synth SYNTH_LIST=$(SYNTH_SPLIT_LIST) SYNTH_TOP=$$job || status=1
+	    apart=$$(case " $(SYNTH_SPLIT_APART) " in *" $$job "*) echo 1 ;; esac)
+	    $(MAKE) --no-print-directory synth SYNTH_LIST=$(SYNTH_SPLIT_LIST) SYNTH_TOP=$$job SYNTH_KEEP_APART=$$apart || status=1
 	  fi
 	done
+	if [ "$(SYNTH_SPLIT_LIST)" != "$(RTL_LIST)" ]; then
+	  $(SYNTH_SAME_TREE_COMMAND) || { echo "synth-split: FAILED, the tree differs between the builds"; status=1; }
+	fi
 	$(SYNTH_JOINT_REPORT_COMMAND) || status=1
 	exit $$status
 
