@@ -49,5 +49,11 @@ SYNTH_REPORT_COMMAND = python3 tools/synth_report.py $(SYNTH_DIR) --top $(SYNTH_
   $(if $(strip $(SYNTH_BOXES)),--boxes $(SYNTH_BOXES))
 
 SYNTH_JOINT_REPORT_COMMAND = python3 tools/synth_report.py $(SYNTH_SPLIT_REST_DIR) --top hsd_top --port-rule apb-only \
-  --freeze --boxes $(SYNTH_SPLIT_BOXES) $(foreach box,$(SYNTH_SPLIT_BOXES),--box-run $(box)=$(SYNTH_SPLIT_DIR)/$(box)) \
+  --freeze --boxes $(SYNTH_SPLIT_BOXES) $(foreach box,$(SYNTH_SPLIT_BOXES),--box-run $(box)=$(call SYNTH_BOX_RUN_DIR,$(box))) \
   --summary $(SYNTH_SPLIT_DIR)/summary.txt
+
+# the tree elaborated from a build's list and from the 4-chain list, compared as text
+SYNTH_SAME_TREE_COMMAND = gatesyn elab --top hsd_tree -D SYNTHESIS -o $(SYNTH_SPLIT_DIR)/tree.elab.sv -f $(SYNTH_SPLIT_LIST) \
+  >$(SYNTH_SPLIT_DIR)/tree.elab.log 2>&1 && \
+  gatesyn elab --top hsd_tree -D SYNTHESIS -o $(SYNTH_SPLIT_DIR)/tree.elab.4-chain.sv -f $(RTL_LIST) \
+  >>$(SYNTH_SPLIT_DIR)/tree.elab.log 2>&1 && cmp $(SYNTH_SPLIT_DIR)/tree.elab.sv $(SYNTH_SPLIT_DIR)/tree.elab.4-chain.sv
