@@ -7,7 +7,7 @@ module tb;
   localparam int QUEUE_AHEAD = 16;
   localparam int RANDOM_CASES = 4;
   localparam int RANDOM_PPDUS = 48;
-  localparam int DIRECTED_CASES = 20;
+  localparam int DIRECTED_CASES = 22;
 
   typedef struct {
     int ppdu;
@@ -199,6 +199,8 @@ module tb;
   int ppdu_wait;
   int next_data_id;
   int next_ap_id;
+  int stale_first;
+  int stale_last;
 
   // the buffer's ram wrapper at the shipped shape, at the reduced width, and at a depth and width off the tiles
   logic [2:0] ram_done;
@@ -952,6 +954,45 @@ module tb;
     run_plan(name, T_LATE, joins, events);
   endtask
 
+  // every timing of a plan, where no data beat may join an a priori beat with an id from first_id up to last_id
+  task automatic run_all_timings_without(input string name, input int joins, input int events, input int first_id,
+                                         input int last_id);
+    timing_e timings[3] = '{T_EARLY, T_LEVEL, T_LATE};
+    int taken;
+    foreach (timings[index]) begin
+      run_plan(name, timings[index], joins, events);
+      taken = 0;
+      foreach (outcomes[beat_index]) begin
+        if (outcomes[beat_index].ap_id >= first_id && outcomes[beat_index].ap_id < last_id) taken++;
+      end
+      check(taken == 0, $sformatf(
+            "%s %s: %0d data beats joined with beats of the old stream", name, timings[index].name(), taken));
+    end
+  endtask
+
+  // A stream of ppdu 0 that runs two beats past its data and on into a symbol 1 that its data never has, then
+  // ppdus with the enable clear, then a ppdu with the enable set again. The slice holds two of the extra beats
+  // when the first disabled ppdu starts, and the rest wait at the port while the enable is clear.
+  task automatic long_stream_then_disabled(input int disabled, input int symbols, output int first_id,
+                                           output int last_id);
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    first_id = next_ap_id;
+    push_ap(host_ppdu, 0, TONES);
+    push_ap(host_ppdu, 0, TONES + 1);
+    ap_symbol(A_GOOD, host_ppdu, 1);
+    last_id = next_ap_id;
+    begin_ppdu(C_IDLE, 1'b0);
+    good_symbols(1);
+    for (int ppdu = 1; ppdu < disabled; ppdu++) begin
+      begin_ppdu(C_NONE);
+      good_symbols(1);
+    end
+    begin_ppdu(C_IDLE, 1'b1);
+    good_symbols(symbols);
+  endtask
+
   // random plan, with every data and a priori fault, enables switched by commits of every kind, and at most four
   // disabled ppdus in a row so that the a priori source stays within seven ppdus of the data port
   task automatic random_plan(input int ppdus);
@@ -1325,6 +1366,16 @@ module tb;
       good_symbols(1 + ppdu % 2);
     end
     run_all_timings("ppdu_wrap", 30 * TONES, 0);
+
+    // The rest of a long stream waits at the port through nine ppdus with the enable clear. The first of them
+    // drops the rest of the stream, so the ppdu that sets the enable again joins its own beats.
+    long_stream_then_disabled(9, 1, stale_first, stale_last);
+    run_all_timings_without("long_stream_nine_disabled", 2 * TONES, 0, stale_first, stale_last);
+
+    // The same through fifteen such ppdus, after which the ppdu field is 0 again. Symbol 1 of the new ppdu 0
+    // joins its own beats, never the old stream's symbol 1.
+    long_stream_then_disabled(15, 2, stale_first, stale_last);
+    run_all_timings_without("long_stream_field_reused", 3 * TONES, 0, stale_first, stale_last);
 
     // random mixes
     for (int index = 0; index < RANDOM_CASES; index++) begin
