@@ -7,7 +7,7 @@ module tb;
   localparam int QUEUE_AHEAD = 16;
   localparam int RANDOM_CASES = 4;
   localparam int RANDOM_PPDUS = 48;
-  localparam int DIRECTED_CASES = 22;
+  localparam int DIRECTED_CASES = 23;
 
   typedef struct {
     int ppdu;
@@ -201,6 +201,7 @@ module tb;
   int next_ap_id;
   int stale_first;
   int stale_last;
+  int pause_index;
 
   // the buffer's ram wrapper at the shipped shape, at the reduced width, and at a depth and width off the tiles
   logic [2:0] ram_done;
@@ -917,13 +918,21 @@ module tb;
   endtask
 
   // one run of the plan from reset; every timing of a plan must give the outcomes of its first run
-  task automatic run_plan(input string name, input timing_e timing, input int joins, input int events);
+  task automatic run_plan(input string name, input timing_e timing, input int joins, input int events,
+                          input int pause_at = -1, input int pause_cycles = 0);
     sources_off = 1'b1;
     reset_dut();
     sources_off = 1'b0;
     set_timing(timing);
     start_streams();
-    feed(0, plan_data.size());
+    if (pause_at >= 0) begin
+      feed(0, pause_at);
+      drain();
+      repeat (pause_cycles) @(negedge clk);
+      feed(pause_at, plan_data.size() - pause_at);
+    end else begin
+      feed(0, plan_data.size());
+    end
     drain();
     repeat (4) @(negedge clk);
     check(outcomes.size() == plan_data.size(), $sformatf(
@@ -948,10 +957,11 @@ module tb;
     cases_run++;
   endtask
 
-  task automatic run_all_timings(input string name, input int joins = -1, input int events = -1);
-    run_plan(name, T_EARLY, joins, events);
-    run_plan(name, T_LEVEL, joins, events);
-    run_plan(name, T_LATE, joins, events);
+  task automatic run_all_timings(input string name, input int joins = -1, input int events = -1,
+                                 input int pause_at = -1, input int pause_cycles = 0);
+    run_plan(name, T_EARLY, joins, events, pause_at, pause_cycles);
+    run_plan(name, T_LEVEL, joins, events, pause_at, pause_cycles);
+    run_plan(name, T_LATE, joins, events, pause_at, pause_cycles);
   endtask
 
   // every timing of a plan, where no data beat may join an a priori beat with an id from first_id up to last_id
@@ -1376,6 +1386,18 @@ module tb;
     // joins its own beats, never the old stream's symbol 1.
     long_stream_then_disabled(15, 2, stale_first, stale_last);
     run_all_timings_without("long_stream_field_reused", 3 * TONES, 0, stale_first, stale_last);
+
+    // A short symbol 2 cut by the start of symbol 1, sent in this order on both ports, with the data port idle
+    // for a while before the cut-in start. The order of the streams joins the cut-in symbol from tone 1.
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    data_symbol_of(D_SHORT, 4, host_ppdu, 2);
+    ap_symbol(A_SHORT, host_ppdu, 2, 4);
+    pause_index = plan_data.size();
+    data_symbol_of(D_FULL, 0, host_ppdu, 1);
+    ap_symbol(A_GOOD, host_ppdu, 1);
+    run_all_timings("lower_cut_in", 2 * TONES + 3, 1, pause_index, 20);
 
     // random mixes
     for (int index = 0; index < RANDOM_CASES; index++) begin
