@@ -69,11 +69,11 @@ Ports
      - in, out
      - a priori handshake
    * - ``i_ap_tdata``
-     - 384
+     - 384 (64 in the reduced build)
      - in
-     - four lanes of 12 a priori LLRs
+     - four lanes of 12 a priori LLRs (two lanes of 4 in the reduced build)
    * - ``i_ap_tkeep``
-     - 48
+     - 48 (8 in the reduced build)
      - in
      - one bit per a priori byte
    * - ``i_ap_tuser``
@@ -89,15 +89,15 @@ Ports
      - out, in
      - LLR handshake
    * - ``o_llr_tdata``
-     - 384
+     - 384 (64 in the reduced build)
      - out
-     - four lanes of 12 LLRs
+     - four lanes of 12 LLRs (two lanes of 4 in the reduced build)
    * - ``o_llr_tkeep``
-     - 48
+     - 48 (8 in the reduced build)
      - out
      - one bit per LLR byte
    * - ``o_llr_tuser``
-     - 74
+     - 74 (52 in the reduced build)
      - out
      - tone tag
    * - ``o_llr_tlast``
@@ -207,35 +207,45 @@ LLR port
 One beat leaves for every data beat that belongs to a symbol, skipped tones
 included. LLR ``j`` of lane ``t`` is byte ``12t + j`` of ``o_llr_tdata``,
 and TKEEP bit ``12t + j`` marks it valid. Lane ``t`` carries original stream
-``t``. The LLR values and the TKEEP rules are given in the *Numerics*
-chapter, section *LLRs*.
+``t``. The reduced layout build has two lanes of four LLRs, so there LLR
+``j`` of lane ``t`` is byte ``4t + j``. The LLR values and the TKEEP rules
+are given in the *Numerics* chapter, section *LLRs*.
 
 .. list-table::
    :header-rows: 1
 
    * - TUSER bits
+     - reduced build
      - name
      - meaning
    * - 11:0
+     - 7:0
      - tone
      - tone index in the symbol
    * - 27:12
+     - 23:8
      - symbol
      - symbols since the last PPDU start or reset (0 for the PPDU-start
        symbol and for the first symbol after reset), wraps
    * - 59:28
+     - 39:24
      - user
-     - user ID of lane ``t`` in bits ``28 + 8t + 7 : 28 + 8t``
+     - user ID of lane ``t`` in bits ``28 + 8t + 7 : 28 + 8t`` (``24 + 8t +
+       7 : 24 + 8t`` in the reduced build)
    * - 63:60
+     - 41:40
      - lane valid
      - lane ``t`` carries LLRs of an active stream
    * - 71:64
+     - 49:42
      - RU index
      - RU table entry of the tone
    * - 72
+     - 50
      - ppdu
      - tone 0 of a PPDU-start symbol
    * - 73
+     - 51
      - no channel
      - the tone was detected without a valid channel bank
 
@@ -264,8 +274,11 @@ the value -128 is read as -127, so the magnitudes used are at most 127.
 Bytes of bits that the tone does not carry are ignored.
 
 Every a priori beat carries in ``i_ap_tuser`` the tag of the data beat it
-belongs to, and ``i_ap_tlast`` marks the last beat of a PPDU's a priori
-stream.
+belongs to. ``i_ap_tlast`` is set exactly once in a PPDU's a priori stream,
+on its last beat. This differs from the LLR port, whose TLAST marks the last
+tone of every symbol. A source that sets TLAST at the end of every symbol or
+of every transfer breaks the rule given in *A priori pairing*, and the
+outcome then depends on when its beats arrive.
 
 .. list-table::
    :header-rows: 1
@@ -284,15 +297,16 @@ stream.
      - PPDU number, as on the data port
 
 The reduced layout build has an 8-bit tone field, so its symbol field lies
-in bits 23:8 and its PPDU field in bits 27:24 (28 bits in all). The a
-priori stream of a PPDU has one beat for every data beat of its symbols,
-skipped tones included, in ascending order of symbol and tone. How a data
-beat finds its a priori beat is given in *A priori pairing*.
+in bits 23:8 and its PPDU field in bits 27:24 (28 bits in all). Its data
+has two lanes of four bytes (64 bits, 8 TKEEP bits), and byte ``4t + j`` is
+bit ``j`` of stream ``t``. The a priori stream of a PPDU has one beat for
+every data beat of its symbols, skipped tones included, in ascending order
+of symbol and tone. How a data beat finds its a priori beat is given in *A
+priori pairing*.
 
-The port takes beats only while a priori information can be used, that is
-while AP_ENABLE is set in the active configuration, or a commit is pending
-with AP_ENABLE set in the shadow register. With neither, ``o_ap_tready``
-stays low and every tone is detected as in release 1.1.
+The port takes beats whether or not AP_ENABLE is set. While it is clear in
+the active configuration, every tone is detected as in release 1.1, and the
+beats taken are dropped or held as *A priori pairing* gives.
 
 Timing at the ports
 -------------------
@@ -469,15 +483,21 @@ in the first entry is the head.
   or in which it is dropped (see *A priori pairing*). At most one beat
   leaves in a cycle.
 * ``o_ap_tready`` is high in cycle ``c + 1`` exactly when ``i_rst_n`` is high
-  in ``c + 1``, fewer than two beats are in the slice at the end of cycle
-  ``c``, and the a priori enable term holds in cycle ``c + 1``.
+  in ``c + 1`` and fewer than two beats are in the slice at the end of cycle
+  ``c``. The enables play no part in it.
+
+While AP_ENABLE is clear, beats therefore still enter the slice. A head of
+a PPDU earlier than the current PPDU is dropped, as in every cycle, so the
+rest of a stream that ran past its data drains at one beat a cycle once the
+next PPDU has started. A head of the current or a later PPDU stays, so the
+slice fills and the port then waits until the enable is set again.
 
 The a priori enable term holds in a cycle when AP_ENABLE is set in the active
 configuration or a commit is pending with AP_ENABLE set in the shadow
 register, both as they are in that cycle. An APRIORI or COMMIT write that
 completes in cycle ``c``, and a PPDU-start beat accepted in ``c`` that
-applies a commit, change them from cycle ``c + 1`` on, and
-``o_ap_tready`` follows in ``c + 1``.
+applies a commit, change them from cycle ``c + 1`` on. The term decides the
+readiness for a start beat whose tag is not yet known, as given below.
 
 A data beat needs an a priori beat when it belongs to a symbol, the enable
 that applies to it is set (see *Joining the two streams*), and it is not a
@@ -562,39 +582,46 @@ A priori pairing
 Every data beat that belongs to a symbol has a tag of the same three fields
 as an a priori beat: the PPDU and symbol fields of its symbol's start beat
 and its own tone index. It is joined with the a priori beat that carries the
-same tag. A sender that uses the a priori port numbers the PPDUs in its own
-order, modulo 16, and the symbols of each PPDU from 0, and drives both fields
-on every data beat (not only on start beats), with the same values on every
-beat of a symbol. The outcome of every case below depends only on the order
-of the beats at the data port and at the a priori port, never on when the a
-priori beats arrive.
+same tag. A sender that uses the a priori port drives both fields on every
+data beat (not only on start beats), with the same values on every beat of
+a symbol. The outcome of every case below depends only on the order of the
+beats at the data port and at the a priori port, never on when the a priori
+beats arrive.
+
+The PPDU field counts the PPDU starts presented at the data port, modulo
+16. Every PPDU start, a replay included, carries the field 1 above that of
+the PPDU start before it, whatever PPDU it replays. The symbol field counts
+the symbols of a PPDU from 0 at its start beat, also for a replay that
+carries only some of the symbols of the original PPDU.
 
 Tags are ordered by PPDU field, then symbol, then tone. The PPDU field of
 an a priori beat is compared with that of the data side modulo 16: when it
 lies 1 to 7 above, the beat is later, and when it lies 8 to 15 above, the
-beat is earlier. A sender keeps the a priori stream within seven PPDUs of
-the data port.
+beat is earlier. The current PPDU is the PPDU field of the last start beat
+accepted at the data port, whatever its enable, and 0 after reset. A sender
+keeps the a priori stream within seven PPDUs above the current PPDU. It
+therefore numbers the first PPDU after a reset from 0 to 7 (it normally
+restarts its count at 0), or its a priori beats that arrive before that
+PPDU's start beat count as earlier and are dropped.
 
-The current PPDU is the PPDU field of the last start beat accepted at the
-data port, whatever its enable, and 0 after reset. A sender therefore
-numbers the first PPDU after a reset from 0 to 7 (it normally restarts its
-count at 0), or its a priori beats that arrive before that PPDU's start
-beat count as earlier and are dropped. In every cycle, a head
-whose PPDU field is earlier than the current PPDU at the start of the cycle
-is dropped, whether or not the enable term holds. A head is also dropped in cycle ``c`` when it is below the tag of
-the data beat presented in ``c``, or with none presented, below the tag of
-the next tone of the open symbol, while that beat needs an a priori beat.
-Both compare the head as it is at the start of ``c``. At most one head
-leaves in a cycle, and a dropped beat raises no event.
+In every cycle, a head whose PPDU field is earlier than the current PPDU at
+the start of the cycle is dropped, whether or not the enable term holds. A
+head is also dropped in cycle ``c`` when it is below the tag of the data
+beat presented in ``c``, or with none presented, below the tag of the next
+tone of the open symbol, while that beat needs an a priori beat. Both
+compare the head as it is at the start of ``c``. At most one head leaves in
+a cycle, and a dropped beat raises no event.
 
-The slice decides a data beat with tag ``D`` that needs an a priori beat as
-follows:
+The slice decides a data beat with tag ``D`` that needs an a priori beat by
+the first of these rows that applies:
 
 .. list-table::
    :header-rows: 1
 
    * - slice
      - outcome
+   * - head of a PPDU earlier than the current PPDU, also with tag ``D``
+     - not decided, the head is dropped
    * - head equal to ``D``
      - joined, the head leaves the slice
    * - head above ``D``
@@ -609,10 +636,16 @@ follows:
 
 A start beat inside an open symbol (a data framing error) opens a cut-in
 symbol. Its first tone takes zero bytes without looking at the slice,
-because it may be accepted before its tag is known. When its PPDU and
-symbol fields equal those of the symbol it cuts, the start bit was set by
-mistake, and every tone of the cut-in symbol takes zero bytes. Otherwise its
-later tones are joined by their tags like those of any other symbol.
+because it may be accepted before its tag is known. Its PPDU and symbol
+fields are compared with those of the symbol it cuts, the PPDU field modulo
+16 as above. When they are above (a PPDU field 1 to 7 above, or an equal
+PPDU field and a higher symbol field), the later tones of the cut-in symbol
+are joined by their tags like those of any other symbol. Otherwise every
+tone of the cut-in symbol takes zero bytes without looking at the slice.
+Equal fields come from a start bit set by mistake. Lower fields are treated
+alike because the beats of the cut-in symbol may already have been dropped
+as below the next tone of the cut symbol while the data port was idle, and
+how many were dropped would depend on when they arrived.
 
 A data symbol whose enable is set raises at most one a priori framing error
 event, which sets IRQ_STATUS bit 5 and increments counter 9. It is raised in
@@ -638,14 +671,16 @@ that follow are joined with their own a priori beats.
        that the data side has passed
      - dropped when a data beat above them is considered, no event
    * - a priori stream of a PPDU longer than its data
-     - the rest is dropped when the next PPDU's first start beat is accepted
+     - the rest is dropped, one beat a cycle, from the cycle after the next
+       PPDU's first start beat is accepted, whatever the enable
    * - data symbol without its start bit
      - its beats are dropped by the data framing, and its a priori beats are
        dropped when the next symbol is considered
-   * - start bit set by mistake inside a data symbol
-     - the cut-in symbol uses zero bytes (one event), and the rest of the a
-       priori beats of the cut symbol are dropped at the next symbol
-   * - data symbol cut short by a start beat of another symbol
+   * - start beat inside a data symbol with fields not above those of the
+       symbol it cuts (a start bit set by mistake, or a lower symbol)
+     - the cut-in symbol uses zero bytes (one event), and the remaining a
+       priori beats of both symbols are dropped at the next symbol
+   * - data symbol cut short by a start beat of a later symbol
      - the cut symbol's remaining a priori beats are dropped, and the new
        symbol uses zero bytes on tone 0 (one event) and is joined from tone 1
    * - data symbol ended early by TLAST
@@ -658,11 +693,35 @@ A sender sends no beat of a PPDU after that PPDU's TLAST beat, because a
 data beat that the empty slice has already decided would not see it. A
 short a priori stream without TLAST on its last beat leaves the next data
 beat of that PPDU waiting until an a priori beat of a higher tag arrives,
-as a late stream would. Beats of a PPDU that no data start beat has reached
-stay in the slice while AP_ENABLE is clear. Reset clears AP_ENABLE, so after
-a reset the port takes nothing until software has set it, and beats of a
-stream cut by the reset that the source still presents are paired by their
-tags like any others, so software discards them first.
+as a late stream would.
+
+Every PPDU whose enable is set must have an a priori stream of at least one
+beat. Its first start beat waits until the slice decides it, so a PPDU
+without a priori beats holds the data port until a beat of a later PPDU
+arrives, or for good. The smallest stream is one beat with the tag of tone 0
+of symbol 0, TKEEP all low and TLAST set. Tone 0 is joined with it, every
+other tone of the PPDU takes zero bytes from the empty slice, and every
+symbol raises one event (symbol 0 on tone 1).
+
+While AP_ENABLE is clear, heads of the current or a later PPDU stay in the
+slice and heads of earlier PPDUs are dropped. A stream that runs past its
+data, a stream sent for a PPDU whose enable is clear and the rest of an
+aborted replay therefore drain once a later PPDU has started at the data
+port, and they cannot meet the beats of a later PPDU that reuses their PPDU
+field. A stream of a PPDU that no data start beat has reached waits, two
+beats in the slice and the rest at the port.
+
+Reset clears AP_ENABLE and the current PPDU. The slice may take up to two
+beats while the enable is clear, from the first cycle after reset on, and
+beats of a stream cut by the reset are paired by their tags like any others,
+so software discards such a stream at its source before it sets AP_ENABLE.
+Beats that the slice took after the reset cannot be discarded. Those with a
+PPDU field of 8 to 15 are earlier than PPDU 0 and are dropped. Those with a
+field of 0 to 7 stay: the PPDUs numbered below their field take zero bytes
+with one event a symbol, and the PPDU that carries their field joins them
+where the tags match, without an event when they are the first tones of a
+symbol. A source that presents no beat of the cut stream after ``i_rst_n``
+rises leaves nothing to join.
 
 Channel banks
 -------------
@@ -1016,11 +1075,11 @@ reaches a tone.
 
 Reset empties the a priori slice, forgets the last beat that left it and
 the current PPDU (taken as 0), and clears APRIORI in both its shadow and its
-active copy. ``o_ap_tready`` resets to 0 and is low in the first cycle after
-reset, because the enable term holds only once AP_ENABLE is set in the
-shadow register and a COMMIT is pending. It rises in the cycle after the
-COMMIT write completes, as given in *Timing at the ports*. A data beat that
-waited before the reset is taken without a priori information.
+active copy. The TREADY register of the a priori port resets to 1, so a
+beat presented in the first cycle after ``i_rst_n`` rises is taken into the
+slice whatever AP_ENABLE is. What becomes of beats of a stream cut by the
+reset is given in *A priori pairing*. A data beat that waited before the
+reset is taken without a priori information.
 
 Requests that meet
 ------------------
