@@ -709,7 +709,10 @@ data, a stream sent for a PPDU whose enable is clear and the rest of an
 aborted replay therefore drain once a later PPDU has started at the data
 port, and they cannot meet the beats of a later PPDU that reuses their PPDU
 field. A stream of a PPDU that no data start beat has reached waits, two
-beats in the slice and the rest at the port.
+beats in the slice and the rest at the port. The window of seven PPDUs
+therefore holds while the enable is clear too. A source that presents the
+stream of an enabled PPDU while that PPDU lies more than seven above the
+current PPDU loses the beats taken into the slice as earlier.
 
 Reset clears AP_ENABLE and the current PPDU. The slice may take up to two
 beats while the enable is clear, from the first cycle after reset on, and
