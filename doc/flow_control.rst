@@ -196,19 +196,17 @@ TLAST of the last beat to leave are kept beside the slice. Reset empties the
 slice and forgets that beat.
 
 ``o_ap_tready`` in cycle ``c + 1`` is high exactly when ``i_rst_n`` is high
-in ``c + 1`` and both of these hold in cycle ``c``:
-
-* the slice holds fewer than two beats after the events of ``c``,
-* after the APB write, the COMMIT and the PPDU start of ``c``, the active
-  enable is set, or a commit is pending and the shadow enable is set.
+in ``c + 1`` and the slice holds fewer than two beats after the events of
+``c``. Its register resets to 1 and does not follow the enables, so beats
+enter the slice while a priori information is off and heads of earlier PPDUs
+drain through it.
 
 hsd_regs gives the register values after cycle ``c`` as
 ``o_ap_enable_next``, ``o_ap_enable_shadow_next`` and
 ``o_commit_pending_next``, which are combinational from its inputs of ``c``
-(``i_ppdu_start_accept`` among them) and its registers. The enable term of
-``o_ap_tready`` therefore always matches the registers of its own cycle. It
-is low in the first cycle after reset, and it falls in the cycle after a
-commit that clears the enable is applied.
+(``i_ppdu_start_accept`` among them) and its registers. The a priori
+readiness of the data port for cycle ``c + 1`` is computed from them, so it
+always matches the registers of its own cycle.
 
 Symbol fields
 ^^^^^^^^^^^^^
@@ -219,9 +217,11 @@ field is also the current PPDU, since it belongs to the last start
 accepted. Reset sets both to 0.
 
 A start inside an open symbol opens a cut-in symbol, whose first tone takes
-zero bytes without the slice. When its fields equal the held ones, a flag
-records that its start bit was set by mistake, and every tone of the symbol
-takes zero bytes. The flag is cleared when the symbol ends.
+zero bytes without the slice. When its fields are not above the held ones
+(equal, or below with the PPDU field compared modulo 16), a flag records a
+zeroed cut-in symbol, and every tone of the symbol takes zero bytes. The
+compare takes the port's fields against the held registers and sits beside
+the tag compares. The flag is cleared when the symbol ends.
 
 Targets
 ^^^^^^^
@@ -279,8 +279,8 @@ In every cycle hsd_ingress_pairing classifies the beat at the data port:
      - the enable that applies to the beat, the shadow enable for a PPDU
        start while a commit is pending and the active one otherwise
    * - beat need
-     - a beat inside an open symbol whose start bit was not set by mistake,
-       or a start while no symbol is open, with its enable set
+     - a beat inside an open symbol that is not a zeroed cut-in symbol, or
+       a start while no symbol is open, with its enable set
    * - beat target
      - ``AT_TONE`` inside an open symbol, ``AT_START`` for a start
    * - drop need and target
@@ -330,11 +330,11 @@ open or not as it is after ``c``.
      - it needs one by the rule above
    * - a start is accepted and its symbol stays open
      - ``AT_START_AFTER``
-     - its start bit was not set by mistake and the active enable is set
+     - it does not open a zeroed cut-in symbol and the active enable is set
    * - a tone is accepted and the symbol stays open
      - ``AT_TONE_AFTER``
-     - the symbol's start bit was not set by mistake and the active enable
-       is set
+     - the symbol is not a zeroed cut-in symbol and the active enable is
+       set
    * - no beat is accepted or refused and a symbol is open
      - ``AT_TONE``
      - as above

@@ -66,7 +66,6 @@ module hsd_ingress_apriori
   ap_tag_t left_tag_r;
   logic left_last_r;
   logic ready_r;
-  logic port_enabled_next;
   logic push;
   logic pop;
   entry_t head;
@@ -110,7 +109,6 @@ module hsd_ingress_apriori
   logic next_ended_below;
   logic next_decides;
 
-  assign port_enabled_next = i_ap_enable_next || (i_commit_pending_next && i_ap_enable_shadow_next);
   assign o_ap_tready = ready_r && i_rst_n;
   assign push = i_ap_tvalid && o_ap_tready;
 
@@ -237,12 +235,12 @@ module hsd_ingress_apriori
     if (!i_rst_n) begin
       count_r      <= '0;
       left_valid_r <= 1'b0;
-      ready_r      <= 1'b0;
+      ready_r      <= 1'b1;
       event_done_r <= 1'b0;
     end else begin
       count_r      <= count_nxt;
       left_valid_r <= left_valid_r || pop;
-      ready_r      <= count_nxt != SLICE_COUNT_W'(SLICE_DEPTH) && port_enabled_next;
+      ready_r      <= count_nxt != SLICE_COUNT_W'(SLICE_DEPTH);
       event_done_r <= event_done_nxt;
     end
   end
@@ -337,9 +335,8 @@ module hsd_ingress_apriori
 
   assert property (disable iff (1'b0) i_rst_n && $past(
       i_rst_n
-  ) |-> ready_r ==
-      (count_r != SLICE_COUNT_W'(SLICE_DEPTH) && (i_ap_enable || (i_commit_pending && i_ap_enable_shadow))))
-  else $error("hsd_ingress_apriori: ready flop does not follow the slice and the enables of its own cycle");
+  ) |-> ready_r == (count_r != SLICE_COUNT_W'(SLICE_DEPTH)))
+  else $error("hsd_ingress_apriori: ready flop does not follow the slice of its own cycle");
 
   assert property (i_ap_enable_next == ((i_accept && i_beat_ppdu && i_commit_pending) ? i_ap_enable_shadow : i_ap_enable))
   else $error("hsd_ingress_apriori: next active enable is not the one the commit rule gives");
