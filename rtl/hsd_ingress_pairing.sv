@@ -46,9 +46,11 @@ module hsd_ingress_pairing
   logic [PPDU_NUM_W-1:0] symbol_ppdu_r;
   logic [SYMCNT_W-1:0] symbol_number_r;
 
-  // open cut-in symbol whose start bit was set by mistake, every tone of it takes zero bytes
+  // open cut-in symbol whose fields are not above those of the symbol it cut, every tone of it takes zero bytes
   logic mistaken_r;
   logic mistaken_nxt;
+  logic [PPDU_NUM_W-1:0] cut_ppdu_ahead;
+  logic cut_above;
 
   // beat classes
   logic refused;
@@ -76,9 +78,11 @@ module hsd_ingress_pairing
   assign tone_need_next = i_ap_enable_next && !mistaken_r;
 
   // The first tone of a cut-in symbol takes zero bytes without the slice, since it can be accepted before its
-  // tag is known. A cut-in start with the fields of the symbol it cuts zeroes the whole symbol.
-  assign mistaken_nxt = i_symbol_open_next && (accept_start ? cut_start && i_beat_ppdu_number == symbol_ppdu_r &&
-      i_beat_symbol_number == symbol_number_r : mistaken_r);
+  // tag is known. A cut-in start whose fields are not above those of the symbol it cuts zeroes the whole
+  // symbol, because its beats may already have been dropped as below the cut symbol's next tone.
+  assign cut_ppdu_ahead = i_beat_ppdu_number - symbol_ppdu_r;
+  assign cut_above = cut_ppdu_ahead == '0 ? i_beat_symbol_number > symbol_number_r : !cut_ppdu_ahead[PPDU_NUM_W-1];
+  assign mistaken_nxt = i_symbol_open_next && (accept_start ? cut_start && !cut_above : mistaken_r);
 
   // the beat at the port
   assign o_beat_belongs = i_beat_valid && (i_beat_start || i_symbol_open);
@@ -149,7 +153,11 @@ module hsd_ingress_pairing
   assert property (o_considered_unknown |-> !refused && !i_symbol_open_next)
   else $error("hsd_ingress_pairing: readiness decided without a tag for a known beat");
 
-  cover property (accept_start && cut_start && mistaken_nxt);
+  cover property (accept_start && cut_start && mistaken_nxt && i_beat_ppdu_number == symbol_ppdu_r &&
+                  i_beat_symbol_number == symbol_number_r);
+  cover property (accept_start && cut_start && mistaken_nxt && i_beat_ppdu_number == symbol_ppdu_r &&
+                  i_beat_symbol_number < symbol_number_r);
+  cover property (accept_start && cut_start && mistaken_nxt && i_beat_ppdu_number != symbol_ppdu_r);
   cover property (accept_start && cut_start && !mistaken_nxt && i_symbol_open_next);
   cover property (i_accept && tone_beat && mistaken_r);
   cover property (accept_start && i_beat_ppdu_number != symbol_ppdu_r);
