@@ -127,6 +127,12 @@ module tb;
   int ap_pause_percent = 0;
   int ap_pause_left = 0;
 
+  // a source that keeps the seven-ppdu window holds beats from ap_hold_id on until that many ppdu starts are in
+  int ap_hold_id = -1;
+  int ap_hold_starts = 0;
+  int ppdu_starts = 0;
+  bit ap_held;
+
   // data source and the framing of the data side, with a registered ready
   data_beat_t data_queue[$];
   logic data_valid = 1'b0;
@@ -339,7 +345,7 @@ module tb;
     return data_beat.start || state.open;
   endfunction
 
-  // the first tone of a cut-in symbol, and every tone of one whose start bit was set by mistake
+  // the first tone of a cut-in symbol, and every tone of one whose fields are not above the symbol it cuts
   function automatic bit zero_unlooked(input side_t state, input data_beat_t data_beat);
     return data_beat.start ? state.open : state.open && state.mistaken;
   endfunction
@@ -365,7 +371,9 @@ module tb;
     int position;
     after = state;
     if (data_beat.start) begin
-      after.mistaken = state.open && data_beat.ppdu_number == state.ppdu && data_beat.symbol_number == state.symbol;
+      after.mistaken = state.open && tag_order(
+          make_tag(data_beat.ppdu_number, data_beat.symbol_number, 0), make_tag(state.ppdu, state.symbol, 0)
+      ) <= 0;
       after.current = data_beat.ppdu_number;
       after.ppdu = data_beat.ppdu_number;
       after.symbol = data_beat.symbol_number;
@@ -395,7 +403,19 @@ module tb;
     outcome = '{data_id: data_beat.id, ap_id: OUTSIDE, raised: 1'b0};
     if (!belongs(side, data_beat)) return outcome;
     outcome.ap_id = ZERO;
-    if (data_beat.start) order_event_done = 1'b0;
+
+    // Beats of ppdus before the one a start makes current go whatever the enable, as no later beat can join them.
+    // Beats that the source still holds back for the window are not presented yet and stay.
+    if (data_beat.start) begin
+      order_event_done = 1'b0;
+      while (order_index < ap_stream.size() && ppdu_order(
+          ap_stream[order_index].tag.ppdu, data_beat.ppdu_number
+      ) < 0 && !(ap_hold_id >= 0 && ap_stream[order_index].id >= ap_hold_id &&
+                 ppdu_starts + int'(data_beat.ppdu) < ap_hold_starts)) begin
+        order_left = '{valid: 1'b1, last: ap_stream[order_index].last, tag: ap_stream[order_index].tag};
+        order_index++;
+      end
+    end
     if (enable && !zero_unlooked(side, data_beat)) begin
       tag = tag_of(side, data_beat);
       while (order_index < ap_stream.size() && (ppdu_order(
@@ -477,7 +497,7 @@ module tb;
       order_event_done = 1'b0;
       order_index = ap_sent;
       order_left = left_model;
-      expected_ap_ready = 1'b0;
+      expected_ap_ready = 1'b1;
       if (sources_off) begin
         data_valid <= 1'b0;
         ap_tvalid  <= 1'b0;
@@ -584,7 +604,7 @@ module tb;
       expected_ready = !considered_need || (considered_known && decides);
       check(ready_next === expected_ready, $sformatf(
             "readiness %b for %s, expected %b", ready_next, tag_text(considered), expected_ready));
-      expected_ap_ready = slice_model.size() < 2 && (ap_enable_next || (commit_pending_next && ap_enable_shadow_next));
+      expected_ap_ready = slice_model.size() < 2;
       side = after;
 
       // register and framing stand-ins
@@ -597,6 +617,7 @@ module tb;
 
       // sources, a beat stays presented until it is taken
       if (accept) void'(data_queue.pop_front());
+      if (accept && beat.start && beat.ppdu) ppdu_starts++;
       more = data_queue.size() > 0 &&
           ((data_valid && !accept) || (!data_hold && (data_forced || $urandom_range(0, 99) >= data_gap_percent)));
       data_valid <= more;
@@ -608,8 +629,10 @@ module tb;
       end else if ($urandom_range(0, 99) < ap_pause_percent) begin
         ap_pause_left = $urandom_range(5, 20);
       end
+      ap_held = ap_sent < ap_stream.size() && ap_hold_id >= 0 && ap_stream[ap_sent].id >= ap_hold_id &&
+          ppdu_starts < ap_hold_starts;
       more = ap_sent < ap_stream.size() &&
-          ((ap_tvalid && !ap_tready) || (ap_pause_left == 0 && $urandom_range(0, 99) >= ap_gap_percent));
+          ((ap_tvalid && !ap_tready) || (ap_pause_left == 0 && !ap_held && $urandom_range(0, 99) >= ap_gap_percent));
       ap_tvalid <= more;
       if (more && !(ap_tvalid && !ap_tready)) begin
         ap_tdata <= ap_stream[ap_sent].data;
@@ -630,6 +653,7 @@ module tb;
     host_tlast = 1'b1;
     ppdu_first_beat = 0;
     ppdu_first = 1'b0;
+    ap_hold_id = -1;
   endtask
 
   // the last a priori beat of a ppdu carries tlast unless the host leaves it off
@@ -899,6 +923,7 @@ module tb;
     ap_stream = plan_ap;
     push_sentinel();
     ap_sent = 0;
+    ppdu_starts = 0;
     order_index = 0;
     outcomes.delete();
     run_events = 0;
@@ -982,7 +1007,9 @@ module tb;
 
   // A stream of ppdu 0 that runs two beats past its data and on into a symbol 1 that its data never has, then
   // ppdus with the enable clear, then a ppdu with the enable set again. The slice holds two of the extra beats
-  // when the first disabled ppdu starts, and the rest wait at the port while the enable is clear.
+  // when the first disabled ppdu starts, and the rest must drain through it while the enable is clear. The
+  // source keeps the last ppdu's beats back until the data port is within seven ppdus of it, because the slice
+  // takes beats while the enable is clear and would drop them as earlier.
   task automatic long_stream_then_disabled(input int disabled, input int symbols, output int first_id,
                                            output int last_id);
     new_plan();
@@ -999,6 +1026,8 @@ module tb;
       begin_ppdu(C_NONE);
       good_symbols(1);
     end
+    ap_hold_id = next_ap_id;
+    ap_hold_starts = disabled - 5;
     begin_ppdu(C_IDLE, 1'b1);
     good_symbols(symbols);
   endtask
@@ -1042,9 +1071,9 @@ module tb;
     end
   endtask
 
-  // Reset while both ports present a beat in ppdu 10 or 11. The data beat is taken in the first cycle after reset
-  // and the a priori beat is not. What is left of the cut a priori stream keeps coming and is dropped by the
-  // rules, because its ppdu fields lie 8 or more below the new ppdu 0.
+  // Reset while both ports present a beat in ppdu 10 or 11. Both beats are taken in the first cycle after reset.
+  // What is left of the cut a priori stream keeps coming and is dropped by the rules, because its ppdu fields lie
+  // 8 or more below the new ppdu 0.
   task automatic run_reset_in_traffic(input timing_e timing);
     int first_id;
     int ppdus_seen;
@@ -1087,7 +1116,8 @@ module tb;
     @(negedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    check(data_valid && ap_tvalid && tready_r && !ap_tready && beat.id == reset_id,
+    #1;
+    check(data_valid && ap_tvalid && tready_r && ap_tready && beat.id == reset_id,
           "beats not presented across the reset, or the wrong readiness in the first cycle after it");
     @(negedge clk);
     check(outcomes.size() > 0 && outcomes[$].data_id == reset_id && outcomes[$].ap_id == OUTSIDE,
@@ -1377,8 +1407,8 @@ module tb;
     end
     run_all_timings("ppdu_wrap", 30 * TONES, 0);
 
-    // The rest of a long stream waits at the port through nine ppdus with the enable clear. The first of them
-    // drops the rest of the stream, so the ppdu that sets the enable again joins its own beats.
+    // A long stream runs on into nine ppdus with the enable clear. Once the first of them starts, the rest of the
+    // stream drains, so the ppdu that sets the enable again joins its own beats.
     long_stream_then_disabled(9, 1, stale_first, stale_last);
     run_all_timings_without("long_stream_nine_disabled", 2 * TONES, 0, stale_first, stale_last);
 
@@ -1388,7 +1418,8 @@ module tb;
     run_all_timings_without("long_stream_field_reused", 3 * TONES, 0, stale_first, stale_last);
 
     // A short symbol 2 cut by the start of symbol 1, sent in this order on both ports, with the data port idle
-    // for a while before the cut-in start. The order of the streams joins the cut-in symbol from tone 1.
+    // for a while before the cut-in start. The cut-in symbol lies below the one it cuts, so all of it takes zero
+    // bytes with one event, and only symbol 0 and the four tones of symbol 2 are joined.
     new_plan();
     begin_ppdu(C_IDLE);
     good_symbols(1);
@@ -1397,7 +1428,7 @@ module tb;
     pause_index = plan_data.size();
     data_symbol_of(D_FULL, 0, host_ppdu, 1);
     ap_symbol(A_GOOD, host_ppdu, 1);
-    run_all_timings("lower_cut_in", 2 * TONES + 3, 1, pause_index, 20);
+    run_all_timings("lower_cut_in", TONES + 4, 1, pause_index, 20);
 
     // random mixes
     for (int index = 0; index < RANDOM_CASES; index++) begin
