@@ -699,3 +699,104 @@ the tags put on the data port, which the rows below name as the fix.
      - low
      - The interface chapter states them.
      - specification only
+   * - AP-23
+     - PPDU 0 has a priori enabled and a stream that runs past its data (two
+       extra tones and a symbol 1 that its data never has), and PPDU 1
+       clears the enable. PPDU 1's start drops the two extra beats in the
+       slice, but the rest wait at the port because ``o_ap_tready`` follows
+       the enable term. When PPDU 10 sets the enable again they are taken as
+       later than PPDU 9, and all of PPDU 10 takes zero bytes. When the
+       enable returns at PPDU 16 (field 0 again), symbol 1 of the new PPDU 0
+       joins the old stream's symbol 1 beat for beat, with no event.
+     - high
+     - ``o_ap_tready`` no longer depends on the enables. While the enable is
+       clear, beats enter the slice, heads of an earlier PPDU are dropped at
+       one a cycle and heads of the current or a later PPDU stay, so the
+       rest of the stream drains once PPDU 1 has started. The window of
+       seven PPDUs now also holds while the enable is clear, so a source
+       that presents an enabled PPDU's stream while the data port is more
+       than seven PPDUs behind loses those beats as earlier, and that PPDU's
+       start then waits as in AP-26.
+     - ingress_apriori testbench (long_stream_nine_disabled and long_stream_field_reused, with the source keeping the window; reset in traffic, with the a priori beat taken in the first cycle after reset)
+   * - AP-24
+     - PPDU fields 5 and 6 are live PPDUs with the enable clear, and the
+       host then replays PPDU 5 with a priori LLRs, tagged 5 on both ports.
+       Every a priori beat of the replay is earlier than the current PPDU 6
+       and is dropped, and the replay's start waits for a head that no beat
+       of its own stream can be, so the data port is held.
+     - high
+     - The interface chapter defines the PPDU field as the count of PPDU
+       starts presented at the data port, a replay included, each 1 above
+       the one before modulo 16 whatever PPDU it replays, with symbols
+       counted from 0 at every PPDU start. The window of seven PPDUs is
+       counted from the current PPDU. A sender that keeps the original
+       number still holds the data port.
+     - specification only
+   * - AP-25
+     - The a priori source sets TLAST on the last tone of every symbol, as
+       on the LLR port, or at the end of every transfer. Whether symbol 1's
+       first beat is in the slice when the data reaches symbol 1 decides
+       between zero bytes and a join, so the outcome depends on when the a
+       priori beats arrive.
+     - medium
+     - The A priori port section says that TLAST is set once in a PPDU's
+       stream, on its last beat, unlike the LLR port's TLAST. The misuse
+       still gives timing-dependent outcomes and is not flagged as such.
+     - specification only
+   * - AP-26
+     - Replays of PPDUs 4 and 5 run under one enable, and the host sends no
+       a priori beat for PPDU 5. The empty slice after PPDU 4's TLAST does
+       not decide PPDU 5's start, which waits with a channel set's first
+       beat behind it until a beat of a later PPDU within the window
+       arrives, or for ever.
+     - medium
+     - The interface chapter requires at least one a priori beat for every
+       PPDU whose enable is set, and gives the smallest stream (one beat of
+       symbol 0, tone 0, TKEEP low, TLAST set) with its outcome: zero bytes
+       on every tone and one event in every symbol. A sender that sends no
+       beat still holds the data port.
+     - specification only
+   * - AP-27
+     - PPDU 0 symbol 2 is cut after four tones by the start of symbol 1,
+       in this order on both ports, with the data port idle before the
+       cut-in start. While it is idle, symbol 1's beats are dropped as below
+       the next tone of the open symbol 2, so how many tones of the cut-in
+       symbol are joined depends on when the a priori beats arrive (12 and
+       17 joins in two runs of the reduced build).
+     - low
+     - A cut-in start whose PPDU and symbol fields are not above those of
+       the symbol it cuts (equal, or below with the PPDU field compared
+       modulo 16) gives zero bytes on every tone of the cut-in symbol, with
+       one event. Only a cut-in symbol above the one it cuts is joined from
+       tone 1, which narrows the fix of AP-20.
+     - ingress_apriori testbench (lower_cut_in: 12 joins and 1 event in every timing, stray_start, short_data)
+   * - AP-28
+     - The block is reset while the a priori source presents a beat of
+       PPDU 2. The host restarts its count at 0 and sets the enable. The cut
+       stream's beats are later than the current PPDU 0, so PPDUs 0 and 1
+       take zero bytes with events, and the new PPDU 2 joins the cut stream's
+       beats of equal tags without an event.
+     - low
+     - The reset paragraph of *A priori pairing* names these joins. With
+       the fix of AP-23 the slice takes up to two beats after reset while
+       the enable is clear. Those with PPDU fields 8 to 15 are dropped, and
+       those with fields 0 to 7 cannot be discarded by software and can
+       still be joined silently by the PPDU that carries their field, unless
+       the source presents no beat of the cut stream after the reset.
+     - specification only
+   * - AP-29
+     - A start whose PPDU field lies before the current PPDU finds a head
+       with its own tag. The decision table gives a join and the drop rule
+       drops the head, and the text does not say which wins.
+     - low
+     - The decision table is taken in order and lists the drop of a head of
+       an earlier PPDU first.
+     - specification only
+   * - AP-30
+     - The reduced build's a priori and LLR ports are narrower (64 data
+       bits, 8 TKEEP bits) and its LLR TUSER fields lie at other bits
+       (8-bit tone), but the port tables give only the shipped build's.
+     - low
+     - The port and LLR TUSER tables give the reduced build's widths and
+       bit positions, taken from the build package.
+     - specification only
