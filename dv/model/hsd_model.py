@@ -539,7 +539,8 @@ class Block:
         self.current_ppdu = 0
         self.symbol_tag = (0, 0)
         self.cut_in = False
-        self.cut_by_mistake = False
+        self.cut_not_above = False
+        self.starts_earlier = False
         self.apriori_event = False
 
     # events
@@ -652,7 +653,7 @@ class Block:
         dropped: those of PPDUs earlier than the current one, and those below the next tone of an open symbol
         that needs an a priori beat."""
         self.apriori_pairing.drop_earlier_ppdu(self.current_ppdu)
-        if self.in_symbol and self.apriori_enable and not self.cut_by_mistake:
+        if self.in_symbol and self.apriori_enable and not self.cut_not_above:
             self.apriori_pairing.drop_below(self.symbol_tag + (self.tone_index + 1,))
         return self.apriori_pairing.waiting
 
@@ -785,10 +786,13 @@ class Block:
                 else:
                     self.symbol_count = 0 if self.symbol_count is None else (self.symbol_count + 1) & SYMBOL_MASK
 
-                # the tag fields of the symbol, and a start bit set by mistake when they repeat the cut symbol's
+                # the tag fields of the symbol; a cut-in symbol whose fields are not above the cut symbol's
+                # (a start bit set by mistake, or a lower symbol) takes no beat
                 tag_fields = (int(beats.ppdu_number[index]), int(beats.symbol_number[index]))
                 self.cut_in = self.in_symbol
-                self.cut_by_mistake = self.in_symbol and tag_fields == self.symbol_tag
+                self.cut_not_above = self.in_symbol and tag_order(tag_fields + (0,), self.symbol_tag + (0,)) <= 0
+                self.starts_earlier = not self.in_symbol and tag_order((tag_fields[0], 0, 0),
+                                                                       (self.current_ppdu, 0, 0)) < 0
                 self.symbol_tag = tag_fields
                 self.current_ppdu = tag_fields[0]
                 self.apriori_pairing.drop_earlier_ppdu(self.current_ppdu)
@@ -823,7 +827,7 @@ class Block:
                 self.events.append(("framing", "missing tlast"))
             out_last = last or tone == N_TONE - 1
             pair_tag = self.symbol_tag + (tone,)
-            blind = self.cut_in and (tone == 0 or self.cut_by_mistake)
+            blind = self.cut_in and (tone == 0 or self.cut_not_above)
             if out_last:
                 self.in_symbol = False
             tag = self._tag(beats, index, tone, start, out_last)
@@ -838,6 +842,9 @@ class Block:
             if self.apriori_enable:
                 values = None
                 if not blind:
+                    if start and self.starts_earlier:
+                        raise ModelError(f"the start beat of tag {pair_tag} belongs to a PPDU earlier than the current "
+                                         f"one, so the slice drops its own heads while it waits")
                     values, needed = self.apriori_pairing.decide(pair_tag)
                 if values is not None:
                     tag["ap_llr"] = values

@@ -1941,16 +1941,16 @@ def pairing_tags_come_from_the_data_port():
     assert tags(out) == [(3, 77)] and out.pair_tag[:, 2].tolist() == list(range(short)) and block.current_ppdu == 3
     assert out.symbol.tolist() == [0] * short
 
-    # a start inside a symbol is a cut-in symbol, by mistake when it repeats the cut symbol's fields
+    # a start inside a symbol is a cut-in symbol, which takes no beat unless its fields are above the cut one's
     cut = numbered(rng, 2 * short, 3, 78)
     cut.start[short] = True
     out = block.data(cut)
-    assert tags(out) == [(3, 78)] and out.pair_tag[short].tolist() == [3, 78, 0] and block.cut_by_mistake
+    assert tags(out) == [(3, 78)] and out.pair_tag[short].tolist() == [3, 78, 0] and block.cut_not_above
     cut = numbered(rng, 2 * short, 3, 79)
     cut.start[short] = True
     cut.symbol_number[short:] = 80
     out = block.data(cut)
-    assert tags(out) == [(3, 79), (3, 80)] and block.cut_in and not block.cut_by_mistake
+    assert tags(out) == [(3, 79), (3, 80)] and block.cut_in and not block.cut_not_above
 
     # the LLR port keeps its own count, and the current PPDU is the last start beat's, any start
     assert out.symbol[short:].tolist() == [4] * short
@@ -2143,6 +2143,75 @@ def pairing_events_and_enable():
     assert not block.irq_status >> hm.IRQ_APRIORI & 1
     block.apriori(tagged(4, 0, 0))
     assert refused(block.reset), "a reset with a priori beats waiting must be refused"
+
+
+@test
+def pairing_cut_in_not_above():
+    rng = np.random.default_rng(45)
+    tones = 6
+
+    # symbol 2 cut after four tones by the start of symbol 1, in that order on both ports: every tone of the
+    # cut-in symbol takes zero bytes with one event, and symbol 3 drops the rest of both streams and joins
+    block = pairing_block(rng)
+    block.apriori(hm.AprioriBeats.concat([tagged(0, 2, range(tones)), tagged(0, 1, range(tones)),
+                                          tagged(0, 3, range(tones), True)]))
+    cut = numbered(rng, 4 + tones, 0, 2, mark=True, ppdu=True)
+    cut.start[4] = True
+    cut.symbol_number[4:] = 1
+    out = block.data(cut)
+    assert (out.ap_source >= 0).tolist() == [True] * 4 + [False] * tones and block.cut_not_above
+    assert block.apriori_needs[-tones:] == [-1] * tones and block.apriori_left() == 3 * tones - 4
+    assert block.counters[hm.C_APRIORI] == 1 and ("apriori_framing", (0, 1, 0)) in block.events
+    out = block.data(numbered(rng, tones, 0, 3))
+    assert out.ap_source.tolist() == list(range(2 * tones, 3 * tones)) and block.apriori_pairing.dropped == 2 * tones - 4
+    assert block.counters[hm.C_APRIORI] == 1
+
+    # a PPDU field 8 to 15 above is below, whatever the symbol field, and one 1 to 7 above joins from tone 1
+    for ppdu, joined in ((15, False), (8, False), (1, True)):
+        block = pairing_block(rng)
+        block.apriori(hm.AprioriBeats.concat([tagged(0, 5, range(3)), tagged(ppdu, 9, range(tones), True)]))
+        cut = numbered(rng, 3 + tones, 0, 5, mark=True, ppdu=True)
+        cut.start[3] = True
+        cut.ppdu_number[3:] = ppdu
+        cut.symbol_number[3:] = 9
+        out = block.data(cut)
+        assert (out.ap_source[4:] >= 0).all() == joined and (out.ap_source[4:] < 0).all() != joined, ppdu
+        assert out.ap_source[3] == -1 and block.counters[hm.C_APRIORI] == 1 and block.cut_not_above != joined
+
+    # a start of a PPDU earlier than the current one, outside a symbol, breaks the numbering
+    block = pairing_block(rng)
+    block.apriori(hm.AprioriBeats.concat([tagged(3, 0, range(tones)), tagged(2, 1, range(tones), True)]))
+    block.data(numbered(rng, tones, 3, 0, mark=True, ppdu=True))
+    assert refused(lambda: block.data(numbered(rng, tones, 2, 1)))
+
+
+@test
+def pairing_long_stream_through_disabled_ppdus():
+    rng = np.random.default_rng(46)
+    tones = 6
+
+    # PPDU 0's stream runs two tones past its data and on through a symbol 1 that never comes. The next
+    # PPDU start drops the rest whatever the enable, so after nine PPDUs with the enable clear, which make
+    # field 0 later than the current PPDU 9, and after fifteen, where PPDU 16 reuses field 0, the PPDU that
+    # sets the enable again joins its own beats with no event
+    for disabled in (9, 15):
+        block = pairing_block(rng)
+        block.apriori(hm.AprioriBeats.concat([tagged(0, 0, range(tones + 2)), tagged(0, 1, range(tones), True)]))
+        out = block.data(numbered(rng, tones, 0, 0, mark=True, ppdu=True))
+        assert (out.ap_source >= 0).all() and block.apriori_left() == tones + 2
+        pairing_commit(block, False)
+        for number in range(1, disabled + 1):
+            out = block.data(numbered(rng, tones, number % 16, 0, mark=True, ppdu=True))
+            assert (out.ap_source < 0).all() and block.apriori_left() == 0
+        assert block.apriori_pairing.dropped == tones + 2
+        pairing_commit(block, True)
+        field = (disabled + 1) % 16
+        block.apriori(hm.AprioriBeats.concat([tagged(field, 0, range(tones)), tagged(field, 1, range(tones), True)]))
+        for symbol in range(2):
+            out = block.data(numbered(rng, tones, field, symbol, mark=symbol == 0, ppdu=symbol == 0))
+            assert out.ap_source.tolist() == list(range(2 * tones + 2 + symbol * tones, 3 * tones + 2 + symbol * tones))
+        assert block.counters[hm.C_APRIORI] == 0 and block.last_counters[hm.C_APRIORI] == 0
+        assert block.apriori_pairing.dropped == tones + 2 and block.apriori_left() == 0
 
 
 @test
