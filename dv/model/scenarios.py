@@ -1689,6 +1689,13 @@ FRAMING_EXTRA = tones_of(32)
 VARIANT_TONES = tones_of(200)
 VARIANT_END = tones_of(190)
 VARIANT_GAP = 400
+LONG_TONES = 16
+LONG_PAST = 2
+LONG_DISABLED = 9
+DISABLED_TONES = 8
+LOWER_CUT = 4
+LOWER_TONES = 16
+LOWER_IDLE = 8
 
 
 def with_extras(beats, extras):
@@ -1715,18 +1722,25 @@ def framing_counts(scenario, apriori, framing):
 def ap_framing(seed):
     """Misframed data and a priori streams in PPDU 0, each followed by symbols that join their own a priori
     beats, then PPDU 1 that joins its own stream, and PPDUs 2 to 4 that carry the same short streams with the
-    a priori source early, level with the data and late, which must give the same LLR beats."""
+    a priori source early, level with the data and late, which must give the same LLR beats. PPDU 5's stream
+    runs past its data through LONG_DISABLED PPDUs with the enable clear, and PPDU 15, which sets it again,
+    joins its own beats and has a symbol cut by the start of a lower one, which takes zero bytes."""
     rng = np.random.default_rng(seed)
     table = all_streams(hm.MOD_QAM16)
     scenario = new_scenario("ap_framing", table, AP_GAIN, apriori=0x4000)
     h = rayleigh(rng, 300.0)
     scenario.channel(hm.ChannelBeats.channel_set(h, AP_NV))
 
-    def data_symbol(ppdu_number, symbol_number, **flags):
+    def data_symbol(ppdu_number, symbol_number, skip=SKIPPED, **flags):
         modulation, streams = tone_config(scenario, flags.get("mark", False) and flags.get("ppdu", False))
         x, _ = transmit(rng, modulation, streams)
-        return hm.DataBeats.symbol(received(rng, h, x, AP_NOISE), SKIPPED, ppdu_number=ppdu_number,
+        return hm.DataBeats.symbol(received(rng, h, x, AP_NOISE), skip, ppdu_number=ppdu_number,
                                    symbol_number=symbol_number, **flags)
+
+    def short_symbol(ppdu_number, symbol_number, tones, **flags):
+        beats = hm.DataBeats.select(data_symbol(ppdu_number, symbol_number, False, **flags), slice(0, tones))
+        beats.last[-1] = True
+        return beats
 
     def stream(symbol, ppdu=0, last=False):
         llr, keep = apriori_random(rng)
@@ -1858,6 +1872,53 @@ def ap_framing(seed):
         variants.append(hm.LlrBeats.concat(outs))
     scenario.equal_outputs = [(variants[0], variants[1]), (variants[0], variants[2])]
 
+    # PPDU 5: the stream runs LONG_PAST tones past the data's TLAST and on through a symbol 1 that never
+    # comes. The commit for PPDU 6 clears the enable, and the rest is dropped once PPDU 6 starts, while the
+    # port keeps taking beats. After LONG_DISABLED PPDUs field 5 lies above the current PPDU 14, so a rest
+    # still held at the port until the enable returns would meet PPDU 15 as a later PPDU.
+    llr, keep = apriori_random(rng, LONG_TONES + LONG_PAST)
+    scenario.apriori(hm.AprioriBeats.concat([apriori_symbol(llr, keep, 5, 0, last=False),
+                                             apriori_symbol(*apriori_random(rng, LONG_TONES), 5, 1)]))
+    out = scenario.data(short_symbol(5, 0, LONG_TONES, mark=True, ppdu=True))
+    require_joined(scenario, out, llr, keep)
+    dropped = scenario.model.apriori_pairing.dropped
+    set_apriori(scenario, False, 0x4000)
+    scenario.write_ru(table)
+    scenario.commit()
+    for number in range(6, 6 + LONG_DISABLED):
+        require_zero(scenario, scenario.data(short_symbol(number, 0, DISABLED_TONES, mark=True, ppdu=True)))
+    if scenario.model.apriori_pairing.dropped - dropped != LONG_TONES + LONG_PAST:
+        raise hm.ModelError("ap_framing: the PPDUs with the enable clear do not drop the rest of PPDU 5's stream")
+    set_apriori(scenario, True, 0x4000)
+    scenario.write_ru(table)
+    scenario.commit()
+
+    # PPDU 15 joins its own symbol 0. Symbol 1 is cut after LOWER_CUT tones by the start of a symbol numbered
+    # 0, in that order on both ports, with the data port idle before the cut-in start so that the cut-in
+    # stream's beats are dropped as below the next tone of symbol 1. Every tone of the cut-in symbol takes
+    # zero bytes with one event, and symbol 2 drops the rest and joins its own stream.
+    ppdu = 5 + LONG_DISABLED + 1
+    values = [apriori_random(rng, LONG_TONES) for _ in range(3)]
+    scenario.apriori(hm.AprioriBeats.concat([apriori_symbol(*values[0], ppdu, 0, last=False),
+                                             apriori_symbol(*(part[:LOWER_CUT] for part in values[1]), ppdu, 1,
+                                                            last=False),
+                                             apriori_symbol(*apriori_random(rng, LOWER_TONES), ppdu, 0, last=False),
+                                             apriori_symbol(*values[2], ppdu, 2)]))
+    out = scenario.data(short_symbol(ppdu, 0, LONG_TONES, mark=True, ppdu=True))
+    require_joined(scenario, out, *values[0])
+    if scenario.model.last_counters[hm.C_APRIORI] or scenario.model.counters[hm.C_APRIORI]:
+        raise hm.ModelError("ap_framing: the stream of PPDU 5 and the disabled PPDUs raise a priori framing events")
+    cut = hm.DataBeats.select(data_symbol(ppdu, 1, False), slice(0, LOWER_CUT))
+    out = scenario.data(cut)
+    require_joined(scenario, out, *values[1])
+    scenario.idle(LOWER_IDLE)
+    out = scenario.data(short_symbol(ppdu, 0, LOWER_TONES))
+    require_zero(scenario, out)
+    framing_counts(scenario, 1, 3)
+    out = scenario.data(short_symbol(ppdu, 2, LONG_TONES))
+    require_joined(scenario, out, *values[2])
+    framing_counts(scenario, 1, 4)
+
     scenario.drain()
     register_checks(scenario)
     scenario.read(hm.A_IRQ_STATUS)
@@ -1924,11 +1985,11 @@ RESET_SHORT = tones_of(16)
 
 
 def ap_reset(seed):
-    """Right after a reset: an a priori beat (refused, the enable is clear), a short PPDU-start symbol, the
-    first channel beat and an APB read in the first cycle. The a priori source has discarded the stream that
-    the reset cut and begins with the stream of PPDU 0, which runs with the enable clear, so its beats are
-    dropped once PPDU 1, with the enable set, starts. PPDU 1 then joins its own stream with no a priori
-    framing event."""
+    """Right after a reset: an a priori beat, which the slice takes although the enable is clear, a short
+    PPDU-start symbol, the first channel beat and an APB read in the first cycle. The a priori source has
+    discarded the stream that the reset cut and begins with the stream of PPDU 0, which runs with the enable
+    clear, so its beats fill the slice and are dropped once PPDU 1, with the enable set, starts. PPDU 1 then
+    joins its own stream with no a priori framing event."""
     rng = np.random.default_rng(seed)
     scenario = Scenario("ap_reset")
     h = rayleigh(rng, 300.0)

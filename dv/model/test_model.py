@@ -2228,16 +2228,18 @@ def ap_framing_scenario_cases():
           f"{model.apriori_pairing.joined} joined, about {cycles / N_TONE:.1f} symbols of cycles")
     assert cycles <= 12 * N_TONE
 
-    # four events in PPDU 0, none in PPDU 1, two in each delivery variant
+    # four events in PPDU 0, none in PPDU 1, two in each delivery variant, none in PPDUs 5 to 14 and one on
+    # the lower cut-in symbol of PPDU 15
     events = [tag for kind, tag in model.events if kind == "apriori_framing"]
     variant = [(ppdu, 0, scenarios.tones_of(50)) for ppdu in (2, 3, 4)]
     variant = [tag for first in variant for tag in (first, (first[0], 1, scenarios.VARIANT_END))]
-    assert events == [(0, 2, 0), (0, 4, N_TONE - scenarios.FRAMING_TAIL), (0, 5, 0), (0, 7, 0)] + variant, events
+    assert events == [(0, 2, 0), (0, 4, N_TONE - scenarios.FRAMING_TAIL), (0, 5, 0), (0, 7, 0)] + variant + \
+        [(15, 0, 0)], events
     assert model.apriori_left() == 0 and model.irq_status >> hm.IRQ_APRIORI & 1 == 0
 
     # the variants are delivered early (the stream ahead, then a gap before the data), level and late
     lines = scenario.commands
-    starts = [n for n, line in enumerate(lines) if line.startswith("apriori")][-3:]
+    starts = [n for n, line in enumerate(lines) if line.startswith("apriori")][-5:-2]
     assert lines[starts[0]].endswith(" 0 0") and lines[starts[0] + 1 : starts[0] + 3] == ["drain", f"idle {scenarios.VARIANT_GAP}"]
     assert lines[starts[1] - 1] == "meet 2" and lines[starts[1]].endswith(" 0 0")
     assert lines[starts[2]].endswith(f" {scenarios.VARIANT_GAP} 1")
@@ -2247,7 +2249,19 @@ def ap_framing_scenario_cases():
     beats = hm.AprioriBeats.concat(scenario.apriori_beats)
     ends = np.flatnonzero(beats.last)
     assert [beats.tag(n) for n in ends] == [(0, 8, scenarios.FRAMING_EXTRA - 1), (1, 0, N_TONE - 1)] + \
-        [(ppdu, 1, scenarios.VARIANT_END - 1) for ppdu in (2, 3, 4)]
+        [(ppdu, 1, scenarios.VARIANT_END - 1) for ppdu in (2, 3, 4)] + \
+        [(5, 1, scenarios.LONG_TONES - 1), (15, 2, scenarios.LONG_TONES - 1)]
+
+    # the PPDUs after the variants: the long stream's PPDU, the disabled ones numbered on, and PPDU 15 with
+    # its lower cut-in symbol after an idle data port
+    out = scenario.outputs()
+    tail = out.pair_tag[-(2 * scenarios.LONG_TONES + scenarios.LONG_DISABLED * scenarios.DISABLED_TONES +
+                          scenarios.LOWER_CUT + scenarios.LOWER_TONES + scenarios.LONG_TONES):]
+    assert sorted({int(tag[0]) for tag in tail}) == list(range(5, 16))
+    cut = lines.index(f"idle {scenarios.LOWER_IDLE}")
+    assert lines[cut - 1] == f"data {scenarios.LOWER_CUT}" and lines[cut + 1] == f"data {scenarios.LOWER_TONES}"
+    zero = (out.ap_source[-(scenarios.LOWER_TONES + scenarios.LONG_TONES):] < 0).tolist()
+    assert zero == [True] * scenarios.LOWER_TONES + [False] * scenarios.LONG_TONES
 
     # a priori bytes one tone off give other LLRs on most tones, so a join one beat off fails the comparison
     rng = np.random.default_rng(43)
