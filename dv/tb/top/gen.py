@@ -96,7 +96,7 @@ SCENARIOS = {
     "ap_late": [Phase("ap_late", ready="boundary", needs="held_by_apriori")],
     "ap_late_reset": [
         Phase("ap_random", ready="random", cut=2500),
-        Phase("ap_reset", overlap=True, needs="apriori_refused_after_reset"),
+        Phase("ap_reset", overlap=True, needs="apriori_first_cycle"),
     ],
     "ap_zero_reduced": [Phase("ap_zero")],
     "ap_random_reduced": [Phase("ap_random", ready="random", data_gap=1, needs="apriori_joined")],

@@ -28,6 +28,8 @@ module tb;
   `include "tb_dut.svh"
 
   // bus master and checkers
+  logic ap_enable_term;
+
   tb_apb_master apb (
       .clk(clk),
       .cycle(cycle),
@@ -89,7 +91,8 @@ module tb;
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
-      .irq(irq)
+      .irq(irq),
+      .ap_enable_term(ap_enable_term)
   );
 
   tb_deadline deadline_check (
@@ -153,7 +156,8 @@ module tb;
       .paddr(paddr),
       .pready(pready),
       .pslverr(pslverr),
-      .irq(irq)
+      .irq(irq),
+      .ap_enable_term(ap_enable_term)
   );
 
   // handshake counts, updated after each edge so every waiting process sees the same values
@@ -903,9 +907,9 @@ module tb;
       if (has_word(phase.needs, "held_by_apriori"))
         check(cover_points.data_held_by_apriori > 0, $sformatf(
               "%s: no data beat waited for a late a priori beat", phase.scenario));
-      if (has_word(phase.needs, "apriori_refused_after_reset"))
-        check(cover_points.apriori_refused_after_reset > 0, $sformatf(
-              "%s: no a priori beat was presented and refused in the first cycle after reset", phase.scenario));
+      if (has_word(phase.needs, "apriori_first_cycle"))
+        check(cover_points.apriori_first_cycle > 0, $sformatf(
+              "%s: no a priori beat was taken in the first cycle after reset", phase.scenario));
       if (has_word(phase.needs, "apriori_repeat"))
         check(cover_points.apriori_repeat > 0, $sformatf(
               "%s: no a priori beat was taken whose tag repeats or falls below the one before", phase.scenario));

@@ -27,7 +27,8 @@ module tb_cover
     input logic [  APB_ADDR_W-1:0] paddr,
     input logic                    pready,
     input logic                    pslverr,
-    input logic                    irq
+    input logic                    irq,
+    input logic                    ap_enable_term
 );
 
   wire ch_beat = rst_n && ch_tvalid && ch_tready;
@@ -165,7 +166,7 @@ module tb_cover
   int unsigned apriori_early;
   int unsigned apriori_met;
   int unsigned data_held_by_apriori;
-  int unsigned apriori_refused_after_reset;
+  int unsigned apriori_first_cycle;
   int unsigned apriori_repeat;
   int unsigned apriori_skip;
   int apriori_absent_run;
@@ -185,7 +186,7 @@ module tb_cover
     apriori_early = 0;
     apriori_met = 0;
     data_held_by_apriori = 0;
-    apriori_refused_after_reset = 0;
+    apriori_first_cycle = 0;
     apriori_repeat = 0;
     apriori_skip = 0;
   endfunction
@@ -220,7 +221,7 @@ module tb_cover
 
   // a priori hits: a tone-0 beat taken with no data beat presented, a tone-0 beat met by a data start beat, a
   // data beat refused for eight cycles while no a priori beat is presented and the output runs, a beat
-  // refused in the first cycle after reset, a beat taken whose tag repeats or falls below the one before, and
+  // taken in the first cycle after reset, a beat taken whose tag repeats or falls below the one before, and
   // a beat that skips tones of its symbol
   always @(posedge clk) begin
     reset_before <= !rst_n;
@@ -252,7 +253,7 @@ module tb_cover
         if (apriori_absent_run == 7) data_held_by_apriori++;
         apriori_absent_run <= apriori_absent_run + 1;
       end else apriori_absent_run <= 0;
-      if (reset_before && ap_tvalid && !ap_tready) apriori_refused_after_reset++;
+      if (reset_before && ap_beat) apriori_first_cycle++;
       ap_valid_before   <= ap_tvalid;
       data_valid_before <= data_tvalid;
     end
@@ -279,7 +280,7 @@ module tb_cover
 
   function automatic string hits();
     return $sformatf(
-        "claim behind swap %0d, channel slice full %0d, data held by channel %0d, wait released by cut %0d, a priori early %0d, a priori met %0d, data held by a priori %0d, a priori refused after reset %0d, a priori repeat %0d, a priori skip %0d",
+        "claim behind swap %0d, channel slice full %0d, data held by channel %0d, wait released by cut %0d, a priori early %0d, a priori met %0d, data held by a priori %0d, a priori first cycle %0d, a priori repeat %0d, a priori skip %0d",
         claim_behind_swap,
         channel_slice_full,
         data_held_by_channel,
@@ -287,7 +288,7 @@ module tb_cover
         apriori_early,
         apriori_met,
         data_held_by_apriori,
-        apriori_refused_after_reset,
+        apriori_first_cycle,
         apriori_repeat,
         apriori_skip
     );
@@ -351,8 +352,10 @@ module tb_cover
   cover property (@(posedge clk) ap_beat && ap_first_tone && ap_now.symbol == '0 && !data_tvalid ##1 ppdu_start);
   c_ap_ready_rise :
   cover property (@(posedge clk) rst_n && $rose(ap_tready));
-  c_ap_ready_fall_after_ppdu :
-  cover property (@(posedge clk) ppdu_start ##[1:3] rst_n && $fell(ap_tready));
+  c_ap_taken_without_enable :
+  cover property (@(posedge clk) ap_beat && !ap_enable_term);
+  c_ap_full_without_enable :
+  cover property (@(posedge clk) rst_n && ap_tvalid && !ap_tready && !ap_enable_term);
   c_ap_waits :
   cover property (@(posedge clk) rst_n && ap_tvalid && !ap_tready ##1 ap_beat);
   c_ap_stream_end :
@@ -377,8 +380,8 @@ module tb_cover
   cover property (@(posedge clk) rst_n && apriori_absent_run == 8);
   c_ap_reset_refuses :
   cover property (@(posedge clk) !rst_n && ap_tvalid);
-  c_ap_first_cycle_refused :
-  cover property (@(posedge clk) !rst_n ##1 rst_n && ap_tvalid && !ap_tready);
+  c_ap_first_cycle :
+  cover property (@(posedge clk) !rst_n ##1 ap_beat);
 
   // resets
   c_reset_in_traffic :

@@ -31,7 +31,8 @@ module tb_port_checks
     input logic [  APB_DATA_W-1:0] prdata,
     input logic                    pready,
     input logic                    pslverr,
-    input logic                    irq
+    input logic                    irq,
+    output logic                   ap_enable_term
 );
 
   // checks start once the first reset edge has passed, before which four-state outputs are unknown
@@ -160,8 +161,8 @@ module tb_port_checks
   assert property (@(posedge clk) registered && $rose(rst_n) |-> ch_tready && data_tready)
   else fail("a tready low in the first cycle after reset");
 
-  // a priori port: taken only while an enable is set, the active one or the shadow one of a pending commit,
-  // followed here from the apb writes and the ppdu-start beats; ready may lag the enable by a cycle or two
+  // a priori enable term: the active enable, or the shadow one of a pending commit, followed here from the
+  // apb writes and the ppdu-start beats
   bit shadow_enable;
   bit active_enable;
   bit commit_pending;
@@ -173,8 +174,10 @@ module tb_port_checks
 
   wire [APB_ADDR_W-1:0] apb_word = {paddr[APB_ADDR_W-1:2], 2'b00};
   wire apb_write_done = psel && penable && pready && pwrite && !pslverr;
-  wire ppdu_accept = data_tvalid && data_tready && data_tuser[DU_START] && data_tuser[DU_MARK] && data_tuser[DU_PPDU];
+  wire data_accept = data_tvalid && data_tready;
+  wire ppdu_accept = data_accept && data_tuser[DU_START] && data_tuser[DU_MARK] && data_tuser[DU_PPDU];
   wire enable_any = active_enable || (commit_pending && shadow_enable);
+  assign ap_enable_term = enable_any;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -191,15 +194,68 @@ module tb_port_checks
     end
   end
 
-  a_ap_ready_enabled :
-  assert property (@(posedge clk) rst_n && $past(rst_n) && ap_tready |-> enable_any || $past(enable_any) || $past(
-      enable_any, 2
-  ))
-  else fail("a priori tready high with AP_ENABLE clear in the active and the pending configuration");
+  // a priori slice: bit k of slice_counts is set while k beats in the slice agree with every o_ap_tready seen
+  // since reset. Without the enable term, and with none in the two cycles before or from a write of this
+  // cycle, no data beat can take or drop a head, so a head leaves exactly when its ppdu field is earlier than
+  // the current ppdu. Otherwise any head may leave.
+  logic [2:0] slice_counts;
+  logic [PPDU_NUM_W-1:0] newest_ppdu;
+  logic [PPDU_NUM_W-1:0] older_ppdu;
+  logic [PPDU_NUM_W-1:0] current_ppdu;
+  bit [1:0] enable_before;
 
-  a_ap_ready_after_reset :
-  assert property (@(posedge clk) $rose(rst_n) |-> !ap_tready)
-  else fail("a priori tready high in the first cycle after reset, before any enable can be set");
+  function automatic bit ppdu_earlier(input logic [PPDU_NUM_W-1:0] field, input logic [PPDU_NUM_W-1:0] current);
+    return ap_tag_order('{ppdu: field, symbol: '0, tone: '0}, '{ppdu: current, symbol: '0, tone: '0}) < 0;
+  endfunction
+
+  wire ap_taken = ap_tvalid && ap_tready;
+  wire enable_write = apb_write_done && (apb_word == REG_APRIORI || apb_word == REG_CTRL);
+  wire slice_quiet = !enable_any && enable_before == '0 && !enable_write;
+  wire [2:0] slice_agrees = slice_counts & (ap_tready ? 3'b011 : 3'b100);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slice_counts  <= 3'b001;
+      newest_ppdu   <= '0;
+      older_ppdu    <= '0;
+      current_ppdu  <= '0;
+      enable_before <= '0;
+    end else begin
+      logic [2:0] next;
+      next = '0;
+      for (int count = 0; count < 3; count++) begin
+        if (slice_agrees[count]) begin
+          if (count == 0) next[int'(ap_taken)] = 1;
+          else if (slice_quiet)
+            next[count-int'(ppdu_earlier(count == 2 ? older_ppdu : newest_ppdu, current_ppdu))+int'(ap_taken)] = 1;
+          else begin
+            next[count+int'(ap_taken)]   = 1;
+            next[count-1+int'(ap_taken)] = 1;
+          end
+        end
+      end
+      slice_counts <= next;
+      if (ap_taken) begin
+        older_ppdu  <= newest_ppdu;
+        newest_ppdu <= ap_tuser[AU_PPDU+:PPDU_NUM_W];
+      end
+      if (data_accept && data_tuser[DU_START]) current_ppdu <= data_tuser[DU_PPDU_NUM+:PPDU_NUM_W];
+      enable_before <= {enable_before[0], enable_any};
+    end
+  end
+
+  a_ap_ready_slice :
+  assert property (@(posedge clk) reset_seen && rst_n |-> slice_agrees != '0)
+  else
+    fail($sformatf(
+         "a priori tready %b agrees with no slice count %b, enable term %b, current ppdu %0d, last ppdu fields %0d %0d",
+         ap_tready,
+         slice_counts,
+         enable_any,
+         current_ppdu,
+         older_ppdu,
+         newest_ppdu
+         ));
 
   // the testbench's own source never changes or withdraws a beat that waits
   a_ap_source_hold :
