@@ -311,7 +311,8 @@ options are columns of ``run.cfg``.
        ``claim_behind_swap``, ``slice_full``, ``held_by_channel`` and
        ``released_by_cut``, and at the a priori port ``apriori_joined``
        (every beat taken), ``apriori_early``, ``apriori_met``,
-       ``held_by_apriori``, ``apriori_refused_after_reset``,
+       ``held_by_apriori``, ``apriori_first_cycle`` (a beat taken in the
+       first cycle after reset),
        ``apriori_repeat`` (a beat whose tag repeats or falls below the one
        taken before) and ``apriori_skip`` (a beat that skips tones of its
        symbol)
@@ -668,10 +669,24 @@ Test plan
        beat, a repeated and a late beat, a beat past the data's TLAST, and a
        stream that ends with TLAST ten tones before its data) with the a
        priori source early, level with the data and late, and ``gen.py``
-       fails unless the model's three outputs are equal. The model checks
-       every join and event of the scenario against its own expectation,
-       and counter 9 and IRQ_STATUS bit 5 with its clear are read back.
-     - AP-4, AP-7, AP-10, interface section *A priori pairing*
+       fails unless the model's three outputs are equal. PPDU 5 has one
+       symbol of 16 tones, and its stream runs two tones past the data's
+       TLAST and on through a symbol 1 of 16 beats that never comes. The
+       next PPDU start applies a commit that clears AP_ENABLE, and PPDUs 6
+       to 14 (one symbol of 8 tones each) run with the enable clear while
+       the rest of the stream is dropped. Because field 5 lies above the
+       current PPDU 14, a rest still held at the port would be taken as a
+       later PPDU once the enable returns, and PPDU 15, which sets it again,
+       would then take zero bytes. PPDU 15 joins its own symbol 0 of 16
+       tones. Its symbol 1 is cut after four tones by the start of a
+       symbol numbered 0, in that order on both ports, with the data port
+       idle for 8 cycles before the cut-in start. The cut-in symbol of 16
+       tones takes zero bytes with one event, and symbol 2 of 16 tones
+       joins its own stream. The model checks every join and event of the
+       scenario against its own expectation, and counter 9 and IRQ_STATUS
+       bit 5 with its clear are read back.
+     - AP-4, AP-7, AP-10, AP-23, AP-27, interface section *A priori
+       pairing*
    * - ap_late
      - An a priori stream 300 cycles late at tone 0 and at tone 2,000, an RU
        switch from four streams to one, a midamble swap while frozen and a
@@ -685,10 +700,11 @@ Test plan
      - ``ap_random`` cut by a reset in mid-traffic, then a phase with a
        transfer on every port and an APB access in the first cycle after the
        reset. The a priori source has discarded the cut stream and begins
-       with the stream of PPDU 0, whose first beat is refused in that cycle
-       because the enable is clear. PPDU 0 runs with the enable clear, its
-       beats are dropped when PPDU 1 starts with the enable set, and PPDU 1
-       joins its own stream without an a priori framing event.
+       with the stream of PPDU 0, whose first beat must be taken in that
+       cycle although the enable is clear. PPDU 0 runs with the enable
+       clear, its beats fill the slice and are dropped when PPDU 1 starts
+       with the enable set, and PPDU 1 joins its own stream without an a
+       priori framing event.
      - reset of the a priori port, requirement (reset in mid-traffic)
    * - ap_zero_reduced, ap_random_reduced (``top_reduced``)
      - ``ap_zero`` and ``ap_random`` on the reduced build, two symbols of
@@ -827,10 +843,11 @@ whose length was cut must still reach.
        the time of three symbols, because its beats outside a symbol are
        taken one every second cycle and its 4,096 a priori beats are dropped
        one a cycle before the next symbol can join. The delivery variants use
-       two symbols of 200 tones each. The phase has 36,893 data beats on both
-       shipped builds and 6,428 a priori beats dropped while a data beat
-       waits, about 11.6 symbols of cycles in all, which the model's
-       self-test keeps below 12.
+       two symbols of 200 tones each, and PPDUs 5 to 15 use symbols of 8
+       and 16 tones. The phase has 37,033 data beats on both shipped builds
+       and 6,462 a priori beats dropped while a data beat waits, about 11.6
+       symbols of cycles in all, which the model's self-test keeps below
+       12.
 
 The other scenarios keep their length. ``deadline`` needs one full symbol
 for each of the six stretch lengths, ``ppdu_boundary`` its three PPDUs and
@@ -883,6 +900,15 @@ the first reset edge on.
    * - ``a_ready_after_reset``
      - with ``registered``, both TREADYs are high in the first cycle after
        reset
+   * - ``a_ap_ready_slice``
+     - ``o_ap_tready`` agrees with a count of 0, 1 or 2 beats in the a
+       priori slice, low exactly at 2. The count starts at 0 in reset, and
+       every beat taken adds 1. Without the a priori enable term (in the
+       cycle and the two before, and with no APRIORI or CTRL write
+       completing) a head leaves exactly when its PPDU field is earlier
+       than the current PPDU, otherwise any head may leave, so the
+       testbench follows every count that agrees with the port so far and
+       fails when none is left
    * - ``a_apb_known``
      - PSLVERR, and the read data outside the RU window, are known when
        PREADY completes a transfer
