@@ -213,6 +213,9 @@ module tb_port_checks
   wire slice_quiet = !enable_any && enable_before == '0 && !enable_write;
   wire [2:0] slice_agrees = slice_counts & (ap_tready ? 3'b011 : 3'b100);
 
+  // after a failure the counts restart from what the port shows, so each disagreement is reported once
+  wire [2:0] slice_from = slice_agrees != '0 ? slice_agrees : (ap_tready ? 3'b011 : 3'b100);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       slice_counts  <= 3'b001;
@@ -224,7 +227,7 @@ module tb_port_checks
       logic [2:0] next;
       next = '0;
       for (int count = 0; count < 3; count++) begin
-        if (slice_agrees[count]) begin
+        if (slice_from[count]) begin
           if (count == 0) next[int'(ap_taken)] = 1;
           else if (slice_quiet)
             next[count-int'(ppdu_earlier(count == 2 ? older_ppdu : newest_ppdu, current_ppdu))+int'(ap_taken)] = 1;
