@@ -1875,7 +1875,8 @@ def ap_framing(seed):
     # PPDU 5: the stream runs LONG_PAST tones past the data's TLAST and on through a symbol 1 that never
     # comes. The commit for PPDU 6 clears the enable, and the rest is dropped once PPDU 6 starts, while the
     # port keeps taking beats. After LONG_DISABLED PPDUs field 5 lies above the current PPDU 14, so a rest
-    # still held at the port until the enable returns would meet PPDU 15 as a later PPDU.
+    # still held at the port until the enable returns would meet PPDU 15 as a later PPDU. The disabled PPDUs
+    # last long enough for the rest to drain, at one beat a cycle, before PPDU 14 starts.
     llr, keep = apriori_random(rng, LONG_TONES + LONG_PAST)
     scenario.apriori(hm.AprioriBeats.concat([apriori_symbol(llr, keep, 5, 0, last=False),
                                              apriori_symbol(*apriori_random(rng, LONG_TONES), 5, 1)]))
