@@ -1430,6 +1430,17 @@ module tb;
     ap_symbol(A_GOOD, host_ppdu, 1);
     run_all_timings("lower_cut_in", TONES + 4, 1, pause_index, 20);
 
+    // A short symbol 1 cut by the start of a symbol whose ppdu field lies before the cut one's. The cut-in symbol
+    // is not above the one it cuts, so all of it takes zero bytes with one event.
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    data_symbol_of(D_SHORT, 4, host_ppdu, 1);
+    ap_symbol(A_SHORT, host_ppdu, 1, 4);
+    data_symbol_of(D_FULL, 0, host_ppdu - 1, 0);
+    ap_symbol(A_GOOD, host_ppdu - 1, 0);
+    run_all_timings("earlier_ppdu_cut_in", TONES + 4, 1);
+
     // random mixes
     for (int index = 0; index < RANDOM_CASES; index++) begin
       random_plan(RANDOM_PPDUS);
