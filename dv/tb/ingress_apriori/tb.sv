@@ -7,7 +7,7 @@ module tb;
   localparam int QUEUE_AHEAD = 16;
   localparam int RANDOM_CASES = 4;
   localparam int RANDOM_PPDUS = 48;
-  localparam int DIRECTED_CASES = 20;
+  localparam int DIRECTED_CASES = 23;
 
   typedef struct {
     int ppdu;
@@ -127,6 +127,12 @@ module tb;
   int ap_pause_percent = 0;
   int ap_pause_left = 0;
 
+  // a source that keeps the seven-ppdu window holds beats from ap_hold_id on until that many ppdu starts are in
+  int ap_hold_id = -1;
+  int ap_hold_starts = 0;
+  int ppdu_starts = 0;
+  bit ap_held;
+
   // data source and the framing of the data side, with a registered ready
   data_beat_t data_queue[$];
   logic data_valid = 1'b0;
@@ -199,6 +205,9 @@ module tb;
   int ppdu_wait;
   int next_data_id;
   int next_ap_id;
+  int stale_first;
+  int stale_last;
+  int pause_index;
 
   // the buffer's ram wrapper at the shipped shape, at the reduced width, and at a depth and width off the tiles
   logic [2:0] ram_done;
@@ -336,7 +345,7 @@ module tb;
     return data_beat.start || state.open;
   endfunction
 
-  // the first tone of a cut-in symbol, and every tone of one whose start bit was set by mistake
+  // the first tone of a cut-in symbol, and every tone of one whose fields are not above the symbol it cuts
   function automatic bit zero_unlooked(input side_t state, input data_beat_t data_beat);
     return data_beat.start ? state.open : state.open && state.mistaken;
   endfunction
@@ -362,7 +371,9 @@ module tb;
     int position;
     after = state;
     if (data_beat.start) begin
-      after.mistaken = state.open && data_beat.ppdu_number == state.ppdu && data_beat.symbol_number == state.symbol;
+      after.mistaken = state.open && tag_order(
+          make_tag(data_beat.ppdu_number, data_beat.symbol_number, 0), make_tag(state.ppdu, state.symbol, 0)
+      ) <= 0;
       after.current = data_beat.ppdu_number;
       after.ppdu = data_beat.ppdu_number;
       after.symbol = data_beat.symbol_number;
@@ -392,7 +403,19 @@ module tb;
     outcome = '{data_id: data_beat.id, ap_id: OUTSIDE, raised: 1'b0};
     if (!belongs(side, data_beat)) return outcome;
     outcome.ap_id = ZERO;
-    if (data_beat.start) order_event_done = 1'b0;
+
+    // Beats of ppdus before the one a start makes current go whatever the enable, as no later beat can join them.
+    // Beats that the source still holds back for the window are not presented yet and stay.
+    if (data_beat.start) begin
+      order_event_done = 1'b0;
+      while (order_index < ap_stream.size() && ppdu_order(
+          ap_stream[order_index].tag.ppdu, data_beat.ppdu_number
+      ) < 0 && !(ap_hold_id >= 0 && ap_stream[order_index].id >= ap_hold_id &&
+                 ppdu_starts + int'(data_beat.ppdu) < ap_hold_starts)) begin
+        order_left = '{valid: 1'b1, last: ap_stream[order_index].last, tag: ap_stream[order_index].tag};
+        order_index++;
+      end
+    end
     if (enable && !zero_unlooked(side, data_beat)) begin
       tag = tag_of(side, data_beat);
       while (order_index < ap_stream.size() && (ppdu_order(
@@ -474,7 +497,7 @@ module tb;
       order_event_done = 1'b0;
       order_index = ap_sent;
       order_left = left_model;
-      expected_ap_ready = 1'b0;
+      expected_ap_ready = 1'b1;
       if (sources_off) begin
         data_valid <= 1'b0;
         ap_tvalid  <= 1'b0;
@@ -581,7 +604,7 @@ module tb;
       expected_ready = !considered_need || (considered_known && decides);
       check(ready_next === expected_ready, $sformatf(
             "readiness %b for %s, expected %b", ready_next, tag_text(considered), expected_ready));
-      expected_ap_ready = slice_model.size() < 2 && (ap_enable_next || (commit_pending_next && ap_enable_shadow_next));
+      expected_ap_ready = slice_model.size() < 2;
       side = after;
 
       // register and framing stand-ins
@@ -594,6 +617,7 @@ module tb;
 
       // sources, a beat stays presented until it is taken
       if (accept) void'(data_queue.pop_front());
+      if (accept && beat.start && beat.ppdu) ppdu_starts++;
       more = data_queue.size() > 0 &&
           ((data_valid && !accept) || (!data_hold && (data_forced || $urandom_range(0, 99) >= data_gap_percent)));
       data_valid <= more;
@@ -605,8 +629,10 @@ module tb;
       end else if ($urandom_range(0, 99) < ap_pause_percent) begin
         ap_pause_left = $urandom_range(5, 20);
       end
+      ap_held = ap_sent < ap_stream.size() && ap_hold_id >= 0 && ap_stream[ap_sent].id >= ap_hold_id &&
+          ppdu_starts < ap_hold_starts;
       more = ap_sent < ap_stream.size() &&
-          ((ap_tvalid && !ap_tready) || (ap_pause_left == 0 && $urandom_range(0, 99) >= ap_gap_percent));
+          ((ap_tvalid && !ap_tready) || (ap_pause_left == 0 && !ap_held && $urandom_range(0, 99) >= ap_gap_percent));
       ap_tvalid <= more;
       if (more && !(ap_tvalid && !ap_tready)) begin
         ap_tdata <= ap_stream[ap_sent].data;
@@ -627,6 +653,7 @@ module tb;
     host_tlast = 1'b1;
     ppdu_first_beat = 0;
     ppdu_first = 1'b0;
+    ap_hold_id = -1;
   endtask
 
   // the last a priori beat of a ppdu carries tlast unless the host leaves it off
@@ -896,6 +923,7 @@ module tb;
     ap_stream = plan_ap;
     push_sentinel();
     ap_sent = 0;
+    ppdu_starts = 0;
     order_index = 0;
     outcomes.delete();
     run_events = 0;
@@ -915,13 +943,21 @@ module tb;
   endtask
 
   // one run of the plan from reset; every timing of a plan must give the outcomes of its first run
-  task automatic run_plan(input string name, input timing_e timing, input int joins, input int events);
+  task automatic run_plan(input string name, input timing_e timing, input int joins, input int events,
+                          input int pause_at = -1, input int pause_cycles = 0);
     sources_off = 1'b1;
     reset_dut();
     sources_off = 1'b0;
     set_timing(timing);
     start_streams();
-    feed(0, plan_data.size());
+    if (pause_at >= 0) begin
+      feed(0, pause_at);
+      drain();
+      repeat (pause_cycles) @(negedge clk);
+      feed(pause_at, plan_data.size() - pause_at);
+    end else begin
+      feed(0, plan_data.size());
+    end
     drain();
     repeat (4) @(negedge clk);
     check(outcomes.size() == plan_data.size(), $sformatf(
@@ -946,10 +982,54 @@ module tb;
     cases_run++;
   endtask
 
-  task automatic run_all_timings(input string name, input int joins = -1, input int events = -1);
-    run_plan(name, T_EARLY, joins, events);
-    run_plan(name, T_LEVEL, joins, events);
-    run_plan(name, T_LATE, joins, events);
+  task automatic run_all_timings(input string name, input int joins = -1, input int events = -1,
+                                 input int pause_at = -1, input int pause_cycles = 0);
+    run_plan(name, T_EARLY, joins, events, pause_at, pause_cycles);
+    run_plan(name, T_LEVEL, joins, events, pause_at, pause_cycles);
+    run_plan(name, T_LATE, joins, events, pause_at, pause_cycles);
+  endtask
+
+  // every timing of a plan, where no data beat may join an a priori beat with an id from first_id up to last_id
+  task automatic run_all_timings_without(input string name, input int joins, input int events, input int first_id,
+                                         input int last_id);
+    timing_e timings[3] = '{T_EARLY, T_LEVEL, T_LATE};
+    int taken;
+    foreach (timings[index]) begin
+      run_plan(name, timings[index], joins, events);
+      taken = 0;
+      foreach (outcomes[beat_index]) begin
+        if (outcomes[beat_index].ap_id >= first_id && outcomes[beat_index].ap_id < last_id) taken++;
+      end
+      check(taken == 0, $sformatf(
+            "%s %s: %0d data beats joined with beats of the old stream", name, timings[index].name(), taken));
+    end
+  endtask
+
+  // A stream of ppdu 0 that runs two beats past its data and on into a symbol 1 that its data never has, then
+  // ppdus with the enable clear, then a ppdu with the enable set again. The slice holds two of the extra beats
+  // when the first disabled ppdu starts, and the rest must drain through it while the enable is clear. The
+  // source keeps the last ppdu's beats back until the data port is within seven ppdus of it, because the slice
+  // takes beats while the enable is clear and would drop them as earlier.
+  task automatic long_stream_then_disabled(input int disabled, input int symbols, output int first_id,
+                                           output int last_id);
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    first_id = next_ap_id;
+    push_ap(host_ppdu, 0, TONES);
+    push_ap(host_ppdu, 0, TONES + 1);
+    ap_symbol(A_GOOD, host_ppdu, 1);
+    last_id = next_ap_id;
+    begin_ppdu(C_IDLE, 1'b0);
+    good_symbols(1);
+    for (int ppdu = 1; ppdu < disabled; ppdu++) begin
+      begin_ppdu(C_NONE);
+      good_symbols(1);
+    end
+    ap_hold_id = next_ap_id;
+    ap_hold_starts = disabled - 5;
+    begin_ppdu(C_IDLE, 1'b1);
+    good_symbols(symbols);
   endtask
 
   // random plan, with every data and a priori fault, enables switched by commits of every kind, and at most four
@@ -991,9 +1071,9 @@ module tb;
     end
   endtask
 
-  // Reset while both ports present a beat in ppdu 10 or 11. The data beat is taken in the first cycle after reset
-  // and the a priori beat is not. What is left of the cut a priori stream keeps coming and is dropped by the
-  // rules, because its ppdu fields lie 8 or more below the new ppdu 0.
+  // Reset while both ports present a beat in ppdu 10 or 11. Both beats are taken in the first cycle after reset.
+  // What is left of the cut a priori stream keeps coming and is dropped by the rules, because its ppdu fields lie
+  // 8 or more below the new ppdu 0.
   task automatic run_reset_in_traffic(input timing_e timing);
     int first_id;
     int ppdus_seen;
@@ -1036,7 +1116,8 @@ module tb;
     @(negedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    check(data_valid && ap_tvalid && tready_r && !ap_tready && beat.id == reset_id,
+    #1;
+    check(data_valid && ap_tvalid && tready_r && ap_tready && beat.id == reset_id,
           "beats not presented across the reset, or the wrong readiness in the first cycle after it");
     @(negedge clk);
     check(outcomes.size() > 0 && outcomes[$].data_id == reset_id && outcomes[$].ap_id == OUTSIDE,
@@ -1325,6 +1406,40 @@ module tb;
       good_symbols(1 + ppdu % 2);
     end
     run_all_timings("ppdu_wrap", 30 * TONES, 0);
+
+    // A long stream runs on into nine ppdus with the enable clear. Once the first of them starts, the rest of the
+    // stream drains, so the ppdu that sets the enable again joins its own beats.
+    long_stream_then_disabled(9, 1, stale_first, stale_last);
+    run_all_timings_without("long_stream_nine_disabled", 2 * TONES, 0, stale_first, stale_last);
+
+    // The same through fifteen such ppdus, after which the ppdu field is 0 again. Symbol 1 of the new ppdu 0
+    // joins its own beats, never the old stream's symbol 1.
+    long_stream_then_disabled(15, 2, stale_first, stale_last);
+    run_all_timings_without("long_stream_field_reused", 3 * TONES, 0, stale_first, stale_last);
+
+    // A short symbol 2 cut by the start of symbol 1, sent in this order on both ports, with the data port idle
+    // for a while before the cut-in start. The cut-in symbol lies below the one it cuts, so all of it takes zero
+    // bytes with one event, and only symbol 0 and the four tones of symbol 2 are joined.
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    data_symbol_of(D_SHORT, 4, host_ppdu, 2);
+    ap_symbol(A_SHORT, host_ppdu, 2, 4);
+    pause_index = plan_data.size();
+    data_symbol_of(D_FULL, 0, host_ppdu, 1);
+    ap_symbol(A_GOOD, host_ppdu, 1);
+    run_all_timings("lower_cut_in", TONES + 4, 1, pause_index, 20);
+
+    // A short symbol 1 cut by the start of a symbol whose ppdu field lies before the cut one's. The cut-in symbol
+    // is not above the one it cuts, so all of it takes zero bytes with one event.
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    data_symbol_of(D_SHORT, 4, host_ppdu, 1);
+    ap_symbol(A_SHORT, host_ppdu, 1, 4);
+    data_symbol_of(D_FULL, 0, host_ppdu - 1, 0);
+    ap_symbol(A_GOOD, host_ppdu - 1, 0);
+    run_all_timings("earlier_ppdu_cut_in", TONES + 4, 1);
 
     // random mixes
     for (int index = 0; index < RANDOM_CASES; index++) begin
