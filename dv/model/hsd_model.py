@@ -336,19 +336,32 @@ class AprioriPairing:
         self.last_left = None
         self.empty_decisions = []
         self.early_drops = set()
+        # the current PPDU as the block sets it, and its value when each beat left
+        self.current = 0
+        self.left_current = []
 
-    def give(self, beats, current_ppdu):
-        """current_ppdu: the data port's current PPDU where the beats are given. A beat whose PPDU is earlier
-        may be dropped as soon as it arrives, so it must never be joined."""
+    def give(self, beats, current_ppdu, waits=True):
+        """current_ppdu: the data port's current PPDU where the beats are given. Beats that do not wait for the
+        data may be presented as soon as the beat two places before them has left the slice, when the current
+        PPDU may still be lower. A beat whose PPDU is earlier than any current PPDU it may meet may be dropped
+        as soon as it arrives, so it must never be joined."""
         if len(beats) and self.empty_decisions and tag_order(beats.tag(0), self.empty_decisions[-1]) <= 0:
             raise ModelError(f"the empty slice gave tag {self.empty_decisions[-1]} zero bytes, but a priori beat "
                              f"{beats.tag(0)} may arrive before it is decided")
         self.empty_decisions = []
         for index in range(len(beats)):
             tag = beats.tag(index)
+            position = len(self.queue)
             self.queue.append((beats.values(index), tag, bool(beats.last[index])))
-            if tag_order((tag[0], 0, 0), (current_ppdu, 0, 0)) < 0:
-                self.early_drops.add(len(self.queue) - 1)
+            if waits:
+                lowest = current_ppdu
+            elif position < 2:
+                lowest = 0
+            else:
+                lowest = self.left_current[position - 2] if position - 2 < len(self.left_current) else current_ppdu
+            span = (current_ppdu - lowest) % PPDU_COUNT
+            if any(tag_order((tag[0], 0, 0), ((lowest + step) % PPDU_COUNT, 0, 0)) < 0 for step in range(span + 1)):
+                self.early_drops.add(position)
 
     @property
     def waiting(self):
@@ -356,6 +369,7 @@ class AprioriPairing:
 
     def _leave(self, dropped):
         self.last_left = (self.head, self.queue[self.head][1], self.queue[self.head][2])
+        self.left_current.append(self.current)
         self.head += 1
         if dropped:
             self.dropped += 1
@@ -397,8 +411,8 @@ class AprioriPairing:
                 continue
             if order == 0:
                 if index in self.early_drops:
-                    raise ModelError(f"a priori beat {head_tag} is given while its PPDU is earlier than the current "
-                                     f"one, so whether it is dropped on arrival depends on timing")
+                    raise ModelError(f"a priori beat {head_tag} may be presented while its PPDU is earlier than the "
+                                     f"current one, so whether it is dropped on arrival depends on timing")
                 self._leave(False)
                 return values, index
             return None, index
@@ -637,8 +651,9 @@ class Block:
         return 0xFFFFFFFF & ~timing_bits(address)
 
     # a priori port, beats in the order the port takes them
-    def apriori(self, beats):
-        self.apriori_pairing.give(beats, self.current_ppdu)
+    def apriori(self, beats, waits=True):
+        """waits: the beats are presented only once the data before them are taken."""
+        self.apriori_pairing.give(beats, self.current_ppdu, waits)
 
     @property
     def apriori_enable(self):
@@ -795,6 +810,7 @@ class Block:
                                                                        (self.current_ppdu, 0, 0)) < 0
                 self.symbol_tag = tag_fields
                 self.current_ppdu = tag_fields[0]
+                self.apriori_pairing.current = self.current_ppdu
                 self.apriori_pairing.drop_earlier_ppdu(self.current_ppdu)
                 self.apriori_event = False
                 if self.in_symbol:

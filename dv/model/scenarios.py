@@ -1894,17 +1894,19 @@ def ap_framing(seed):
     scenario.write_ru(table)
     scenario.commit()
 
-    # PPDU 15 joins its own symbol 0. Symbol 1 is cut after LOWER_CUT tones by the start of a symbol numbered
-    # 0, in that order on both ports, with the data port idle before the cut-in start so that the cut-in
-    # stream's beats are dropped as below the next tone of symbol 1. Every tone of the cut-in symbol takes
-    # zero bytes with one event, and symbol 2 drops the rest and joins its own stream.
+    # PPDU 15 joins its own symbol 0. Its stream waits for the commit, because PPDU 15 lies more than seven
+    # above the PPDUs before 8, whose heads the slice would drop as earlier. Symbol 1 is cut after LOWER_CUT
+    # tones by the start of a symbol numbered 0, in that order on both ports, with the data port idle before
+    # the cut-in start so that the cut-in stream's beats are dropped as below the next tone of symbol 1. Every
+    # tone of the cut-in symbol takes zero bytes with one event, and symbol 2 drops the rest and joins its own
+    # stream.
     ppdu = 5 + LONG_DISABLED + 1
     values = [apriori_random(rng, LONG_TONES) for _ in range(3)]
     scenario.apriori(hm.AprioriBeats.concat([apriori_symbol(*values[0], ppdu, 0, last=False),
                                              apriori_symbol(*(part[:LOWER_CUT] for part in values[1]), ppdu, 1,
                                                             last=False),
                                              apriori_symbol(*apriori_random(rng, LOWER_TONES), ppdu, 0, last=False),
-                                             apriori_symbol(*values[2], ppdu, 2)]))
+                                             apriori_symbol(*values[2], ppdu, 2)]), wait=True)
     out = scenario.data(short_symbol(ppdu, 0, LONG_TONES, mark=True, ppdu=True))
     require_joined(scenario, out, *values[0])
     if scenario.model.last_counters[hm.C_APRIORI] or scenario.model.counters[hm.C_APRIORI]:

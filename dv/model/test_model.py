@@ -2213,6 +2213,18 @@ def pairing_long_stream_through_disabled_ppdus():
         assert block.counters[hm.C_APRIORI] == 0 and block.last_counters[hm.C_APRIORI] == 0
         assert block.apriori_pairing.dropped == tones + 2 and block.apriori_left() == 0
 
+    # a stream that does not wait for the data may be presented once the beat two places before it has left,
+    # here at PPDU 1, when field 10 is earlier and its heads are dropped on arrival
+    block = pairing_block(rng)
+    block.apriori(hm.AprioriBeats.concat([tagged(0, 0, range(tones + 2)), tagged(0, 1, range(tones), True)]))
+    block.data(numbered(rng, tones, 0, 0, mark=True, ppdu=True))
+    pairing_commit(block, False)
+    for number in range(1, 10):
+        block.data(numbered(rng, tones, number, 0, mark=True, ppdu=True))
+    pairing_commit(block, True)
+    block.apriori(tagged(10, 0, range(tones), True), waits=False)
+    assert refused(lambda: block.data(numbered(rng, tones, 10, 0, mark=True, ppdu=True)))
+
 
 @test
 def ap_framing_scenario_cases():
@@ -2259,6 +2271,7 @@ def ap_framing_scenario_cases():
     tail = out.pair_tag[-(2 * scenarios.LONG_TONES + scenarios.LONG_DISABLED * scenarios.DISABLED_TONES +
                           scenarios.LOWER_CUT + scenarios.LOWER_TONES + scenarios.LONG_TONES):]
     assert sorted({int(tag[0]) for tag in tail}) == list(range(5, 16))
+    assert lines[starts[2] + 1 :].count("apriori") == 0 and [line for line in lines if line.startswith("apriori")][-1].endswith(" 0 1")
     cut = lines.index(f"idle {scenarios.LOWER_IDLE}")
     assert lines[cut - 1] == f"data {scenarios.LOWER_CUT}" and lines[cut + 1] == f"data {scenarios.LOWER_TONES}"
     zero = (out.ap_source[-(scenarios.LOWER_TONES + scenarios.LONG_TONES):] < 0).tolist()

@@ -75,7 +75,7 @@ class Scenario:
         """A priori beats, given to the model ahead of the data that take them. The testbench presents them as
         soon as the a priori stream allows, or with wait only once every beat of the commands before is
         accepted, and then after gap idle cycles, so that a late stream holds the data port."""
-        self.model.apriori(beats)
+        self.model.apriori(beats, wait)
         self.apriori_beats.append(beats)
         self.commands.append(f"apriori {len(beats)} {gap} {int(wait)}")
 
