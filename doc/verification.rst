@@ -678,13 +678,18 @@ Test plan
        current PPDU 14, a rest still held at the port would be taken as a
        later PPDU once the enable returns, and PPDU 15, which sets it again,
        would then take zero bytes. PPDU 15 joins its own symbol 0 of 16
-       tones. Its symbol 1 is cut after four tones by the start of a
-       symbol numbered 0, in that order on both ports, with the data port
-       idle for 8 cycles before the cut-in start. The cut-in symbol of 16
-       tones takes zero bytes with one event, and symbol 2 of 16 tones
-       joins its own stream. The model checks every join and event of the
-       scenario against its own expectation, and counter 9 and IRQ_STATUS
-       bit 5 with its clear are read back.
+       tones. Its stream is presented only after the commit, because while
+       the data port is at PPDUs 6 and 7 field 15 lies more than seven
+       above and its beats would be dropped as earlier. Its symbol 1 is cut
+       after four tones by the start of a symbol numbered 0, in that order
+       on both ports, with the data port idle for 8 cycles before the
+       cut-in start. The cut-in symbol of 16 tones takes zero bytes with one
+       event, and symbol 2 of 16 tones joins its own stream. The model
+       checks every join and event of the scenario against its own
+       expectation, and counter 9 and IRQ_STATUS bit 5 with its clear are
+       read back. A stream that does not wait for the data is checked by
+       the model against every current PPDU that it may meet, from the one
+       at which the beat two places before it left the slice.
      - AP-4, AP-7, AP-10, AP-23, AP-27, interface section *A priori
        pairing*
    * - ap_late
