@@ -717,7 +717,12 @@ the tags put on the data port, which the rows below name as the fix.
        that presents an enabled PPDU's stream while the data port is more
        than seven PPDUs behind loses those beats as earlier, and that PPDU's
        start then waits as in AP-26.
-     - ingress_apriori testbench (long_stream_nine_disabled and long_stream_field_reused, with the source keeping the window; reset in traffic, with the a priori beat taken in the first cycle after reset)
+     - ingress_apriori testbench (long_stream_nine_disabled and
+       long_stream_field_reused, with the source keeping the window; reset
+       in traffic, with the a priori beat taken in the first cycle after
+       reset), top-level ``ap_framing`` (a long stream through nine
+       disabled PPDUs) and ``ap_late_reset`` (the first-cycle beat), and the
+       top-level check ``a_ap_ready_slice``
    * - AP-24
      - PPDU fields 5 and 6 are live PPDUs with the enable clear, and the
        host then replays PPDU 5 with a priori LLRs, tagged 5 on both ports.
@@ -769,7 +774,10 @@ the tags put on the data port, which the rows below name as the fix.
        modulo 16) gives zero bytes on every tone of the cut-in symbol, with
        one event. Only a cut-in symbol above the one it cuts is joined from
        tone 1, which narrows the fix of AP-20.
-     - ingress_apriori testbench (lower_cut_in: 12 joins and 1 event in every timing, stray_start, short_data)
+     - ingress_apriori testbench (lower_cut_in: 12 joins and 1 event in
+       every timing, earlier_ppdu_cut_in, stray_start, short_data) and
+       top-level ``ap_framing`` (a cut-in symbol numbered below the one it
+       cuts)
    * - AP-28
      - The block is reset while the a priori source presents a beat of
        PPDU 2. The host restarts its count at 0 and sets the enable. The cut
