@@ -398,12 +398,24 @@ were not run there again.
   hsd_llr run at the shipped sizes only. A fault of the reduced build (the
   enumerator's penalty sums read past its two label bits) was found by
   `top_reduced`, not by a unit test.
-- The pairing by tag relies on the sender: it drives the PPDU and symbol
-  numbers on every data beat, keeps the a priori stream within seven PPDUs
-  of the data port, sends no a priori beat of a PPDU after that PPDU's
-  TLAST beat, and discards a stream cut by a reset before it sets
-  AP_ENABLE. A short a priori stream without TLAST on its last beat holds
-  the data port like a late stream (*Interface*, *A priori pairing*).
+- The pairing by tag relies on the sender (*Interface*, *A priori
+  pairing*). It numbers every PPDU start presented at the data port, a
+  replay included, one above the one before modulo 16, and drives the PPDU
+  and symbol numbers on every data beat. It keeps the a priori stream
+  within seven PPDUs of the data port, also while AP_ENABLE is clear, sends
+  at least one a priori beat for every PPDU whose enable is set, sets TLAST
+  once in a PPDU's stream, on its last beat, and sends no beat of that PPDU
+  after it. A sender that breaks one of these rules can hold the data port
+  for ever (review rows AP-24 and AP-26), and a TLAST on every symbol gives
+  outcomes that depend on when the a priori beats arrive and raises no
+  event of its own (AP-25). A short stream without TLAST on its last beat
+  holds the data port like a late stream.
+- After a reset the a priori port takes up to two beats while AP_ENABLE is
+  clear. Beats of a stream cut by the reset whose PPDU numbers lie 0 to 7
+  cannot be discarded by software and are joined without an event by the
+  PPDU that carries the same number, unless the source presents no beat of
+  the cut stream after the reset (review row AP-28). This is silent
+  corruption of that PPDU's LLRs, which a release cannot hold.
 - With a priori information enabled every start beat is refused in its
   first cycle, because its tag is not known before it is presented, so
   consecutive symbols take 4,097 cycles each and beats outside a symbol pass
