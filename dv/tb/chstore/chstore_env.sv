@@ -758,7 +758,8 @@ module chstore_env
             "a priori write %b slot %0d, expected %b slot %0d", ap_write, ap_write_slot, ap_write_due, ap_write_due_slot
             ));
       else pass();
-      if (ap_tready !== 1'b0 || ap_framing_error !== 1'b0) fail("a priori port active while disabled");
+      // no a priori beat is ever presented, so the slice stays empty and the port ready
+      if (ap_tready !== 1'b1 || ap_framing_error !== 1'b0) fail("a priori port not ready while its slice is empty");
       else pass();
       ap_write_due = 1'b0;
       backlog = write_backlog;
