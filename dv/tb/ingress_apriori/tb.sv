@@ -7,7 +7,7 @@ module tb;
   localparam int QUEUE_AHEAD = 16;
   localparam int RANDOM_CASES = 4;
   localparam int RANDOM_PPDUS = 48;
-  localparam int DIRECTED_CASES = 23;
+  localparam int DIRECTED_CASES = 24;
 
   typedef struct {
     int ppdu;
