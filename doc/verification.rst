@@ -1584,9 +1584,10 @@ on two runs at a time) and on 912 seeds of the reduced build in Verilator,
 each seed with stall settings drawn from it and a reset in mid-traffic in
 about a quarter of them, without a mismatch. It does not run in CI.
 
-In the same run the QR testbench (``sqr``) timed a full refresh of 4,096
+In release 1.1 the QR testbench (``sqr``) timed a full refresh of 4,096
 tones in consecutive cycles at 4,214 cycles from the first beat to the last
-record, both included, which is ``4096 + 118``.
+record, both included, which was ``4096 + 118``. With the coefficient
+products in two stages it times 4,218 cycles, ``4096 + 122``.
 
 ``make accuracy`` and ``make accuracy ACCURACY_BUILD=rx8`` were run on the
 RTL with the a priori input, and every check of both passed (18 at four
@@ -1601,7 +1602,10 @@ search and brute-force max-log agreed on every compared bit. For ``qam16``
 the reference is exhaustive max-log, and for the other cases it is the
 floating-point K-best itself. The a priori bytes had a measured mutual
 information of 0.5005 and 0.5018 per bit at four chains (16-QAM and 64-QAM)
-and 0.5002 at eight.
+and 0.5002 at eight. Both were run again on the RTL with the QR's
+coefficient products in two stages, before the a priori readiness and
+cut-in changes of review rows AP-23 and AP-27, which touch the ingress
+only, and gave the same figures and checks.
 
 .. list-table::
    :header-rows: 1

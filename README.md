@@ -137,14 +137,15 @@ control output checked and once each through the `reduced_ppdu` and
 Release 1.1 is the 4-chain build of release 1.0 and the 8-chain build
 beside it, from the same RTL. This version adds the a priori LLR input to
 both builds and is not a release. CI (`make lint test elab coverage formal
-mutants`) passes on it. The a priori input pairs its beats with the data
-beats by tags that both ports carry, which replaces the start-bit framing of
-the version before and changes the a priori port's TUSER, its TLAST and the
-data port's TUSER (*Interface*, *A priori pairing*). `make accuracy` ran on
-the RTL before that change, and the synthesis and layout of this version
-did not complete (see *Known issues*), so the release 1.1 synthesis and
-layout figures below are listed apart. The known issues below say what
-remains before a release.
+mutants`) passes on it. Release 1.2 waits for a reduced-build layout
+without router violations and its equivalence, and the known issues still
+hold a silent join of a priori bytes after a reset with a stream in flight
+(review row AP-28) and senders that break the pairing rules and hold the
+data port. The whole design also misses the planned flip-flop count (see
+*Known issues*). The a priori port now takes beats whatever the enable, so
+that the rest of a long stream drains at the next PPDU start, and a cut-in
+symbol numbered at or below the symbol it cuts takes zero bytes (review rows
+AP-23 and AP-27, *Interface*, *A priori pairing*).
 
 ## Measured results
 
@@ -173,8 +174,9 @@ The four QR depth and refresh rows come from runs of `sqr` and `sqr_rx8`
 alone, after the QR's coefficient products took two stages.
 
 Accuracy figures from `make accuracy` on each build beside other runs on
-the machine, on the RTL of this version before the pairing by tag, which
-changed the ingress only:
+the machine, on this version's RTL before the a priori readiness and cut-in
+changes of review rows AP-23 and AP-27, which changed the ingress only. They
+equal the figures of the run before the pairing by tag:
 
 | figure | build | result | requirement | make target |
 | --- | --- | --- | --- | --- |
@@ -193,19 +195,46 @@ The figures without a priori LLRs equal release 1.1's to the last digit.
 The a priori cases count a zero sum of an extrinsic and an a priori byte
 as half an error (see *Verification*, *Detection accuracy*).
 
-Synthesis and layout runs of this version's RTL, with the pairing by tag
-(slow corner, 1,876 ps). The two QR rows were run after the QR's
-coefficient products took two stages, and the other rows before:
+Synthesis of this version's RTL at the ASAP7 slow corner (1,876 ps). A flat
+run of either shipped build no longer fits the machine's memory, so each
+build is synthesized as jobs: the QR alone, the tree alone with its
+enumerator and merge units built apart, and the rest of the top with both as
+boxes whose pins are timed as registers (`tools/README.rst`, *Split
+synthesis*). The tree elaborates to the same text from both file lists, so
+the 8-chain build takes the 4-chain build's tree job. Slacks are given by
+the synthesis layout estimate, with the figure under ideal clocks in
+parentheses:
 
 | figure | build | result | requirement | make target |
 | --- | --- | --- | --- | --- |
-| QR alone | 4-chain | worst setup slack +183 ps by the synthesis layout estimate (-201 ps with ideal clocks), 798,635 cells, 179,268 flip-flops, 0.132 mm2 | 533 MHz | `synth SYNTH_TOP=hsd_sqr` |
-| QR alone | 8-chain | worst setup slack +152 ps by the synthesis layout estimate (-299 ps with ideal clocks), 2,371,211 cells, 474,443 flip-flops, 0.387 mm2 | 533 MHz | `synth SYNTH_LIST=rtl/hsd_rx8.f SYNTH_TOP=hsd_sqr` |
-| rest of the top with the QR as a box, and the flat top | 4-chain | stopped out of memory at about 17.4 GB, twice, with other work on the machine | 533 MHz | `synth-rx8 SYNTH_RX8_LIST=rtl/hsd.f`, `synth` |
-| hsd_llr alone (masked minima, a priori penalty) | 4-chain | +167 ps by the layout estimate, -20 ps with ideal clocks on a 16x16 multiplier stage, 425,613 cells, 46,950 flip-flops | 533 MHz | `synth SYNTH_TOP=hsd_llr` |
-| last tree level's merge alone | 4-chain | +165 ps by the layout estimate, -210 ps with ideal clocks from an input port budgeted at 20 percent of the period, 542,871 cells, 97,178 flip-flops | 533 MHz | `synth SYNTH_TOP=hsd_kbest SYNTH_PARAMS=LEVEL=7` |
-| layout build synthesis | reduced | 784,643 cells, 200,175 flip-flops, clock missed by 90 ps by the layout estimate on a QR path (reciprocal square root to a rotation product) | 533 MHz | `pnr` |
-| layout | reduced | stopped out of memory at clock-tree repair, with a worst setup slack of -130 ps on a QR rotation register, so no routed netlist and no equivalence check | no negative slack, no violation | `pnr` |
+| whole design, worst setup slack of any job | 4-chain | +25 ps, rest of the top (-154 ps), on an LLR unit path from the best candidate's copy to a delta register | 533 MHz | `synth-split` |
+| whole design, worst setup slack of any job | 8-chain | +26 ps, tree (-373 ps) | 533 MHz | `synth-rx8` |
+| QR alone | 4-chain | +183 ps (-201 ps), 798,635 cells, 179,268 flip-flops, 0.132 mm2 | 533 MHz | `synth-split`, QR job |
+| QR alone | 8-chain | +152 ps (-299 ps), 2,371,211 cells, 474,443 flip-flops, 0.387 mm2 | 533 MHz | `synth-rx8`, QR job |
+| tree alone, both builds | 4-chain and 8-chain | +26 ps (-373 ps, on a level-7 enumerator product), 8,317,983 cells, 1,607,060 flip-flops, 1.165 mm2, 6.3 GB | 533 MHz | `synth-split`, tree job |
+| rest of the top | 4-chain | +25 ps (-154 ps), 743,398 cells, 117,508 flip-flops | 533 MHz | `synth-split`, rest job |
+| rest of the top | 8-chain | +68 ps (-105 ps), 828,389 cells, 134,056 flip-flops | 533 MHz | `synth-rx8`, rest job |
+| worst box pin on the top's side, and joined across the boundary | 4-chain | QR `o_tag` +174 ps (12 cells into the channel store's write enables), +414 ps joined at the tree's `i_freeze` | 533 MHz | `synth-split` |
+| worst box pin on the top's side, and joined across the boundary | 8-chain | QR `o_tag` +340 ps, +414 ps joined at the tree's `i_freeze` | 533 MHz | `synth-rx8` |
+| whole design size | 4-chain | 9.86 million cells, 1.90 million flip-flops, 1.69 mm2 with 84 + 4 RAM and 24 register-file macros | about 1.2 million flip-flops planned | `synth-split` |
+| whole design size | 8-chain | 11.52 million cells, 2.22 million flip-flops, 2.14 mm2 with 138 + 4 RAM and 24 register-file macros | about 8 million cells planned | `synth-rx8` |
+| paths from an input port to an output port | 4-chain and 8-chain | APB only (PADDR to PSLVERR, PWRITE to PREADY), besides the reset gate | stream outputs from registers | `synth-split`, `synth-rx8` |
+| hsd_llr alone (masked minima, a priori penalty), before this version's last changes | 4-chain | +167 ps (-20 ps on a 16x16 multiplier stage), 425,613 cells, 46,950 flip-flops | 533 MHz | `synth SYNTH_TOP=hsd_llr` |
+
+Every job's report passed. The joint reports, which count each boxed unit
+from its own job and time every box pin against the unit's own edge paths,
+passed on both builds.
+
+Layout of the reduced build (`pnr`) on this version's RTL before the a
+priori readiness change of review row AP-23, which changed the ingress
+only:
+
+| figure | build | result | requirement | make target |
+| --- | --- | --- | --- | --- |
+| layout build synthesis | reduced | 782,736 cells, 201,329 flip-flops, clock missed by 82 ps by the layout estimate on the noise column's reciprocal square root (an 18x18 product) | 533 MHz | `pnr` |
+| layout timing after global routing | reduced | worst setup slack +147 ps, no negative slack, after clock-tree synthesis in 8.5 GB | no negative slack | `pnr` |
+| detailed routing | reduced | 1,059 router DRC violations left (418 metal spacing, 314 end-of-line spacing, 159 end-of-line keep-out, 158 corner spacing, 6 shorts, 4 cut), most along the column of the a priori buffer's register-file macros at the left edge of a 584 x 584 um die, so the final report's extraction refused the layout and no signed-off timing exists | no violation | `pnr` |
+| equivalence of the routed reduced netlist (with its DRC violations) with its RTL | reduced | 16 of 17 jobs equal, `hsd_tree` with no answer at the 1,500 s budget | an answer, equal | `pnr` |
 | synthesized reduced netlist from X in the four-state simulator | reduced | reset leaves every control output known; `reduced_ppdu` and `ap_missing_tail_reduced` match the model | pass | `pnr` |
 
 Figures of release 1.1's RTL, not run again on this version:
@@ -221,21 +250,22 @@ Figures of release 1.1's RTL, not run again on this version:
 | equivalence of the routed reduced netlist with its RTL | reduced | all 17 jobs equal | an answer, equal | `pnr` |
 | synthesized reduced netlist from X in the four-state simulator | reduced | reset leaves every control output known; `reduced_ppdu` matches the model | pass | `pnr` |
 
-Flip-flops by unit in release 1.1 (`synth` for the 4-chain build,
-`synth-rx8` for the 8-chain build, where the QR comes from its own job):
+Flip-flops by unit (`synth-split` for the 4-chain build and `synth-rx8` for
+the 8-chain build, each boxed unit from its own job), beside release 1.1's
+flat `synth` and two-job `synth-rx8` runs:
 
-| unit | 4-chain | 8-chain |
-| --- | --- | --- |
-| hsd_tree (8 levels of hsd_enum and hsd_kbest, and the level delay lines) | 913,443 | 914,840 |
-| hsd_sqr | 171,970 | 457,428 |
-| hsd_timing | 24,229 | 24,229 |
-| hsd_llr | 19,953 | 19,953 |
-| hsd_rotate | 18,519 | 27,619 |
-| hsd_chstore | 8,970 | 14,882 |
-| hsd_egress | 3,072 | 3,072 |
-| hsd_ingress | 2,382 | 3,918 |
-| hsd_regs | 919 | 918 |
-| total | 1,163,457 | 1,466,859 |
+| unit | 4-chain | 8-chain | 4-chain, release 1.1 | 8-chain, release 1.1 |
+| --- | --- | --- | --- | --- |
+| hsd_tree (8 levels of hsd_enum and hsd_kbest, and the level delay lines) | 1,607,060 | 1,607,060 | 913,443 | 914,840 |
+| hsd_sqr | 179,268 | 474,443 | 171,970 | 457,428 |
+| hsd_llr | 46,950 | 46,950 | 19,953 | 19,953 |
+| hsd_timing | 27,117 | 27,117 | 24,229 | 24,229 |
+| hsd_rotate | 25,303 | 34,403 | 18,519 | 27,619 |
+| hsd_chstore | 9,146 | 15,058 | 8,970 | 14,882 |
+| hsd_ingress | 4,902 | 6,438 | 2,382 | 3,918 |
+| hsd_egress | 3,072 | 3,072 | 3,072 | 3,072 |
+| hsd_regs | 1,016 | 1,016 | 919 | 918 |
+| total | 1,903,836 | 2,215,559 | 1,163,457 | 1,466,859 |
 
 Line and branch coverage of the RTL over the Verilator runs of both shipped
 builds and the reduced build is 99.2 and 98.1 percent after the exclusions
@@ -303,11 +333,13 @@ were not run there again.
 - The delay of the derotated-sample saturation flag was lengthened with the
   8-chain rotate stage, but no vector exercises it, since that saturation is
   unreachable for 12-bit samples.
-- In release 1.1 the tree held 0.91 million flip-flops against the 0.5
-  million planned (the QR 0.17 million against 0.5 million, and the total of
-  1.16 million was within the 1.2 million planned). The a priori input adds
-  to the tree's list state and to the LLR unit, and the synthesis of this
-  version did not complete, so its counts are not known.
+- The a priori input nearly doubles the tree's flip-flops (0.91 to 1.61
+  million, 8.3 million cells in the tree alone), mostly in the enumerator's
+  and merge's list state and the level delay lines, and more than doubles
+  those of the LLR unit. The 4-chain build now holds 1.90 million
+  flip-flops against the 1.2 million planned, and the 8-chain build 11.5
+  million cells against the 8 million planned (`synth-split`,
+  `synth-rx8`). Both plan figures are missed.
 - The K-selection and enumerator proofs are bounded (24 and 22 cycles) over
   narrowed value ranges (metrics, increments and weights below 8 in the
   merge, `r_diag` below 64, `|z|` below 512 and the a priori product below 8
@@ -354,23 +386,29 @@ were not run there again.
   that binds to nets inside `hsd_top`, which a flat netlist does not keep.
   Latency is still checked at the ports. It runs two scenarios,
   `reduced_ppdu` and `ap_missing_tail_reduced`.
-- The synthesis of the whole 4-chain build, flat or as two jobs, was stopped
-  out of memory twice at about 17.4 GB, where release 1.1's flat run needed
-  15 GB, so no whole-design figure of this version exists and `make
-  synth-rx8` was not tried. The QR job and the unit runs of hsd_llr and the
-  last merge level met the clock by the layout estimate.
-- The layout build's synthesis misses the clock by 90 ps by the layout
-  estimate on a QR path, from the reciprocal square root to a rotation
-  product, and the layout stopped out of memory at clock-tree repair with
-  -130 ps on a QR rotation register. The reduced build grew from 531,556 to
-  784,643 cells in synthesis with the a priori input, so the die of 488 x
-  488 um and the QR's stages need a second look before `make pnr` can pass.
-  Its equivalence check did not run. The coefficient products now take
-  two stages and the complex rotation keeps its sums in two parts, and the
-  synthesis step of `make pnr`, run alone on this RTL, still misses by 78
-  ps by the layout estimate, now on the product of the reciprocal square
-  root's own root (786,613 cells, 201,329 flip-flops). The layout was not
-  run again.
+- No whole-design synthesis of this version runs as one job. A flat run of
+  the 4-chain build was stopped at 24.1 GB resident after 18 minutes, and a
+  run of the tree alone with its units kept as plain modules at 17 GB after
+  7 minutes, both beside other runs on a 23 GB machine. The figures under
+  *Measured results* come from three jobs a build, with the tree's units
+  built apart (6.3 GB). Paths that cross a box boundary are timed in two
+  halves, each pin joined from the worst path on either side, which bounds
+  them but is not one timing of the whole.
+- The layout of the reduced build does not pass. Its synthesis misses the
+  clock by 82 ps by the layout estimate on an 18x18 product of the noise
+  column's reciprocal square root, after the QR's coefficient products were
+  split over two stages and its complex rotation sums into two parts
+  (-90 ps before, -78 ps after those changes, -82 ps once the layout
+  build's synthesis also built for 92 percent of the period). The layout
+  itself met timing after global routing (+147 ps), but detailed routing
+  left 1,059 DRC violations, most along the column of the a priori
+  buffer's register-file macros, which release 1.1 did not have, packed
+  with the 2 um macro halo at the left die edge. The extraction of the final
+  report then refused the layout, so no signed-off timing, DRC-clean
+  layout or hold figure exists for this version. A wider halo or a
+  placement of those macros away from the edge is the next step, and
+  splitting the reciprocal square root's product would add a stage to
+  every QR column.
 - Exhaustive max-log in `make accuracy` is an exact search bounded by a beam
   candidate, not a visit of every candidate, which at 64-QAM would take
   about 50 minutes a case (extrapolated from 32 tones). Each run compares
@@ -472,19 +510,12 @@ were not run there again.
   carry chain after carry-save reduction) before the stage that adds the two
   halves, which meets the clock but reads the rule of one wide add per stage
   loosely.
-- The merge step met the clock alone in release 1.1 only when synthesis kept
-  margin (the synthesis target builds for 92 percent of the period). It now
-  compares 55-bit keys and picks among three fronts. A synthesis of a
-  16-list merge step alone during development met the clock by the layout
-  estimate (+156 ps) but missed it by 47 ps with ideal clocks, on a path
-  from an input port budgeted at 20 percent of the period, and a synthesis
-  of hsd_llr alone met it by the layout estimate (+158 ps) but missed it by
-  25 ps with ideal clocks on its 16x16 multiplier stage. Neither unit has
-  been synthesized since its last change. This version's unit runs (see
-  *Measured results*) met the clock by the layout estimate with +167 ps and
-  +165 ps, and missed it with ideal clocks by 20 ps on the LLR unit's
-  multiplier stage and by 210 ps on the merge's first stage from its input
-  ports.
+- Every synthesis job meets the clock by the layout estimate, but the
+  whole-design jobs leave small margins: +25 ps in the 4-chain build's rest
+  of the top (an LLR unit path) and +26 ps in the tree, which under ideal
+  clocks miss by 154 and 373 ps (the tree on a level-7 enumerator product).
+  The estimate counts the layout's repair and ideal clocks do not, so these
+  are the paths a layout of the shipped builds would have to close.
 - `make format-check` fails on 19 files of release 1.1 and the first a
   priori version (among them `rtl/hsd_pkg.sv`, `rtl/hsd_llr.sv` and the
   tree's units). They were left unformatted to keep the mutant rows' lines.
