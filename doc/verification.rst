@@ -264,6 +264,18 @@ the last row could not write their files. Both then ran on that run's build
 folder and passed. The mutant rows' four-state logs reach 3 GB for a row of
 ``chstore`` and about 17 GB for the whole build folder.
 
+With the mutant rows ending at their first error, a clean-clone run of
+this version (commit 86c5d2e) pinned to two cores on an otherwise idle
+machine ran for 51 minutes 43 seconds, with 100.4 CPU-minutes user and 2.8
+system and a peak of 4.5 GB resident. Lint, elaboration, every test in
+both simulators, the four proofs and the 44 mutant rows (43 killed, one
+waived) passed. The coverage report gave 99.3 percent of lines and 97.6
+percent of branches and hit all 81 testbench cover points, but failed on
+one of the 63 RTL cover points, a start beat that takes zero bytes from an
+empty slice after its PPDU's TLAST, which the a priori port's readiness
+without the enable had left unreached. The ``ingress_apriori`` case
+``ended_stream_next_symbol`` was added for it afterwards.
+
 Phases
 ------
 

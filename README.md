@@ -150,12 +150,13 @@ AP-23 and AP-27, *Interface*, *A priori pairing*).
 ## Measured results
 
 Figures of this version, from a clean-clone `.ci/run` with an empty HOME,
-pinned to two cores (see *Known issues* for how that run ended):
+pinned to two cores on an otherwise idle machine, which ran for 51 minutes
+43 seconds (see *Known issues* for its one failed check):
 
 | figure | build | result | requirement | make target |
 | --- | --- | --- | --- | --- |
-| latency, every tone of every top-level phase, a priori enabled or not | 4-chain | 360 cycles (one value) on 408,776 tones in Verilator and 90,768 in the four-state simulator | one value, at most 400 | `test` (top) |
-| latency, every tone of every top-level phase, a priori enabled or not | 8-chain | 360 cycles (one value) on 221,340 tones in Verilator and 73,354 in the four-state simulator | one value, at most 400 | `test` (top_rx8) |
+| latency, every tone of every top-level phase, a priori enabled or not | 4-chain | 360 cycles (one value) on 408,910 tones in Verilator and 90,768 in the four-state simulator | one value, at most 400 | `test` (top) |
+| latency, every tone of every top-level phase, a priori enabled or not | 8-chain | 360 cycles (one value) on 221,490 tones in Verilator and 73,354 in the four-state simulator | one value, at most 400 | `test` (top_rx8) |
 | 4,096-tone symbols with TREADY high | 4-chain | 4,096 + 360 cycles, 46 symbols | 4,096 + L | `test` (top) |
 | 4,096-tone symbols with TREADY high, 4096-QAM among them | 8-chain | 4,096 + 360 cycles, 27 symbols | 4,096 + L | `test` (top_rx8) |
 | every LLR beat of the a priori scenarios against the model | 4-chain and 8-chain | bit for bit, 0 failed checks | model matches RTL | `test` (top, top_rx8) |
@@ -169,9 +170,6 @@ pinned to two cores (see *Known issues* for how that run ended):
 | two identical full-scale columns (every coefficient -2048 - 2048j) | 4-chain and 8-chain | QR overflow flag low, no saturation counted | no overflow on legal input | `test` (sqr, sqr_rx8, top, top_rx8) |
 | data wait behind a channel set, QR depth D | 4-chain | worst D + 4 at D = 41 and 301, bound W = D + 8 | about the QR depth | `test` (chstore) |
 | reduced build against the model at its own sizes | reduced | top_reduced (latency 200), regs_reduced and model_reduced pass | pass | `test` |
-
-The four QR depth and refresh rows come from runs of `sqr` and `sqr_rx8`
-alone, after the QR's coefficient products took two stages.
 
 Accuracy figures from `make accuracy` on each build beside other runs on
 the machine, on this version's RTL before the a priori readiness and cut-in
@@ -268,29 +266,25 @@ flat `synth` and two-job `synth-rx8` runs:
 | total | 1,903,836 | 2,215,559 | 1,163,457 | 1,466,859 |
 
 Line and branch coverage of the RTL over the Verilator runs of both shipped
-builds and the reduced build is 99.2 and 98.1 percent after the exclusions
-in `dv/coverage/exclusions.txt`, each with its reason, and 96.4 and 97.2
-percent per instance before them. Line and branch points are counted in the
-top-level tests, `llr` and the 8-chain rotate, store and register tests,
-which reach every point that the other unit tests reach. Every cover point
-of the testbenches (73) and of the RTL (41) is hit (`coverage`). Of the 45
-mutants in `dv/mutants/table.tsv` (deliberate test bugs), 44 are caught by
-their tests and one survives as waived, with its reason in the table
-(`mutants`). Row m45 left the table because the pairing by tag removed
-its line, and four rows (m56 to m59) were drawn by `dv/mutants/draw.sh
---add 4 --since` on the pairing's new lines, two in control logic. Eight rows were drawn by `dv/mutants/draw.sh --add 8 --since`
-on the lines that the a priori change added, four in control logic. One of
-them (m52) left the table because its fault does not build, and so did
-m02, whose line the change rewrote. Since that run rows m18 and m32
-have left the table, because the split sums of the QR's complex rotation
-removed their lines, and row m60 was drawn by `dv/mutants/draw.sh --add 1
---since` on the QR's new lines, which hold no control line, so it now holds
-44 rows. The walk pointer row m28, waived in
-release 1.1, is now caught by the walk's own checks. Rows whose lines only
-moved follow their text to its new line number. Each row is run in the
-four-state simulator. The version before this one ran the rows in Verilator,
-and the same rows were caught there, except m17, whose copy lost its build
-folder in mid-compile in that run.
+builds and the reduced build is 99.3 and 97.6 percent after the exclusions
+in `dv/coverage/exclusions.txt`, each with its reason, in the pinned CI run
+above (`coverage`). Line and branch points are counted in the top-level
+tests, `llr` and the 8-chain rotate, store and register tests, which reach
+every point that the other unit tests reach. All 81 testbench cover points
+and 62 of the 63 RTL cover points were hit in that run, and the report now
+fails on any point that is not hit (see *Known issues*). Of the 44 mutants
+in `dv/mutants/table.tsv` (deliberate test bugs), 43 are caught by their
+tests and one survives as waived, with its reason in the table
+(`mutants`). Rows m18 and m32 left the table because the split sums of the
+QR's complex rotation removed their lines, and row m60 was drawn by
+`dv/mutants/draw.sh --add 1 --since` on the QR's new lines, which hold no
+control line. The a priori readiness and cut-in changes only moved the
+lines of rows m47, m56, m57 and m59. Earlier, row m45 left the table when
+the pairing by tag removed its line, four rows (m56 to m59) were drawn on
+the pairing's new lines, and eight on the lines of the first a priori
+version, of which m52 left because its fault does not build. Rows whose
+lines only moved follow their text to its new line number. Each row is
+run in the four-state simulator, up to its first error.
 
 `make formal` proves four properties with SymbiYosys, each also written as a
 concurrent assertion that the simulations run (see *Verification*, *Formal
@@ -474,32 +468,22 @@ were not run there again.
   field only for LLR gains of 1/8 and above.
 - Verilator 5.052 takes `$past` of a signal inside a generate loop from the
   loop's first pass, so the QR's checks keep `$past` outside generate loops.
-- A clean-clone `.ci/run` with an empty HOME, pinned to two cores
-  (`taskset -c 0,1`), finished its lint, elaboration, every test in both
-  simulators, the four proofs and all but the last mutant row 64 minutes
-  after it started, and then stopped at 66 minutes because the disk was
-  full. The mutant rows' four-state logs take up to 3 GB each (a `chstore`
-  row) and about 17 GB in all, and other work had filled the rest of the
-  disk. The coverage report and every mutant row were then run on that
-  run's build folder and passed (`coverage`, `mutants`: 44 caught, one
-  waived). A run pinned to two cores that ends in a pass has therefore not
-  been made, and its CPU time was lost with the disk. For its first 25
-  minutes a second CI run shared the machine's other six cores. The version
-  before this one took 221.4 CPU-minutes, and a clean-clone run of this
-  version's CI changes alone took 106.7 (see *Verification*, *CI run
-  time*). The top-level tests, enumerator, tree and merge testbenches are
-  verilated with `--unroll-count 4`, which halves their build and the
-  top-level run time and leaves their logs unchanged. A loop kept rolled
-  loses non-blocking writes in the QR testbench, so a new testbench that
-  takes the option must be checked against a run without it.
-- The top-level cover point `c_ap_before_ppdu_start` now asks for the a
-  priori beat of symbol 0, tone 0 of a PPDU accepted while no data beat is
-  presented, with that PPDU's start beat the next data beat presented,
-  because a start beat is refused in its first cycle while a priori
-  information is enabled. The `top` test hits it 7 times, and the coverage
-  report now fails on every cover point that is not hit. A full `make test
-  coverage` has not been run since. The `top` run holds 80 testbench and 61
-  RTL cover points, more than the counts under *Measured results*.
+- A clean-clone `.ci/run` of this version with an empty HOME, pinned to
+  two cores (`taskset -c 0,1`) on an otherwise idle machine, ran for 51
+  minutes 43 seconds, against the target of 75 minutes and the limit of
+  120, using 103.2 CPU-minutes (100.4 user, 2.8 system) and at most 4.5 GB
+  resident (see *Verification*, *CI run time*). Lint, elaboration, all 23
+  tests in both simulators, the four proofs and the 44 mutant rows (43
+  caught, one waived) passed, and the coverage report failed on one RTL
+  cover point of the a priori slice that no test reached (a start beat
+  taking zero bytes from an empty slice after its PPDU's TLAST), after the
+  a priori port began to take beats whatever the enable. The directed case
+  `ended_stream_next_symbol` of the `ingress_apriori` testbench was added
+  for it after that run. The top-level tests, enumerator, tree and merge
+  testbenches are verilated with `--unroll-count 4`, which halves their
+  build and the top-level run time and leaves their logs unchanged. A loop
+  kept rolled loses non-blocking writes in the QR testbench, so a new
+  testbench that takes the option must be checked against a run without it.
 - Verilator 5.052 never counts the taken side of an `if` whose body is a
   `return`, so both clamps of the enumerator's distance saturation
   (`usat_wide` in `rtl/hsd_enum_list.sv`) are
