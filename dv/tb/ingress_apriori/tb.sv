@@ -7,7 +7,7 @@ module tb;
   localparam int QUEUE_AHEAD = 16;
   localparam int RANDOM_CASES = 4;
   localparam int RANDOM_PPDUS = 48;
-  localparam int DIRECTED_CASES = 24;
+  localparam int DIRECTED_CASES = 25;
 
   typedef struct {
     int ppdu;
@@ -1440,6 +1440,15 @@ module tb;
     data_symbol_of(D_FULL, 0, host_ppdu - 1, 0);
     ap_symbol(A_GOOD, host_ppdu - 1, 0);
     run_all_timings("earlier_ppdu_cut_in", TONES + 4, 1);
+
+    // A stream that ends with tlast after symbol 0, then a symbol 1 without a priori beats. Its start finds the
+    // slice empty after that tlast and takes zero bytes, with one event.
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    end_ppdu_stream();
+    host_symbol_of(D_FULL, 0, A_NONE);
+    run_all_timings("ended_stream_next_symbol", TONES, 1);
 
     // random mixes
     for (int index = 0; index < RANDOM_CASES; index++) begin
