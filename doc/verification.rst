@@ -274,7 +274,9 @@ percent of branches and hit all 81 testbench cover points, but failed on
 one of the 63 RTL cover points, a start beat that takes zero bytes from an
 empty slice after its PPDU's TLAST, which the a priori port's readiness
 without the enable had left unreached. The ``ingress_apriori`` case
-``ended_stream_next_symbol`` was added for it afterwards.
+``ended_stream_next_symbol`` was added for it afterwards. It hits the point
+in both simulators, and the coverage report over that run's data with the
+new case's coverage finds all 63 RTL cover points hit.
 
 Phases
 ------

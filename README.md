@@ -479,7 +479,9 @@ were not run there again.
   taking zero bytes from an empty slice after its PPDU's TLAST), after the
   a priori port began to take beats whatever the enable. The directed case
   `ended_stream_next_symbol` of the `ingress_apriori` testbench was added
-  for it after that run. The top-level tests, enumerator, tree and merge
+  for it after that run and hits it in both simulators, and with that
+  test's new coverage the report over the run's data finds all 63 RTL
+  cover points hit. No pinned run of the whole CI has been made since. The top-level tests, enumerator, tree and merge
   testbenches are verilated with `--unroll-count 4`, which halves their
   build and the top-level run time and leaves their logs unchanged. A loop
   kept rolled loses non-blocking writes in the QR testbench, so a new
