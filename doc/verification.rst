@@ -1778,3 +1778,358 @@ Each target ran on two cores of a machine shared with other runs and took
 SNR search and vector writing (4.4 and 7.3 minutes) ran beside the
 testbench build (10.9 and 15.4 minutes), and the simulations took 0.7 to
 3.5 minutes a case.
+
+Known issues
+------------
+
+The README lists each of these in one line. They are the limits of the
+design and of its verification that are known on this version, and none of
+them is a failing test.
+
+Size and timing of the shipped builds
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The a priori input makes both shipped builds larger than planned. The tree
+holds 1.61 million flip-flops and 8.3 million cells, against 0.91 million
+flip-flops without the a priori input (release 1.1), most of them in the
+list state of the enumerators and merges and in the level delay lines. The
+LLR unit grows from 19,953 to 46,950 flip-flops. The 4-chain build comes to
+1.90 million flip-flops against the 1.2 million planned (``make
+synth-split``), and the 8-chain build to 11.5 million cells against the 8
+million planned (``make synth-rx8``).
+
+No synthesis of a whole shipped build runs as one job. A flat run of the
+4-chain build was stopped at 24.1 GB resident after 18 minutes, and a run of
+the tree alone with its units kept as plain modules at 17 GB after 7
+minutes, both on a machine of 23 GB shared with other runs. Each build is
+therefore synthesized as three jobs: the QR alone, the tree alone with its
+enumerator and merge units built apart (6.3 GB), and the rest of the top
+with both as boxes whose pins are timed as registers (see *Tools*, *Split
+synthesis*). A path that crosses a box boundary is timed in two halves, and
+each pin is joined from the worst path on either side. This bounds the path
+but is not one timing of the whole.
+
+Every job meets the clock by the layout estimate of synthesis, but the tree
+and the rest of the top leave small margins, and under ideal clocks, which
+do not count the repair of a layout, every job misses it. These are the
+paths that a layout of a shipped build would have to close.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - build
+     - layout estimate (ps)
+     - ideal clocks (ps)
+     - worst path under ideal clocks
+     - make target
+   * - tree
+     - both
+     - +26
+     - -373
+     - a product of the level-7 enumerator
+     - ``synth-split``
+   * - rest of the top
+     - 4-chain
+     - +86
+     - -133
+     - an LLR unit path from the copy of the best candidate to a delta
+       register
+     - ``synth-split``
+   * - rest of the top
+     - 8-chain
+     - +78
+     - -124
+     -
+     - ``synth-rx8``
+   * - QR
+     - 4-chain
+     - +183
+     - -201
+     -
+     - ``synth-split``
+   * - QR
+     - 8-chain
+     - +152
+     - -299
+     -
+     - ``synth-rx8``
+
+The QR's ``o_valid``, ``o_tag`` and ``o_overflow`` reach the write control
+of the channel store and the interrupt logic of the register block through
+a few gates before a register (12 cells into the write enables of the
+channel store in the 4-chain build, about ten in the reduced build). They
+are not registered again on the top's side. The QR drives them from
+registers, so the box of the split synthesis times them as register
+outputs.
+
+The enumerator's interference sum adds four products in one stage, as one
+carry chain after a carry-save reduction, before the stage that adds the two
+halves. It meets the clock, but it reads the rule of one wide add per stage
+loosely.
+
+Layout build
+^^^^^^^^^^^^
+
+``make pnr`` last ran on the RTL before the wait limit, which changed the
+ingress and the register block only. In that run the routed netlist was
+proved equal to the synthesized one, and the synthesized netlist equal to
+the RTL in the jobs of ``hsd_tree``, ``hsd_enum`` and ``hsd_kbest``. The
+other unit jobs and the gate-level runs did not end, because the run was
+stopped before them. The job of ``hsd_enum_list`` had given no answer
+within its budget of 1,500 s in the run before. The equivalence of the
+whole layout build with its RTL is therefore not shown for this version,
+and the gate-level runs of its netlist were not made.
+
+The synthesis of the layout build misses the clock by 77 ps by the layout
+estimate, on an 18x18 product of the noise column's reciprocal square root,
+while the routed layout meets it at both corners. The product stays in one
+stage because splitting it would add a stage to every QR column.
+
+The APB input ports reach their registers through long chains of hold
+buffers. The fast corner needs them because the minimum input delay is 5
+percent of the period, against the insertion delay of the clock tree, and
+at the slow corner they take most of the slack of those paths. Setup repair
+therefore keeps a margin of 80 ps (``SETUP_SLACK_MARGIN`` in
+``syn/config.mk``), where a margin of 30 ps left -31.2 ps. The fast-corner
+hold slack of the routed layout is +5.3 ps, less than the 10 ps margin of
+hold repair.
+
+The register-file macros of the a priori buffer have their pins as 0.024 um
+squares on M4 at one edge, beside the macro's own M4 supply rails. Where the
+macro placer left an M5 track across a pin, the router reached the pin
+through a via whose M4 enclosure broke the spacing to those rails, and every
+router DRC violation of the earlier layouts (1,059 in one run and 407 in
+another, all on M4) lay on such a pin column. The layout therefore places
+the four macros itself (``syn/pnr_macros.tcl``) in a row 12 um apart, at a
+fixed share of the core (53 percent across and 74 percent up), with every
+pin on an M4 track and halfway between two M5 tracks, and it fails if a pin
+is off that grid. The place of the row is not derived from the netlist, so
+a change of the ingress or of the LLR unit may need another.
+
+Synthesis keeps the units listed in ``syn/config.mk`` as modules, so that
+the equivalence check proves the synthesized netlist against the RTL one
+unit at a time and then the routed netlist against the synthesized one
+register by register. Keeping them apart costs cells and die area:
+
+.. list-table::
+   :header-rows: 1
+
+   * - units kept
+     - cells in synthesis
+     - die side
+   * - the nine units of ``hsd_top``, ``hsd_sincos_table`` and
+       ``hsd_rotate_setup``
+     - about 5 percent more
+     -
+   * - the QR's complex and noise rotations
+     - 502,940 to 531,556 (5.7 percent more)
+     - 478 to 488 um
+   * - the tree's ``hsd_enum``, ``hsd_enum_list`` and ``hsd_kbest``
+     - 782,492 to 932,354 (19 percent more)
+     - 584 to 605 um
+
+The tree's units are kept because the tree as one unit gave no answer
+within 1,500 s, also through a synthesis of its own with stage hints. The
+unit jobs compare one way from two reset cycles, because registers that
+synthesis removed, merged or found constant have no partner. They read the
+operators of the RTL as word-level cells and compare the macros at their
+pins only. The rotate unit and the QR's complex and noise rotations are
+proved through a synthesis of their own, paired register by register with
+their copies in the full netlist, and that synthesis must build every
+operator and register as the full synthesis did, or the paired jobs fail.
+*Tools*, *Layout of the reduced build* gives the settings of every job.
+
+The gate-level run of the reduced netlist leaves out the latency checker,
+which binds to nets inside ``hsd_top`` that a flat netlist does not keep.
+Latency is still checked at the ports. It runs the reset testbench and the
+scenarios ``reduced_ppdu`` and ``ap_missing_tail_reduced``.
+
+A priori port
+^^^^^^^^^^^^^
+
+The pairing by tag relies on the sender, which keeps the rules of
+*Interface*, *A priori pairing*:
+
+* every PPDU start presented at the data port, a replay included, is
+  numbered one above the one before, modulo 16,
+* the PPDU and symbol fields are driven on every data beat,
+* the a priori stream stays within seven PPDUs of the data port, also while
+  AP_ENABLE is clear,
+* every PPDU whose enable is set has at least one a priori beat,
+* TLAST is set once in the stream of a PPDU, on its last beat, and no beat
+  of that PPDU follows it.
+
+A sender that breaks one of these rules holds the data port as a late stream
+would. With AP_WAIT 0, the reset value that the requirement for a late
+stream asks for, the port waits for good. Otherwise it waits for 2^(AP_WAIT
++ 9) cycles, after which the PPDU takes zero bytes and the port flushes until
+software arms it (see *Interface*, *Wait limit* and *Flushing and arming*).
+A TLAST on every symbol gives outcomes that depend on when the a priori
+beats arrive, and it raises no event of its own.
+
+With a wait limit set, the cycles in which a waiting beat is also held by an
+output stall or by a stale stream that drains count toward the limit, and a
+time-out loses the a priori information of the rest of its PPDU. Which PPDU
+is the first to be joined after an AP_ARM write depends on whether its
+start beat is accepted before the flush has ended.
+
+With a priori information enabled and the port not flushing, every start
+beat that opens a symbol is refused in its first cycle, because its tag is
+not known before it is presented. Consecutive symbols then take 4,097
+cycles each, and beats outside a symbol are taken at one every second cycle
+(see *Interface*, *Timing at the ports*).
+
+The symbol field of the LLR port counts start beats since the last PPDU
+start or reset, as in release 1.1. After a data framing error it can differ
+from the symbol field that the data port carried.
+
+Without a priori information the LLRs equal those of release 1.1, except
+where release 1.1 saturated a path distance at 2^40 - 1. The path metric is
+now 50 bits wide, so such a tone gives the unsaturated value, and a
+counter-hypothesis at the saturated metric clips where release 1.1 gave 127
+with a saturation event. The scenario ``full_scale_columns`` runs its second
+pass at a lower LLR gain for this reason.
+
+AP_GAIN is an unsigned Q3.12 value below 8, so a consistent a priori gain,
+the inverse of the LLR gain, fits the field only for LLR gains of 1/8 and
+above.
+
+Reach of the tests
+^^^^^^^^^^^^^^^^^^
+
+The 8-chain group ``top_rx8`` runs the subset of the 4-chain scenarios given
+in *Test plan*, and every a priori scenario. The reduced build's group
+``top_reduced`` runs ``ap_zero``, ``ap_random`` and ``ap_timeout`` at its
+own sizes and its own ``ap_missing_tail``, but not ``ap_strong``,
+``ap_saturation``, ``ap_enable_switch``, ``ap_framing``, ``ap_late`` and
+``ap_late_reset``. The groups ``top_walk`` and ``top_ingress`` run on the
+4-chain build only, because framing, the RU walk and the bank logic do not
+depend on the chain count.
+
+The four-state simulator runs only the scenarios of ``top`` and ``top_rx8``
+that ``FOURSTATE_SCENARIOS_top`` and ``FOURSTATE_SCENARIOS_top_rx8`` in the
+Makefile name (see *Running*), and Verilator runs every phase. ``make
+mutants`` runs each row's test in the four-state simulator only, so a fault
+that only the random initial values of Verilator would expose is not
+counted.
+
+Nine units (``hsd_sqr``, ``hsd_chstore``, ``hsd_rotate``, ``hsd_enum``,
+``hsd_kbest``, ``hsd_tree``, ``hsd_llr``, ``hsd_egress`` and ``hsd_regs``)
+and the a priori slice of ``hsd_ingress`` have testbenches of their own,
+more than the hardest units to which the requirements limit unit
+testbenches. ``hsd_timing`` is tested at the top level and by the latency
+proof, and the rest of ``hsd_ingress`` at the top level only. The cycle reference of ``ingress_apriori`` follows the design of
+the slice rather than the specification alone, so the top-level model,
+written from the specification, is the independent check of the same rules.
+The vector writers of the ``enum``, ``kbest``, ``tree`` and ``llr``
+testbenches run at the shipped sizes only, so a fault that only the reduced
+sizes show is found by ``top_reduced`` alone, as a read of the enumerator's
+penalty sums past its two label bits was.
+
+The delay of the flag of a saturated derotated sample was lengthened with
+the rotate stage of the 8-chain build, but no vector exercises it, because
+that saturation is unreachable for 12-bit samples. Its branch is excluded
+from coverage with that bound. The generated constant tables
+(``hsd_rsqrt_table`` and ``hsd_sincos_table``) carry no assertions.
+
+The data wait check of the top-level testbench cannot leave out cycles in
+which two record pairs wait to be written, because they are not visible at
+the ports (see *Checks*). A channel source that pauses inside a set delays
+the data beats that need that set, so the bound ``W`` is checked while the
+set arrives at one beat per cycle. ``W`` is measured, not proved.
+
+The scenario ``ap_enable_switch`` runs without output stalls so that a
+COMMIT can complete in the cycle before its PPDU start. The a priori joins
+under stalls around the marked beats come from ``ap_late``. The top-level
+scenarios arm the a priori port only while the source is stopped, so a
+source that still presents beats at the arming, and a timed-out beat still
+held by a stall at the arming, are tested in ``ingress_apriori`` only. The
+model cannot see cycles, so a scenario names each time-out that it expects
+(``ap_timeouts.txt``), and a time-out that no scenario names is found in
+simulation only.
+
+``make accuracy`` takes about 20 minutes a build and does not run in CI,
+nor does the random soak of ``dv/tb/top/soak.py``. The soak never places the
+first beat of a set one cycle before a marked start, nor a start inside a
+symbol on a set whose first pair may not be written yet, because their
+outcome depends on the length of a gap. The directed scenarios
+``claim_meets_swap`` and ``start_inside_fresh`` cover those two cases. The
+accuracy figures come from the RTL before the a priori readiness and cut-in
+changes and the wait limit, which changed the ingress and the register
+block only. Exhaustive max-log is an exact search bounded by a beam
+candidate (see *Exhaustive max-log*), because a visit of every candidate
+would take about 50 minutes a case at 64-QAM, extrapolated from 32 tones.
+Each run therefore compares it with brute-force max-log on the first 500
+tones at 16-QAM and 32 tones at 64-QAM only.
+
+Proofs
+^^^^^^
+
+The proofs are those of *Formal proofs*, and they leave these parts to
+simulation:
+
+.. list-table::
+   :header-rows: 1
+
+   * - limit
+     - reason or effect
+   * - K-selection and enumerator proofs bounded at 24 and 22 cycles, over
+       metrics, increments and weights below 8 in the merge, and
+       ``r_diag`` below 64, ``|z|`` below 512 and an a priori product
+       below 8 in the enumerator
+     - solver time, 299 and 296 s in a ``make formal`` run beside other
+       work, 456 CPU seconds for the whole target
+   * - enumerator order (``a_enum_children_least``) proved only by the task
+       ``order``, which CI leaves out
+     - 524 s, so CI checks the assertion in simulation only
+   * - assertions at the end of the RTL modules
+     - they sit under ``ifndef SYNTHESIS``, which ``read_slang`` defines,
+       so they run in simulation only
+   * - latency proof on segments of two stages (``L`` = 14), with the valid
+       lines inside the rotate, tree and LLR units taken equal to the tag
+       line
+     - ``a_tag_aligned`` and the latency checker cover them on the whole
+       design in simulation
+   * - channel-store proof at the store's ports, at 4 tones
+     - the choice of bank and tone in the ingress is checked in simulation
+       only
+   * - a priori join
+     - no proof covers it
+   * - proofs on the 8-chain package
+     - the channel-store proof passed on this version (35 s), and the other
+       three were not run again there
+
+Simulators and tools
+^^^^^^^^^^^^^^^^^^^^
+
+The last clean-clone ``.ci/run`` pinned to two cores (``taskset -c 0,1``)
+ran on the RTL before the wait limit and is described in *CI run time*. A
+clean-clone ``.ci/run`` of this version, with an empty ``HOME`` and an empty
+compiler cache on eight cores, passed in 28 minutes 15 seconds: lint,
+elaboration, 23 tests in both simulators, four proofs, coverage of 99.3
+percent of lines and 97.6 percent of branches with all 99 RTL and 81
+testbench cover points hit, and 43 mutant rows killed with one waived. Its
+CPU time was not measured, so the two-core run time of this version is not
+known.
+
+The top-level, enumerator, tree and merge testbenches are verilated with
+``--unroll-count 4`` (see *CI run time*). A loop kept rolled loses
+non-blocking writes in the QR testbench, so a new testbench that takes the
+option must be checked against a run without it.
+
+Verilator 5.052 takes ``$past`` of a signal inside a generate loop from the
+loop's first pass, so the checks of the QR keep ``$past`` outside generate
+loops. It also never counts the taken side of an ``if`` whose body is a
+``return``, so both clamps of the enumerator's distance saturation
+(``usat_wide`` in ``rtl/hsd_enum_list.sv``), which the ``enum`` testbench
+reaches, are excluded from branch coverage with that reason.
+
+``make format-check`` fails on 16 files that were left unformatted: ten
+RTL files (``hsd_enum``, ``hsd_enum_list``, ``hsd_ingress_apriori``,
+``hsd_kbest``, ``hsd_kbest_pkg``, ``hsd_kbest_step``, ``hsd_list_advance``,
+``hsd_llr``, ``hsd_regs`` and ``hsd_tree``) and the testbenches of
+``enum``, ``ingress_apriori``, ``kbest``, ``tree`` and the top level
+(``tb_port_checks.sv`` and ``tb_wait.sv``). Formatting them moves the lines
+that the mutant table and the coverage exclusions name, which must then
+follow.
