@@ -10,19 +10,19 @@ module hsd_enum
     parameter int PAM_MAX  = hsd_pkg::PAM_MAX
     // verilator lint_on VARHIDDEN
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_freeze,
-    input  logic                     i_valid,
-    input  survivor_t   [K_BEST-1:0] i_parents,
-    input  level_row_t               i_row,
-    input  logic                     i_overflow,
-    output logic                     o_valid,
-    output child_list_t [K_BEST-1:0] o_lists,
-    output path_t       [K_BEST-1:0] o_paths,
-    output logic        [  PD_W-1:0] o_r2x8,
-    output level_apriori_t           o_apriori,
-    output logic                     o_overflow
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_freeze,
+    input  logic                        i_valid,
+    input  survivor_t      [K_BEST-1:0] i_parents,
+    input  level_row_t                  i_row,
+    input  logic                        i_overflow,
+    output logic                        o_valid,
+    output child_list_t    [K_BEST-1:0] o_lists,
+    output path_t          [K_BEST-1:0] o_paths,
+    output logic           [  PD_W-1:0] o_r2x8,
+    output level_apriori_t              o_apriori,
+    output logic                        o_overflow
 );
 
   // decided columns that interfere with this level

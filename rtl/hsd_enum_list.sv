@@ -14,24 +14,24 @@ module hsd_enum_list
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
     input  logic                                  i_freeze,
-    input  logic           [    ENUM_DEPTH:0]     valid_tap,
+    input  logic           [        ENUM_DEPTH:0] valid_tap,
     input  level_row_t                            row_tap           [ENUM_DEPTH+1],
-    input  survivor_t      [      K_BEST-1:0]     parents_tap       [ENUM_DEPTH+1],
-    input  logic           [  2*A_HIGH_W-1:0]     sq_square_high_r  [K_BEST],
-    input  logic           [A_HIGH_W+A_LOW_W-1:0] sq_square_middle_r[K_BEST],
-    input  logic           [   2*A_LOW_W-1:0]     sq_square_low_r   [K_BEST],
-    input  logic           [PD_W/2+A_HIGH_W-1:0]  sq_cross_high_r   [K_BEST],
-    input  logic           [ PD_W/2+A_LOW_W-1:0]  sq_cross_low_r    [K_BEST],
-    input  logic           [      K_BEST-1:0]     sq_up_r,
-    input  logic           [      KIDX_W-1:0]     sq_toward_count_r [K_BEST],
-    input  logic           [      KIDX_W-1:0]     sq_away_count_r   [K_BEST],
-    input  logic signed    [       SYM_W-1:0]     sq_symbol_r       [K_BEST],
-    input  logic           [      K_BEST-1:0]     sq_clamp_r,
-    input  logic           [        PD_W-1:0]     sq_r2_r,
+    input  survivor_t      [          K_BEST-1:0] parents_tap       [ENUM_DEPTH+1],
+    input  logic           [      2*A_HIGH_W-1:0] sq_square_high_r  [      K_BEST],
+    input  logic           [A_HIGH_W+A_LOW_W-1:0] sq_square_middle_r[      K_BEST],
+    input  logic           [       2*A_LOW_W-1:0] sq_square_low_r   [      K_BEST],
+    input  logic           [ PD_W/2+A_HIGH_W-1:0] sq_cross_high_r   [      K_BEST],
+    input  logic           [  PD_W/2+A_LOW_W-1:0] sq_cross_low_r    [      K_BEST],
+    input  logic           [          K_BEST-1:0] sq_up_r,
+    input  logic           [          KIDX_W-1:0] sq_toward_count_r [      K_BEST],
+    input  logic           [          KIDX_W-1:0] sq_away_count_r   [      K_BEST],
+    input  logic signed    [           SYM_W-1:0] sq_symbol_r       [      K_BEST],
+    input  logic           [          K_BEST-1:0] sq_clamp_r,
+    input  logic           [            PD_W-1:0] sq_r2_r,
     input  logic                                  sq_large_r,
-    output child_list_t    [      K_BEST-1:0]     o_lists,
+    output child_list_t    [          K_BEST-1:0] o_lists,
     output level_apriori_t                        o_apriori,
-    output logic           [        PD_W-1:0]     o_r2x8
+    output logic           [            PD_W-1:0] o_r2x8
 );
 
   localparam int BITS_MAX = $clog2(PAM_MAX);
@@ -86,12 +86,12 @@ module hsd_enum_list
 
   // a list between its emissions
   typedef struct packed {
-    logic                up;
-    child_t              nearest;
-    ray_t                toward;
-    ray_t                away;
-    step_t [1:0]         toward_step;
-    step_t [1:0]         away_step;
+    logic        up;
+    child_t      nearest;
+    ray_t        toward;
+    ray_t        away;
+    step_t [1:0] toward_step;
+    step_t [1:0] away_step;
   } emit_t;
 
   function automatic logic [PD_W-1:0] usat_wide(input logic signed [WIDE_W-1:0] value);
@@ -168,8 +168,8 @@ module hsd_enum_list
   // one emission: the least front leaves the list and its ray steps
   function automatic void emit(input emit_t list, input weights_t weight, input logic [PD_W-1:0] r2x8,
                                output child_t child, output emit_t after);
-    ray_t toward_moved;
-    ray_t away_moved;
+    ray_t  toward_moved;
+    ray_t  away_moved;
     pick_e pick;
     pick = front_pick(list.nearest, list.toward, list.away);
     toward_moved = advance(list.toward, list.up, list.toward_step[0], weight, r2x8);
@@ -198,7 +198,7 @@ module hsd_enum_list
   // a priori magnitudes and hard bits, the byte -128 reads as -127
   logic [BITS-1:0][6:0] magnitude_q_r;
   logic [BITS-1:0]      magnitude_hard_r;
-  logic [2:0]           magnitude_bits_r;
+  logic [     2:0]      magnitude_bits_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_freeze) begin
@@ -230,8 +230,8 @@ module hsd_enum_list
       setup_r[ST_WEIGHT].hard <= magnitude_hard_r;
       for (int k = 0; k < BITS; k++) begin
         setup_r[ST_WEIGHT].weight[k] <= {
-            (WEIGHT_W - WEIGHT_SHIFT)'(magnitude_q_r[k]) * (WEIGHT_W - WEIGHT_SHIFT)'(row_tap[PAD+ST_WEIGHT-1].ap_product),
-            WEIGHT_SHIFT'(0)
+          (WEIGHT_W - WEIGHT_SHIFT)'(magnitude_q_r[k]) * (WEIGHT_W - WEIGHT_SHIFT)'(row_tap[PAD+ST_WEIGHT-1].ap_product),
+          WEIGHT_SHIFT'(0)
         };
       end
       for (int stage = ST_WEIGHT + 1; stage <= ST_SECOND; stage++) setup_r[stage] <= setup_r[stage-1];
@@ -239,17 +239,17 @@ module hsd_enum_list
   end
 
   // a^2 and R * a from their parts, 4R^2 and 12R^2
-  logic        [   SQ_W-1:0] fold_square_nxt[K_BEST];
-  logic        [CROSS_W-1:0] fold_cross_nxt [K_BEST];
-  logic        [   SQ_W-1:0] fold_square_r  [K_BEST];
-  logic        [CROSS_W-1:0] fold_cross_r   [K_BEST];
-  carry_t                    fold_carry_r   [K_BEST];
+  logic        [   SQ_W-1:0] fold_square_nxt[           K_BEST];
+  logic        [CROSS_W-1:0] fold_cross_nxt [           K_BEST];
+  logic        [   SQ_W-1:0] fold_square_r  [           K_BEST];
+  logic        [CROSS_W-1:0] fold_cross_r   [           K_BEST];
+  carry_t                    fold_carry_r   [           K_BEST];
   logic        [ K_BEST-1:0] fold_clamp_r;
   logic                      fold_large_r;
   logic        [   PD_W-1:0] r2x8_r         [ST_FOLD:ST_SECOND];
 
-  (* dont_touch = "true" *)logic signed [ WIDE_W-1:0] fold_r2x4_r        [COPIES];
-  (* dont_touch = "true" *)logic signed [ WIDE_W-1:0] fold_r2x12_r       [COPIES];
+  (* dont_touch = "true" *)logic signed [ WIDE_W-1:0] fold_r2x4_r    [           COPIES];
+  (* dont_touch = "true" *)logic signed [ WIDE_W-1:0] fold_r2x12_r   [           COPIES];
 
   always_comb begin
     for (int parent = 0; parent < K_BEST; parent++) begin
@@ -262,7 +262,7 @@ module hsd_enum_list
   always_ff @(posedge i_clk) begin
     if (!i_freeze) begin
       fold_square_r <= fold_square_nxt;
-      fold_cross_r <= fold_cross_nxt;
+      fold_cross_r  <= fold_cross_nxt;
       for (int parent = 0; parent < K_BEST; parent++) begin
         fold_carry_r[parent] <= '{
             up: sq_up_r[parent],
@@ -283,9 +283,9 @@ module hsd_enum_list
   end
 
   // penalty masks of the nearest symbol and both ray fronts, and the first two steps of each ray
-  logic [BITS-1:0] label_mask_r       [K_BEST][3];
-  step_t [1:0]     label_toward_step_r[K_BEST];
-  step_t [1:0]     label_away_step_r  [K_BEST];
+  logic  [BITS-1:0] label_mask_r       [K_BEST] [3];
+  step_t [     1:0] label_toward_step_r[K_BEST];
+  step_t [     1:0] label_away_step_r  [K_BEST];
 
   always_ff @(posedge i_clk) begin
     if (!i_freeze) begin
@@ -299,10 +299,10 @@ module hsd_enum_list
         logic signed [SYM_W-1:0] toward[3];
         logic signed [SYM_W-1:0] away[3];
         symbol = sq_symbol_r[parent];
-        step = sq_up_r[parent] ? SYM_W'(2) : -SYM_W'(2);
+        step   = sq_up_r[parent] ? SYM_W'(2) : -SYM_W'(2);
         for (int point = 0; point < 3; point++) begin
           toward[point] = symbol + SYM_W'(point + 1) * step;
-          away[point] = symbol - SYM_W'(point + 1) * step;
+          away[point]   = symbol - SYM_W'(point + 1) * step;
         end
         label_mask_r[parent][0] <= mask_of(symbol, bits, hard);
         label_mask_r[parent][1] <= mask_of(toward[0], bits, hard);
@@ -316,18 +316,18 @@ module hsd_enum_list
   end
 
   // penalties: masked weights in pairs, then two sums of their own
-  (* dont_touch = "true" *) weights_t pair_weight_copy_r[COPIES];
+  (* dont_touch = "true" *)weights_t              pair_weight_copy_r   [COPIES];
 
-  logic [PAIR_W-1:0] pair_sum_r     [K_BEST][3][3];
-  step_t [1:0]       pair_toward_step_r[K_BEST];
-  step_t [1:0]       pair_away_step_r  [K_BEST];
-  logic [QUAD_W-1:0] quad_sum_r     [K_BEST][3];
-  logic [PAIR_W-1:0] quad_rest_r    [K_BEST][3];
-  step_t [1:0]       quad_toward_step_r[K_BEST];
-  step_t [1:0]       quad_away_step_r  [K_BEST];
-  logic [APEN_W-1:0] penalty_r      [K_BEST][3];
-  step_t [1:0]       penalty_toward_step_r[K_BEST];
-  step_t [1:0]       penalty_away_step_r  [K_BEST];
+  logic     [PAIR_W-1:0] pair_sum_r           [K_BEST] [3] [3];
+  step_t    [       1:0] pair_toward_step_r   [K_BEST];
+  step_t    [       1:0] pair_away_step_r     [K_BEST];
+  logic     [QUAD_W-1:0] quad_sum_r           [K_BEST] [3];
+  logic     [PAIR_W-1:0] quad_rest_r          [K_BEST] [3];
+  step_t    [       1:0] quad_toward_step_r   [K_BEST];
+  step_t    [       1:0] quad_away_step_r     [K_BEST];
+  logic     [APEN_W-1:0] penalty_r            [K_BEST] [3];
+  step_t    [       1:0] penalty_toward_step_r[K_BEST];
+  step_t    [       1:0] penalty_away_step_r  [K_BEST];
 
   always_ff @(posedge i_clk) begin
     if (!i_freeze) begin
@@ -338,18 +338,18 @@ module hsd_enum_list
           // a narrower build would otherwise read past its labels.
           logic [5:0]               mask;
           logic [5:0][WEIGHT_W-1:0] weight;
-          mask = 6'(label_mask_r[parent][front]);
+          mask   = 6'(label_mask_r[parent][front]);
           weight = (6 * WEIGHT_W)'(pair_weight_copy_r[parent/PARENTS_PER_COPY]);
           for (int pair = 0; pair < 3; pair++) begin
             logic [WEIGHT_W-1:0] first;
             logic [WEIGHT_W-1:0] second;
-            first = mask[2*pair] ? weight[2*pair] : '0;
+            first  = mask[2*pair] ? weight[2*pair] : '0;
             second = mask[2*pair+1] ? weight[2*pair+1] : '0;
             pair_sum_r[parent][front][pair] <= PAIR_W'(first) + PAIR_W'(second);
           end
-          quad_sum_r[parent][front] <= QUAD_W'(pair_sum_r[parent][front][0]) + QUAD_W'(pair_sum_r[parent][front][1]);
+          quad_sum_r[parent][front]  <= QUAD_W'(pair_sum_r[parent][front][0]) + QUAD_W'(pair_sum_r[parent][front][1]);
           quad_rest_r[parent][front] <= pair_sum_r[parent][front][2];
-          penalty_r[parent][front] <= APEN_W'(quad_sum_r[parent][front]) + APEN_W'(quad_rest_r[parent][front]);
+          penalty_r[parent][front]   <= APEN_W'(quad_sum_r[parent][front]) + APEN_W'(quad_rest_r[parent][front]);
         end
       end
       pair_toward_step_r <= label_toward_step_r;
@@ -367,15 +367,15 @@ module hsd_enum_list
   logic signed [  WIDE_W-1:0] part_away_nxt        [K_BEST];
   logic signed [  WIDE_W-1:0] part_toward_delta_nxt[K_BEST];
   logic signed [  WIDE_W-1:0] part_away_delta_nxt  [K_BEST];
-  logic        [    K_BEST-1:0] part_full_nxt;
+  logic        [  K_BEST-1:0] part_full_nxt;
   logic signed [METRIC_W-1:0] part_base_r          [K_BEST];
   logic signed [  WIDE_W-1:0] part_toward_r        [K_BEST];
   logic signed [  WIDE_W-1:0] part_away_r          [K_BEST];
   logic signed [  WIDE_W-1:0] part_toward_delta_r  [K_BEST];
   logic signed [  WIDE_W-1:0] part_away_delta_r    [K_BEST];
-  logic        [    K_BEST-1:0] part_full_r;
+  logic        [  K_BEST-1:0] part_full_r;
   carry_t                     part_carry_r         [K_BEST];
-  logic        [    K_BEST-1:0] part_clamp_r;
+  logic        [  K_BEST-1:0] part_clamp_r;
   logic                       part_large_r;
 
   always_comb begin
@@ -408,14 +408,14 @@ module hsd_enum_list
   end
 
   // euclidean first metrics of the rays, saturated increments
-  logic signed [METRIC_W-1:0] sum_toward_r      [K_BEST];
-  logic signed [METRIC_W-1:0] sum_away_r        [K_BEST];
-  logic signed [METRIC_W-1:0] sum_base_r        [K_BEST];
-  logic        [    PD_W-1:0] sum_toward_delta_r[K_BEST];
-  logic        [    PD_W-1:0] sum_away_delta_r  [K_BEST];
+  logic signed [METRIC_W-1:0] sum_toward_r       [K_BEST];
+  logic signed [METRIC_W-1:0] sum_away_r         [K_BEST];
+  logic signed [METRIC_W-1:0] sum_base_r         [K_BEST];
+  logic        [    PD_W-1:0] sum_toward_delta_r [K_BEST];
+  logic        [    PD_W-1:0] sum_away_delta_r   [K_BEST];
   logic        [  K_BEST-1:0] sum_near_blocked_r;
   logic        [  K_BEST-1:0] sum_ray_blocked_r;
-  carry_t                     sum_carry_r       [K_BEST];
+  carry_t                     sum_carry_r        [K_BEST];
   logic                       sum_large_r;
 
   always_ff @(posedge i_clk) begin
@@ -435,12 +435,12 @@ module hsd_enum_list
   end
 
   // E0, Et and Ea
-  logic   [PM_W-1:0] clip_near_r       [K_BEST];
-  logic   [PM_W-1:0] clip_toward_r     [K_BEST];
-  logic   [PM_W-1:0] clip_away_r       [K_BEST];
+  logic   [PM_W-1:0] clip_near_r        [K_BEST];
+  logic   [PM_W-1:0] clip_toward_r      [K_BEST];
+  logic   [PM_W-1:0] clip_away_r        [K_BEST];
   logic   [PD_W-1:0] clip_toward_delta_r[K_BEST];
-  logic   [PD_W-1:0] clip_away_delta_r [K_BEST];
-  carry_t            clip_carry_r      [K_BEST];
+  logic   [PD_W-1:0] clip_away_delta_r  [K_BEST];
+  carry_t            clip_carry_r       [K_BEST];
 
   always_ff @(posedge i_clk) begin
     if (!i_freeze) begin
@@ -456,10 +456,10 @@ module hsd_enum_list
   end
 
   // front metrics with their penalties
-  emit_t front_r[K_BEST];
+  emit_t               front_r            [K_BEST];
 
-  (* dont_touch = "true" *) weights_t           first_weight_copy_r[COPIES];
-  (* dont_touch = "true" *) logic   [PD_W-1:0] first_r2x8_copy_r  [COPIES];
+  (* dont_touch = "true" *)weights_t            first_weight_copy_r[COPIES];
+  (* dont_touch = "true" *)logic     [PD_W-1:0] first_r2x8_copy_r  [COPIES];
 
   always_ff @(posedge i_clk) begin
     if (!i_freeze) begin
@@ -489,19 +489,19 @@ module hsd_enum_list
       end
       for (int copy = 0; copy < COPIES; copy++) begin
         first_weight_copy_r[copy] <= setup_r[ST_FRONT-1].weight;
-        first_r2x8_copy_r[copy] <= r2x8_r[ST_FRONT-1];
+        first_r2x8_copy_r[copy]   <= r2x8_r[ST_FRONT-1];
       end
     end
   end
 
   // first emission, the head
-  child_t first_child   [K_BEST];
-  emit_t  first_nxt     [K_BEST];
-  child_t first_head_r  [K_BEST];
-  emit_t  first_r       [K_BEST];
+  child_t              first_child         [K_BEST];
+  emit_t               first_nxt           [K_BEST];
+  child_t              first_head_r        [K_BEST];
+  emit_t               first_r             [K_BEST];
 
-  (* dont_touch = "true" *) weights_t           second_weight_copy_r[COPIES];
-  (* dont_touch = "true" *) logic   [PD_W-1:0] second_r2x8_copy_r  [COPIES];
+  (* dont_touch = "true" *)weights_t            second_weight_copy_r[COPIES];
+  (* dont_touch = "true" *)logic     [PD_W-1:0] second_r2x8_copy_r  [COPIES];
 
   always_comb begin
     for (int parent = 0; parent < K_BEST; parent++) begin
@@ -516,14 +516,14 @@ module hsd_enum_list
       first_r <= first_nxt;
       for (int copy = 0; copy < COPIES; copy++) begin
         second_weight_copy_r[copy] <= setup_r[ST_FIRST-1].weight;
-        second_r2x8_copy_r[copy] <= r2x8_r[ST_FIRST-1];
+        second_r2x8_copy_r[copy]   <= r2x8_r[ST_FIRST-1];
       end
     end
   end
 
   // second emission, the next child and the list as the merge takes it
-  child_t      second_child[K_BEST];
-  emit_t       second_nxt  [K_BEST];
+  child_t                   second_child[K_BEST];
+  emit_t                    second_nxt  [K_BEST];
   child_list_t [K_BEST-1:0] list_nxt;
   child_list_t [K_BEST-1:0] list_r;
 
@@ -533,8 +533,8 @@ module hsd_enum_list
     for (int parent = 0; parent < K_BEST; parent++) begin
       logic valid;
       valid = parents[parent].valid;
-      emit(first_r[parent], second_weight_copy_r[parent/PARENTS_PER_COPY],
-           second_r2x8_copy_r[parent/PARENTS_PER_COPY], second_child[parent], second_nxt[parent]);
+      emit(first_r[parent], second_weight_copy_r[parent/PARENTS_PER_COPY], second_r2x8_copy_r[parent/PARENTS_PER_COPY],
+           second_child[parent], second_nxt[parent]);
       list_nxt[parent].valid = valid;
       list_nxt[parent].up = first_r[parent].up;
       list_nxt[parent].head = first_head_r[parent];
@@ -650,7 +650,7 @@ module hsd_enum_list
   logic emissions_ordered;
 
   always_comb begin
-    emissions_least = 1'b1;
+    emissions_least   = 1'b1;
     emissions_ordered = 1'b1;
     for (int parent = 0; parent < K_BEST; parent++) begin
       if (valid_tap[PAD+ST_FIRST-1] && parents_tap[PAD+ST_FIRST-1][parent].valid) begin

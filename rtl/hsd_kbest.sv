@@ -8,21 +8,21 @@ module hsd_kbest
     parameter int K_BEST = hsd_pkg::K_BEST
     // verilator lint_on VARHIDDEN
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_freeze,
-    input  logic                     i_valid,
-    input  child_list_t [K_BEST-1:0] i_lists,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_freeze,
+    input  logic                        i_valid,
+    input  child_list_t    [K_BEST-1:0] i_lists,
     // only the levels above this one are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  path_t       [K_BEST-1:0] i_paths,
+    input  path_t          [K_BEST-1:0] i_paths,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [  PD_W-1:0] i_r2x8,
-    input  level_apriori_t           i_apriori,
-    input  logic                     i_overflow,
-    output logic                     o_valid,
-    output survivor_t   [K_BEST-1:0] o_survivors,
-    output logic                     o_overflow
+    input  logic           [  PD_W-1:0] i_r2x8,
+    input  level_apriori_t              i_apriori,
+    input  logic                        i_overflow,
+    output logic                        o_valid,
+    output survivor_t      [K_BEST-1:0] o_survivors,
+    output logic                        o_overflow
 );
 
   // stage numbers, counted in registers from the input
@@ -100,7 +100,9 @@ module hsd_kbest
   logic        [PAIRS-1:0] less_r;
 
   always_comb begin
-    for (int list = 0; list < K_BEST; list++) prep_nxt[list] = list_entry(i_lists[list], KIDX_W'(list), i_r2x8, i_apriori);
+    for (int list = 0; list < K_BEST; list++) begin
+      prep_nxt[list] = list_entry(i_lists[list], KIDX_W'(list), i_r2x8, i_apriori);
+    end
   end
 
   always_comb begin

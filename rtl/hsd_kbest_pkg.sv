@@ -22,13 +22,13 @@ package hsd_kbest_pkg;
   // A ray in the merge keeps the gap to its next front and the euclidean increment and
   // penalty change of the step after that, so a step adds once per value.
   typedef struct packed {
-    logic [PM_W-1:0]          metric;
-    logic                     infinite;
-    logic signed [GAP_W-1:0]  gap;
-    logic [PD_W-1:0]          delta_next;
-    flip_t                    flip_next;
-    logic signed [SYM_W-1:0]  symbol;
-    logic [KIDX_W-1:0]        count;
+    logic [PM_W-1:0] metric;
+    logic infinite;
+    logic signed [GAP_W-1:0] gap;
+    logic [PD_W-1:0] delta_next;
+    flip_t flip_next;
+    logic signed [SYM_W-1:0] symbol;
+    logic [KIDX_W-1:0] count;
   } merge_ray_t;
 
   // merge state of one list: the head, the child after it, the pending nearest symbol
@@ -46,8 +46,7 @@ package hsd_kbest_pkg;
   typedef logic [PM_W+KIDX_W:0] key_t;
 
   // merge order: valid before invalid, then metric, then list rank
-  function automatic key_t order_key(input logic valid, input logic [PM_W-1:0] metric,
-                                     input logic [KIDX_W-1:0] index);
+  function automatic key_t order_key(input logic valid, input logic [PM_W-1:0] metric, input logic [KIDX_W-1:0] index);
     return {!valid, valid ? metric : '0, index};
   endfunction
 
@@ -87,11 +86,11 @@ package hsd_kbest_pkg;
     logic [WEIGHT_W-1:0] weight;
     logic hard;
     weight = '0;
-    hard = 1'b0;
+    hard   = 1'b0;
     for (int k = 0; k < BITS_AXIS_MAX; k++) begin
       if (flip.bit_index == $clog2(BITS_AXIS_MAX)'(k)) begin
         weight = setup.weight[k];
-        hard = setup.hard[k];
+        hard   = setup.hard[k];
       end
     end
     return (flip.raise != hard) ? $signed({2'b00, weight}) : -$signed({2'b00, weight});
@@ -119,7 +118,8 @@ package hsd_kbest_pkg;
     symbol_after = increasing ? ray.symbol + SYM_W'(2) : ray.symbol - SYM_W'(2);
     merged.metric = ray.metric;
     merged.infinite = ray.delta == PD_SAT;
-    merged.gap = $signed({(GAP_W - PD_W)'(0), ray.delta}) + flip_change(flip_of(ray.symbol, increasing, setup.bits), setup);
+    merged.gap = $signed({(GAP_W - PD_W)'(0), ray.delta}) +
+        flip_change(flip_of(ray.symbol, increasing, setup.bits), setup);
     merged.delta_next = delta_add(ray.delta, r2x8);
     merged.flip_next = flip_of(symbol_after, increasing, setup.bits);
     merged.symbol = ray.symbol;
@@ -143,7 +143,7 @@ package hsd_kbest_pkg;
     state.away = merge_ray(list.away, !list.up, r2x8, setup);
     if (!list.valid) begin
       state.toward.count = '0;
-      state.away.count = '0;
+      state.away.count   = '0;
     end
     return state;
   endfunction

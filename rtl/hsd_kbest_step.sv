@@ -4,17 +4,17 @@ module hsd_kbest_step
 #(
     parameter int SLOTS = K_BEST
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_freeze,
-    input  logic                    i_valid,
-    input  list_state_t             i_entries[  SLOTS],
-    input  logic        [SLOTS-1:0] i_ahead,
-    input  logic        [ PD_W-1:0] i_r2x8,
-    input  level_apriori_t          i_apriori,
-    output pick_t                   o_pick,
-    output list_state_t             o_entries[SLOTS-1],
-    output logic        [SLOTS-2:0] o_ahead
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_freeze,
+    input  logic                       i_valid,
+    input  list_state_t                i_entries[  SLOTS],
+    input  logic           [SLOTS-1:0] i_ahead,
+    input  logic           [ PD_W-1:0] i_r2x8,
+    input  level_apriori_t             i_apriori,
+    output pick_t                      o_pick,
+    output list_state_t                o_entries[SLOTS-1],
+    output logic           [SLOTS-2:0] o_ahead
 );
 
   list_state_t             advanced;
@@ -67,9 +67,7 @@ module hsd_kbest_step
     logic [SLOTS-2:1] before_popped;
 
     for (genvar slot = 1; slot < SLOTS; slot++) begin : g_head
-      assign head_key[slot] = order_key(
-          i_entries[slot].head.valid, i_entries[slot].head.metric, i_entries[slot].index
-      );
+      assign head_key[slot] = order_key(i_entries[slot].head.valid, i_entries[slot].head.metric, i_entries[slot].index);
     end
 
     // slot 1 leads next
@@ -83,16 +81,16 @@ module hsd_kbest_step
 
     // The popped list leads next. Every head is compared with each front that can become its next
     // child, and the list advance's choice only selects, so no comparison waits for another.
-    assign near_key = order_key(i_entries[0].next.valid, i_entries[0].nearest.metric, i_entries[0].index);
+    assign near_key   = order_key(i_entries[0].next.valid, i_entries[0].nearest.metric, i_entries[0].index);
     assign toward_key = order_key(i_entries[0].next.valid, i_entries[0].toward.metric, i_entries[0].index);
-    assign away_key = order_key(i_entries[0].next.valid, i_entries[0].away.metric, i_entries[0].index);
-    assign none_key = order_key(1'b0, '0, i_entries[0].index);
+    assign away_key   = order_key(i_entries[0].next.valid, i_entries[0].away.metric, i_entries[0].index);
+    assign none_key   = order_key(1'b0, '0, i_entries[0].index);
 
     for (genvar slot = 1; slot < SLOTS - 1; slot++) begin : g_popped
-      assign before_near[slot] = head_key[slot] < near_key;
+      assign before_near[slot]   = head_key[slot] < near_key;
       assign before_toward[slot] = head_key[slot] < toward_key;
-      assign before_away[slot] = head_key[slot] < away_key;
-      assign before_none[slot] = head_key[slot] < none_key;
+      assign before_away[slot]   = head_key[slot] < away_key;
+      assign before_none[slot]   = head_key[slot] < none_key;
       always_comb begin
         case (front)
           PICK_NEAR: before_popped[slot] = before_near[slot];

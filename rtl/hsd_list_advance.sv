@@ -10,8 +10,8 @@ module hsd_list_advance
     output list_state_t               o_state
 );
 
-  function automatic merge_ray_t ray_advance(input merge_ray_t ray, input logic increasing,
-                                             input logic [PD_W-1:0] r2x8, input level_apriori_t setup);
+  function automatic merge_ray_t ray_advance(input merge_ray_t ray, input logic increasing, input logic [PD_W-1:0] r2x8,
+                                             input level_apriori_t setup);
     merge_ray_t stepped;
     logic signed [SYM_W-1:0] symbol_after;
     logic signed [SYM_W-1:0] symbol_beyond;
@@ -28,11 +28,11 @@ module hsd_list_advance
   endfunction
 
   // front choice on the registered metrics alone
-  child_t  nearest;
-  ray_t    toward_front;
-  ray_t    away_front;
-  pick_e   front;
-  child_t  emitted;
+  child_t nearest;
+  ray_t   toward_front;
+  ray_t   away_front;
+  pick_e  front;
+  child_t emitted;
 
   assign nearest = i_state.nearest;
   assign toward_front = '{
@@ -64,7 +64,7 @@ module hsd_list_advance
   merge_ray_t away_stepped;
 
   assign toward_stepped = ray_advance(i_state.toward, i_state.up, i_r2x8, i_apriori);
-  assign away_stepped = ray_advance(i_state.away, !i_state.up, i_r2x8, i_apriori);
+  assign away_stepped   = ray_advance(i_state.away, !i_state.up, i_r2x8, i_apriori);
 
   always_comb begin
     o_state = i_state;
@@ -75,7 +75,7 @@ module hsd_list_advance
     if (front == PICK_AWAY) o_state.away = away_stepped;
   end
 
-  assign o_head = i_state.head;
+  assign o_head  = i_state.head;
   assign o_front = front;
 
 `ifndef SYNTHESIS

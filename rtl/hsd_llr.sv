@@ -122,7 +122,7 @@ module hsd_llr
   metric_t                                                              best_metric_r    [                      3];
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][         K_BEST-1:0] differs_nxt;
   logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][         K_BEST-1:0] differs_r;
-  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      differs_any_r    [            2];
+  logic       [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0]                      differs_any_r    [                      2];
 
   metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][         GROUPS-1:0] group_least_nxt;
   metric_t    [    N_LEVEL-1:0][BITS_AXIS_MAX-1:0][         GROUPS-1:0] group_least_r;

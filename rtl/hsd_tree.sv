@@ -36,17 +36,17 @@ module hsd_tree
     localparam int DELAY = level * LEVEL_DEPTH;
     localparam int USED_OFF = level / 2;
 
-    logic                     freeze;
-    level_row_t               row;
-    logic                     enum_valid;
-    child_list_t [K_BEST-1:0] enum_lists;
-    path_t       [K_BEST-1:0] enum_paths;
-    logic        [  PD_W-1:0] enum_r2x8;
-    level_apriori_t           enum_apriori;
-    logic                     enum_overflow;
-    logic                     valid;
-    survivor_t   [K_BEST-1:0] survivors;
-    logic                     overflow;
+    logic                        freeze;
+    level_row_t                  row;
+    logic                        enum_valid;
+    child_list_t    [K_BEST-1:0] enum_lists;
+    path_t          [K_BEST-1:0] enum_paths;
+    logic           [  PD_W-1:0] enum_r2x8;
+    level_apriori_t              enum_apriori;
+    logic                        enum_overflow;
+    logic                        valid;
+    survivor_t      [K_BEST-1:0] survivors;
+    logic                        overflow;
 
     assign freeze = i_freeze[level];
 
@@ -54,10 +54,10 @@ module hsd_tree
     if (DELAY == 0) begin : g_now
       assign row = i_rows[level];
     end else begin : g_delay
-      level_cfg_t                               cfg_r [DELAY];
-      logic signed [   Z_W-1:0]                 z_r   [DELAY];
-      logic        [REFF_W-1:0]                 diag_r[DELAY];
-      inv_reff_t                                inv_r [DELAY];
+      level_cfg_t                                 cfg_r [DELAY];
+      logic signed [          Z_W-1:0]            z_r   [DELAY];
+      logic        [       REFF_W-1:0]            diag_r[DELAY];
+      inv_reff_t                                  inv_r [DELAY];
       logic        [BITS_AXIS_MAX-1:0][LLR_W-1:0] ap_r  [DELAY];
 
       always_ff @(posedge i_clk) begin

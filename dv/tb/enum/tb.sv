@@ -29,10 +29,10 @@ module enum_bench
   localparam int VALID_PERCENT = 85;
   localparam string INDEX_NAME = "parent";
 
-  longint                 tones        [][];
-  int                     tone_count;
+  longint                    tones        [][];
+  int                        tone_count;
 
-  logic                   dut_valid;
+  logic                      dut_valid;
   survivor_t      [   K-1:0] dut_parents;
   level_row_t                dut_row;
   logic                      dut_overflow;
@@ -114,14 +114,14 @@ module enum_bench
     string want;
     bit ok;
     list_values(out_lists[parent], values);
-    ok = 1;
-    got = "";
+    ok   = 1;
+    got  = "";
     want = "";
     for (int field = 0; field < LIST_TOKENS; field++) begin
       longint expected;
       expected = tones[tone][EXPECT_BASE+parent*LIST_TOKENS+field];
       if (tones[tone][MASK_BASE+parent*LIST_TOKENS+field] != 0 && values[field] != expected) ok = 0;
-      got = $sformatf("%s %0d", got, values[field]);
+      got  = $sformatf("%s %0d", got, values[field]);
       want = $sformatf("%s %0d", want, expected);
     end
     tally(ok, $sformatf("list fields differ: got%s, expected%s", got, want), tone, parent);
@@ -131,7 +131,7 @@ module enum_bench
     bit ok;
     int bits;
     bits = int'(tones[tone][TAIL_BASE+2]);
-    ok = out_apriori.bits == 3'(bits);
+    ok   = out_apriori.bits == 3'(bits);
     for (int k = 0; k < BITS_AXIS_MAX; k++) begin
       // a hard bit past the level's bits has no meaning
       if (k < bits && out_apriori.hard[k] != tones[tone][TAIL_BASE+3+k][0]) ok = 0;
@@ -147,7 +147,7 @@ module enum_bench
     for (int parent = 0; parent < K; parent++) begin
       survivor_t source;
       bit path_ok;
-      source = parent_of(tone, parent);
+      source  = parent_of(tone, parent);
       path_ok = 1;
       for (int level = 0; level < N_LEVEL; level++) begin
         if (out_paths[parent][level] !== ((level < LEVEL) ? source.path[level] : '0)) path_ok = 0;

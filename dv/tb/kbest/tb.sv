@@ -29,18 +29,18 @@ module kbest_bench
   localparam int VALID_PERCENT = 85;
   localparam string INDEX_NAME = "survivor";
 
-  longint                 tones         [][];
-  int                     tone_count;
+  longint                    tones         [][];
+  int                        tone_count;
 
-  logic                   dut_valid;
-  child_list_t [   K-1:0] dut_lists;
-  path_t       [   K-1:0] dut_paths;
-  logic        [PD_W-1:0] dut_r2x8;
-  level_apriori_t         dut_apriori;
-  logic                   dut_overflow;
-  logic                   out_valid;
-  survivor_t   [   K-1:0] out_survivors;
-  logic                   out_overflow;
+  logic                      dut_valid;
+  child_list_t    [   K-1:0] dut_lists;
+  path_t          [   K-1:0] dut_paths;
+  logic           [PD_W-1:0] dut_r2x8;
+  level_apriori_t            dut_apriori;
+  logic                      dut_overflow;
+  logic                      out_valid;
+  survivor_t      [   K-1:0] out_survivors;
+  logic                      out_overflow;
 
   hsd_kbest #(
       .LEVEL (LEVEL),
@@ -72,12 +72,14 @@ module kbest_bench
   endfunction
 
   function automatic ray_t ray_of(int tone, int base);
-    return '{
+    ray_t ray;
+    ray = '{
         metric: PM_W'(tones[tone][base]),
         delta: PD_W'(tones[tone][base+1]),
         symbol: SYM_W'(tones[tone][base+2]),
         count: KIDX_W'(tones[tone][base+3])
     };
+    return ray;
   endfunction
 
   function automatic child_list_t list_of(int tone, int list);

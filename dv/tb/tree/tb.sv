@@ -75,7 +75,8 @@ module tb;
   endtask
 
   task automatic present(int tone);
-    for (int level = 0; level < N_LEVEL; level++) dut_rows[level] <= apriori_row_from_tokens(tones[tone], level * APRIORI_ROW_TOKENS);
+    for (int level = 0; level < N_LEVEL; level++)
+      dut_rows[level] <= apriori_row_from_tokens(tones[tone], level * APRIORI_ROW_TOKENS);
     dut_side <= SIDE_W'(tone);
   endtask
 
