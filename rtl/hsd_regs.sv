@@ -584,8 +584,7 @@ module hsd_regs
   assert property (p_arm_on_write);
 
   property p_arm_refused_with_commit;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        pending_r && sel_ctrl && merged[CTRL_COMMIT] |-> !o_ap_arm;
+    @(posedge i_clk) disable iff (!i_rst_n) pending_r && sel_ctrl && merged[CTRL_COMMIT] |-> !o_ap_arm;
   endproperty
   a_arm_refused_with_commit :
   assert property (p_arm_refused_with_commit);
