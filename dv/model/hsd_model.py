@@ -574,6 +574,8 @@ class Block:
         self.events = []
         self.apriori_pairing = AprioriPairing()
         self.apriori_needs = []
+        self.apriori_given = 0
+        self.apriori_port_numbers = []
         self.current_ppdu = 0
         self.symbol_tag = (0, 0)
         self.cut_in = False
@@ -699,11 +701,18 @@ class Block:
             raise ModelError("a priori beats that do not wait for the data follow beats given before the port began or "
                              "ended a flush, so timing decides whether they are discarded")
         self.given_epoch = self.flush_epoch
+        first = self.apriori_given
+        self.apriori_given += len(beats)
         if self.flushing:
             self.apriori_discarded += len(beats)
             self.flush_unsettled = self.flush_unsettled or len(beats) > 0
             return
         self.apriori_pairing.give(beats, self.current_ppdu, waits)
+        self.apriori_port_numbers.extend(range(first, self.apriori_given))
+
+    def apriori_port_needs(self):
+        """apriori_needs with each beat numbered as the port takes it, discarded beats included."""
+        return [self.apriori_port_numbers[needed] if needed >= 0 else needed for needed in self.apriori_needs]
 
     def apriori_settled(self):
         """Every a priori beat given so far has been taken, which the next command waits for."""

@@ -1972,8 +1972,8 @@ def ap_late(seed):
     out, _, _ = ap_symbol(scenario, rng, second, stream, AP_NOISE, mark=True, pair=(0, 1), last=False)
     require_joined(scenario, out, *stream)
 
-    # the first beat of a third set meets the last midamble start, which waits for the slice and holds the
-    # claim, so the mark finds nothing to swap in and the set claims the other bank after it
+    # the first beat of a third set meets the last midamble start, and both are taken before the first beat
+    # reaches the channel head, so the mark finds nothing to swap in and the set claims the other bank after it
     stream = apriori_random(rng)
     scenario.apriori(apriori_symbol(*stream, 0, 2))
     modulation, streams = tone_config(scenario, False)
@@ -1984,6 +1984,36 @@ def ap_late(seed):
     require_joined(scenario, out, *stream)
     if scenario.model.events[-1] != ("channel_set", 1 - scenario.model.active_bank) or out.no_channel.any():
         raise hm.ModelError("ap_late: the set that meets the last midamble is not claimed after the mark")
+    scenario.drain()
+    register_checks(scenario)
+    return scenario
+
+
+FULLRATE_SYMBOLS = 3
+FULLRATE_NV = 16
+FULLRATE_GAIN = 0x0020
+
+
+def ap_fullrate(seed):
+    """Back-to-back 4096-QAM symbols with the enable on and the a priori stream presented ahead of the data, so
+    that the data port takes every beat, start beats included, in the cycle it is presented."""
+    rng = np.random.default_rng(seed)
+    scenario = new_scenario("ap_fullrate", all_streams(hm.MOD_QAM4K), FULLRATE_GAIN, apriori=0x1000)
+    h = clean_channel(rng)
+    scenario.channel(hm.ChannelBeats.channel_set(h, FULLRATE_NV))
+
+    # the stream starts with the channel set, the data once every pair is written
+    streams = [apriori_random(rng) for _ in range(FULLRATE_SYMBOLS)]
+    for number, (llr, keep) in enumerate(streams):
+        scenario.apriori(apriori_symbol(llr, keep, symbol=number, last=number == FULLRATE_SYMBOLS - 1),
+                         wait=number == 0)
+    scenario.idle(SETTLE_CYCLES)
+    for number, stream in enumerate(streams):
+        modulation, streams_used = tone_config(scenario, number == 0)
+        x, _ = transmit(rng, modulation, streams_used)
+        y = received(rng, h, x, 0.5)
+        out = scenario.data(hm.DataBeats.symbol(y, SKIPPED, mark=number == 0, ppdu=number == 0, symbol_number=number))
+        require_joined(scenario, out, *stream)
     scenario.drain()
     register_checks(scenario)
     return scenario
@@ -2238,6 +2268,7 @@ SCENARIOS = {
     "ap_enable_switch": ap_enable_switch,
     "ap_framing": ap_framing,
     "ap_late": ap_late,
+    "ap_fullrate": ap_fullrate,
     "ap_reset": ap_reset,
     "ap_missing_tail": ap_missing_tail,
     "ap_timeout": ap_timeout,

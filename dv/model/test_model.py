@@ -62,12 +62,12 @@ def package_tables_match():
         "N_RX", "N_STREAM", "K_BEST", "N_TONE", "R_W", "NV_W",
         "PM_W", "GAIN_A_W", "GAIN_A_FRAC", "AP_PRODUCT_W", "AP_MAG_MAX", "WEIGHT_W", "WEIGHT_SHIFT", "APEN_W",
         "AP_SLOTS", "AP_SLOT_W", "AP_TDATA_W", "AP_TKEEP_W", "AP_TUSER_W", "AU_TONE", "AU_SYMBOL", "AU_PPDU", "PPDU_NUM_W",
-        "ENUM_DEPTH", "KBEST_DEPTH", "LLR_DEPTH", "STORE_MACRO_BUDGET",
+        "INGRESS_DEPTH", "ENUM_DEPTH", "KBEST_DEPTH", "LLR_DEPTH", "STORE_MACRO_BUDGET",
     ):
         assert pkg.eval_package_int(params, name) == getattr(pkg, name), name
     assert pkg.eval_package_int(params, "SQR_DEPTH") == qr.SQR_DEPTH
     assert -(-2 * REC_W // 39) * -(-N_TONE // 2 // 2048) <= pkg.eval_package_int(params, "STORE_MACRO_BUDGET")
-    assert pkg.LATENCY == (200 if pkg.REDUCED_BUILD else 360)
+    assert pkg.LATENCY == (201 if pkg.REDUCED_BUILD else 361)
     assert (pkg.PM_SAT, pkg.PD_SAT) == ((1 << 50) - 1, (1 << 40) - 1) and pkg.APEN_W == 49 and pkg.WEIGHT_W == 46
     assert pkg.AP_PRODUCT_W == 31 and pkg.AP_SLOT_W == 9 and pkg.AP_TDATA_W == (64 if pkg.REDUCED_BUILD else 384)
 
@@ -1402,7 +1402,7 @@ def registers_and_errors():
     block = hm.Block()
     assert block.read(hm.A_ID) == (0x48534401, False)
     assert block.read(hm.A_LATENCY) == (pkg.LATENCY | pkg.CHAINS_CODE << 16, False)
-    assert (pkg.LATENCY == 360 or pkg.REDUCED_BUILD) and pkg.CHAINS_CODE == {2: 2, 4: 0, 8: 1}[N_RX]
+    assert (pkg.LATENCY == 361 or pkg.REDUCED_BUILD) and pkg.CHAINS_CODE == {2: 2, 4: 0, 8: 1}[N_RX]
     assert block.read(hm.A_GAIN) == (0x400, False) and block.read(hm.A_CLIP) == (0x7F, False)
     assert block.read(hm.A_STATUS) == (1 << hm.STATUS_FLUSHING, False)
     for address in (0x018, 0x01C, 0x030, 0x128, 0x168, 0x7FC):

@@ -181,7 +181,7 @@ class Scenario:
                     )
         (folder / "apb.txt").write_text("\n".join(self.commands + ["end"]) + "\n")
         (folder / "waits.txt").write_text("".join(f"{value}\n" for value in self.model.beat_needs))
-        (folder / "ap_waits.txt").write_text("".join(f"{value}\n" for value in self.model.apriori_needs))
+        (folder / "ap_waits.txt").write_text("".join(f"{value}\n" for value in self.model.apriori_port_needs()))
         (folder / "ap_timeouts.txt").write_text("".join(f"{beat} {limit}\n" for beat, limit in self.model.timeouts))
         (folder / "deadlines.txt").write_text("".join(f"{value}\n" for value in self.model.symbol_deadlines))
         if signs and self.sent_bits and all(bits is not None for bits in self.sent_bits):

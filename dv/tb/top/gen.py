@@ -94,6 +94,7 @@ SCENARIOS = {
     "ap_framing": [Phase("ap_framing", ready="single", data_gap=1,
                          needs="apriori_repeat,apriori_skip,apriori_early,apriori_met,held_by_apriori")],
     "ap_late": [Phase("ap_late", ready="boundary", needs="held_by_apriori")],
+    "ap_fullrate": [Phase("ap_fullrate", needs="apriori_joined,full_rate")],
     "ap_late_reset": [
         Phase("ap_random", ready="random", cut=2500),
         Phase("ap_reset", overlap=True, needs="apriori_first_cycle"),
@@ -108,7 +109,7 @@ SCENARIOS = {
 }
 
 APRIORI_SCENARIOS = ["ap_zero", "ap_random", "ap_strong", "ap_saturation", "ap_enable_switch", "ap_framing", "ap_late",
-                     "ap_late_reset"]
+                     "ap_late_reset", "ap_fullrate"]
 
 # scenarios run by each test folder that shares this testbench
 GROUPS = {
