@@ -30,6 +30,11 @@ module tb;
   // bus master and checkers
   logic ap_enable_term;
   logic time_out_end;
+  logic slice_full;
+  logic start_left;
+  logic ppdu_left;
+  logic behind_swap;
+  logic [PPDU_NUM_W-1:0] current_ppdu;
 
   tb_apb_master apb (
       .clk(clk),
@@ -54,12 +59,22 @@ module tb;
       .data_tready(data_tready),
       .data_tuser(data_tuser),
       .data_tlast(data_tlast),
+      .ap_tvalid(ap_tvalid),
+      .ap_tready(ap_tready),
+      .ap_tuser(ap_tuser),
+      .ap_tlast(ap_tlast),
       .llr_tvalid(llr_tvalid),
       .llr_tready(llr_tready),
       .llr_tdata(llr_tdata),
       .llr_tkeep(llr_tkeep),
       .llr_tuser(llr_tuser),
-      .llr_tlast(llr_tlast)
+      .llr_tlast(llr_tlast),
+      .time_out_end(time_out_end),
+      .slice_full(slice_full),
+      .start_left(start_left),
+      .ppdu_left(ppdu_left),
+      .behind_swap(behind_swap),
+      .current_ppdu(current_ppdu)
   );
 
   tb_port_checks port_checks (
@@ -94,6 +109,10 @@ module tb;
       .pslverr(pslverr),
       .irq(irq),
       .time_out_end(time_out_end),
+      .slice_full(slice_full),
+      .behind_swap(behind_swap),
+      .ppdu_left(ppdu_left),
+      .current_ppdu(current_ppdu),
       .ap_enable_term(ap_enable_term)
   );
 
@@ -101,9 +120,7 @@ module tb;
       .clk(clk),
       .cycle(cycle),
       .rst_n(rst_n),
-      .data_tvalid(data_tvalid),
-      .data_tready(data_tready),
-      .data_tuser(data_tuser),
+      .start_left(start_left),
       .llr_tvalid(llr_tvalid),
       .llr_tready(llr_tready),
       .llr_tuser(llr_tuser),
@@ -126,11 +143,9 @@ module tb;
       .ch_tready(ch_tready),
       .data_tvalid(data_tvalid),
       .data_tready(data_tready),
-      .ap_tvalid(ap_tvalid),
-      .ap_tready(ap_tready),
       .llr_tvalid(llr_tvalid),
       .llr_tready(llr_tready),
-      .time_out_end(time_out_end)
+      .slice_full(slice_full)
   );
 
   tb_cover cover_points (
@@ -171,6 +186,21 @@ module tb;
   int apb_count;
   int llr_count;
   longint unsigned last_progress;
+
+  // full-rate window: from the first presented data beat to the last accepted one
+  bit data_window;
+  int unsigned data_not_ready;
+  int unsigned late_starts;
+  longint unsigned last_llr_accept;
+
+  always @(posedge clk) begin
+    if (rst_n && !phase_over) begin
+      if (data_tvalid) data_window <= 1;
+      if (data_tvalid && data_tready && data_count + 1 >= data_items.size()) data_window <= 0;
+      if ((data_window || data_tvalid) && !data_tready) data_not_ready <= data_not_ready + 1;
+      if (llr_tvalid && llr_tready) last_llr_accept <= cycle;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && ch_tvalid && ch_tready) ch_count <= ch_count + 1;
@@ -514,6 +544,7 @@ module tb;
       await_accept(PORT_DATA, early && i == 0, presented);
       if (abort) break;
       if (i == 0) first_data_accept = cycle;
+      if (item.tuser[DU_START] && cycle != presented) late_starts++;
       if (item.timing.sync != 0) sync_cycles[item.timing.sync].push_back(presented);
       if (item.timing.sync > 0) begin
         check(cycle == presented, $sformatf(
@@ -760,6 +791,36 @@ module tb;
     end
   endfunction
 
+  // symbols back to back: every start beat taken when presented, the data port never refusing, and the last
+  // llr beat L cycles after the last data beat
+  function automatic void check_full_rate();
+    int symbols;
+    longint unsigned took;
+    longint unsigned want;
+    symbols = 0;
+    foreach (data_items[i]) if (data_items[i].tuser[DU_START]) symbols++;
+    took = last_llr_accept - first_data_accept + 1;
+    want = longint'(symbols) * N_TONE + longint'(scoreboard.meter.latency);
+    $display(
+        "%s: %0d symbols with a priori information in %0d cycles from the first data beat to the last llr beat, want %0d x %0d + %0d = %0d, data tready low in %0d cycles, %0d start beats refused",
+        phase.scenario, symbols, took, symbols, N_TONE, scoreboard.meter.latency, want, data_not_ready, late_starts);
+    check(
+        symbols > 1 && data_items.size() == symbols * N_TONE, $sformatf(
+        "%s: %0d data beats in %0d symbols, not whole symbols back to back", phase.scenario, data_items.size(), symbols
+        ));
+    check(late_starts == 0, $sformatf("%s: %0d start beats refused in their first cycle", phase.scenario, late_starts));
+    check(data_not_ready == 0, $sformatf(
+          "%s: data tready low in %0d cycles between the first and the last data beat", phase.scenario, data_not_ready
+          ));
+    check(took == want, $sformatf(
+          "%s: %0d symbols took %0d cycles from the first data beat to the last llr beat, want %0d",
+          phase.scenario,
+          symbols,
+          took,
+          want
+          ));
+  endfunction
+
   task automatic run_phase();
     string directory;
     longint unsigned budget;
@@ -820,6 +881,10 @@ module tb;
     first_ch_accept = 0;
     first_data_accept = 0;
     first_ap_presented = 0;
+    data_window = 0;
+    data_not_ready = 0;
+    late_starts = 0;
+    last_llr_accept = 0;
     ready_mode = phase.ready;
     registered = has_word(phase.needs, "registered");
     perturbed = 0;
@@ -887,6 +952,7 @@ module tb;
             ));
     end
     if (!cut_done) check_syncs();
+    if (!cut_done && has_word(phase.needs, "full_rate")) check_full_rate();
     $display("%s: cover %s", phase.scenario, cover_points.hits());
     if (!cut_done) begin
       if (has_word(phase.needs, "claim_behind_swap"))
@@ -918,8 +984,7 @@ module tb;
         check(cover_points.apriori_repeat > 0, $sformatf(
               "%s: no a priori beat was taken whose tag repeats or falls below the one before", phase.scenario));
       if (has_word(phase.needs, "timeout_exact"))
-        check(wait_check.timeouts_exact > 0, $sformatf(
-              "%s: no a priori time-out was timed without output stalls", phase.scenario));
+        check(scoreboard.phase_timeouts() > 0, $sformatf("%s: no a priori time-out was timed", phase.scenario));
       if (has_word(phase.needs, "apriori_flushed"))
         check(port_checks.discarded_after_time_out > 0, $sformatf(
               "%s: no a priori beat was taken while the port flushed after a time-out", phase.scenario));

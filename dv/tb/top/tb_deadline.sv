@@ -6,9 +6,7 @@ module tb_deadline
     input logic                               clk,
     input longint unsigned                    cycle,
     input logic                               rst_n,
-    input logic                               data_tvalid,
-    input logic                               data_tready,
-    input logic            [DATA_TUSER_W-1:0] data_tuser,
+    input logic                               start_left,
     input logic                               llr_tvalid,
     input logic                               llr_tready,
     input logic            [ LLR_TUSER_W-1:0] llr_tuser,
@@ -107,7 +105,7 @@ module tb_deadline
         phase_name, meets, misses, overflows, margin_early, margin_exact, margin_late);
     if (!was_cut) begin
       check(started == deadlines.size(), $sformatf(
-            "%s: %0d symbol starts accepted, the model has %0d", phase_name, started, deadlines.size()));
+            "%s: %0d symbol starts left the data slice, the model has %0d", phase_name, started, deadlines.size()));
       check(miss_due.size() == 0 && overflow_due.size() == 0, $sformatf(
             "%s: deadline events still due at the end of the phase", phase_name));
     end
@@ -210,6 +208,25 @@ module tb_deadline
         irq_episode = 1;
       end else irq_episode = 0;
 
+      // A symbol starts when its first tone leaves the data slice, which the scoreboard reports one edge later.
+      // The ends of that cycle have freed their timers, and those of this cycle must not, so it comes first.
+      if (start_left) begin
+        symbol_t symbol;
+        symbol.start = cycle - 1;
+        symbol.deadline = 0;
+        symbol.timed = 0;
+        if (started < deadlines.size()) symbol.deadline = longint'(deadlines[started]);
+        else fail($sformatf("%s: symbol start %0d has no deadline from the model", phase_name, started));
+        started++;
+        if (symbol.deadline != 0) begin
+          if (timed_in_flight() >= N_TIMER) begin
+            overflow_due.push_back(symbol.start + longint'(PULSE_DELAY));
+            overflows++;
+          end else symbol.timed = 1;
+        end
+        flight.push_back(symbol);
+      end
+
       // symbols end at the llr port
       if (llr_tvalid && llr_tready) begin
         if (llr_tuser[LU_TONE+:TONE_W] == '0) begin
@@ -230,24 +247,6 @@ module tb_deadline
           miss_due.push_back(cycle + longint'(PULSE_DELAY));
           misses++;
         end
-      end
-
-      // symbols start at the data port, after the ends of the same cycle free their timers
-      if (data_tvalid && data_tready && data_tuser[DU_START]) begin
-        symbol_t symbol;
-        symbol.start = cycle;
-        symbol.deadline = 0;
-        symbol.timed = 0;
-        if (started < deadlines.size()) symbol.deadline = longint'(deadlines[started]);
-        else fail($sformatf("%s: symbol start %0d has no deadline from the model", phase_name, started));
-        started++;
-        if (symbol.deadline != 0) begin
-          if (timed_in_flight() >= N_TIMER) begin
-            overflow_due.push_back(cycle + longint'(PULSE_DELAY));
-            overflows++;
-          end else symbol.timed = 1;
-        end
-        flight.push_back(symbol);
       end
 
       // one pulse per cycle

@@ -458,6 +458,95 @@ package tb_pkg;
     return {a.symbol, a.tone} > {b.symbol, b.tone} ? 1 : -1;
   endfunction
 
+  // Input cycles with a priori information. The model names for every data beat the a priori beat that decides
+  // it (ap_waits.txt, numbered as the port takes them) and the beats that time out (ap_timeouts.txt). A tone's
+  // input cycle is the later of its data beat and that beat, or for a time-out the cycle of the time-out, which
+  // ends limit cycles after the tone became the head of the data slice.
+  class apriori_latency_meter extends tb_util_pkg::latency_meter;
+    int sources[$];
+    int timeout_limit[int];
+    ap_tag_t ap_tags[$];
+    bit ap_lasts[$];
+    int unsigned timeouts_measured;
+    string label;
+
+    function new(int symbol_tones);
+      super.new(symbol_tones);
+      timeouts_measured = 0;
+      label = "";
+    endfunction
+
+    function void clear();
+      super.clear();
+      ap_tags.delete();
+      ap_lasts.delete();
+    endfunction
+
+    function void take_apriori(input logic [AP_TUSER_W-1:0] tuser, input logic tlast);
+      ap_tags.push_back(ap_tag(tuser));
+      ap_lasts.push_back(tlast);
+    endfunction
+
+    function ap_tag_t data_tag(input tb_util_pkg::tone_timing_t record);
+      ap_tag_t tag;
+      tag.ppdu   = PPDU_NUM_W'(record.fields >> SYMCNT_W);
+      tag.symbol = SYMCNT_W'(record.fields);
+      tag.tone   = TONE_W'(record.tone);
+      return tag;
+    endfunction
+
+    function int source_of(input tb_util_pkg::tone_timing_t record);
+      return record.beat < sources.size() ? sources[record.beat] : -1;
+    endfunction
+
+    virtual function void input_cycle(input tb_util_pkg::tone_timing_t record, input longint unsigned head,
+                                      output longint unsigned from, output bit known);
+      int source;
+      from   = record.accepted;
+      known  = 1;
+      source = source_of(record);
+      if (timeout_limit.exists(record.beat)) from = head + longint'(timeout_limit[record.beat]) - 1;
+      else if (source >= 0) begin
+        known = source < side_cycles.size();
+        if (known && side_cycles[source] > from) from = side_cycles[source];
+      end
+    endfunction
+
+    // a time-out at the end of the cycle after the last sample
+    function bit time_out_next(input longint unsigned cycle);
+      tb_util_pkg::tone_timing_t record;
+      if (next_leave >= in_flight.size()) return 0;
+      record = in_flight[next_leave];
+      if (!timeout_limit.exists(record.beat) || record.accepted > cycle) return 0;
+      return head_from(record) + longint'(timeout_limit[record.beat]) - 1 == cycle + 1;
+    endfunction
+
+    // the beat that decides a tone is its own, one above its tag, or the tlast beat of its ppdu below it
+    virtual function void left(input tb_util_pkg::tone_timing_t record);
+      int source;
+      ap_tag_t tag;
+      if (timeout_limit.exists(record.beat)) timeouts_measured++;
+      source = source_of(record);
+      if (source < 0 || source >= ap_tags.size()) return;
+      tag = data_tag(record);
+      if (ap_tag_order(ap_tags[source], tag) >= 0) return;
+      if (!ap_lasts[source] || ap_tags[source].ppdu != tag.ppdu)
+        note(0, $sformatf(
+             "%s: data beat %0d (ppdu %0d symbol %0d tone %0d) is decided by a priori beat %0d (ppdu %0d symbol %0d tone %0d, tlast %b) by the model, which no pairing rule gives",
+             label,
+             record.beat,
+             tag.ppdu,
+             tag.symbol,
+             tag.tone,
+             source,
+             ap_tags[source].ppdu,
+             ap_tags[source].symbol,
+             ap_tags[source].tone,
+             ap_lasts[source]
+             ));
+    endfunction
+  endclass
+
   function automatic string describe_beat(input llr_item_t beat);
     return $sformatf(
         "tone %0d symbol %0d lanes %b ru %0d ppdu %b no_channel %b tlast %b tkeep %h",

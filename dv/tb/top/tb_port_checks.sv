@@ -2,38 +2,42 @@ module tb_port_checks
   import hsd_pkg::*;
   import tb_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    registered,
-    input logic                    ch_tvalid,
-    input logic                    ch_tready,
-    input logic                    data_tvalid,
-    input logic                    data_tready,
-    input logic [DATA_TUSER_W-1:0] data_tuser,
-    input logic                    ap_tvalid,
-    input logic                    ap_tready,
-    input logic [  AP_TDATA_W-1:0] ap_tdata,
-    input logic [  AP_TKEEP_W-1:0] ap_tkeep,
-    input logic [  AP_TUSER_W-1:0] ap_tuser,
-    input logic                    ap_tlast,
-    input logic                    llr_tvalid,
-    input logic                    llr_tready,
-    input logic [ LLR_TDATA_W-1:0] llr_tdata,
-    input logic [ LLR_TKEEP_W-1:0] llr_tkeep,
-    input logic [ LLR_TUSER_W-1:0] llr_tuser,
-    input logic                    llr_tlast,
-    input logic                    psel,
-    input logic                    penable,
-    input logic                    pwrite,
-    input logic [  APB_ADDR_W-1:0] paddr,
-    input logic [  APB_DATA_W-1:0] pwdata,
-    input logic [APB_DATA_W/8-1:0] pstrb,
-    input logic [  APB_DATA_W-1:0] prdata,
-    input logic                    pready,
-    input logic                    pslverr,
-    input logic                    irq,
-    input  logic                   time_out_end,
-    output logic                   ap_enable_term
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    registered,
+    input  logic                    ch_tvalid,
+    input  logic                    ch_tready,
+    input  logic                    data_tvalid,
+    input  logic                    data_tready,
+    input  logic [DATA_TUSER_W-1:0] data_tuser,
+    input  logic                    ap_tvalid,
+    input  logic                    ap_tready,
+    input  logic [  AP_TDATA_W-1:0] ap_tdata,
+    input  logic [  AP_TKEEP_W-1:0] ap_tkeep,
+    input  logic [  AP_TUSER_W-1:0] ap_tuser,
+    input  logic                    ap_tlast,
+    input  logic                    llr_tvalid,
+    input  logic                    llr_tready,
+    input  logic [ LLR_TDATA_W-1:0] llr_tdata,
+    input  logic [ LLR_TKEEP_W-1:0] llr_tkeep,
+    input  logic [ LLR_TUSER_W-1:0] llr_tuser,
+    input  logic                    llr_tlast,
+    input  logic                    psel,
+    input  logic                    penable,
+    input  logic                    pwrite,
+    input  logic [  APB_ADDR_W-1:0] paddr,
+    input  logic [  APB_DATA_W-1:0] pwdata,
+    input  logic [APB_DATA_W/8-1:0] pstrb,
+    input  logic [  APB_DATA_W-1:0] prdata,
+    input  logic                    pready,
+    input  logic                    pslverr,
+    input  logic                    irq,
+    input  logic                    time_out_end,
+    input  logic                    slice_full,
+    input  logic                    behind_swap,
+    input  logic                    ppdu_left,
+    input  logic [  PPDU_NUM_W-1:0] current_ppdu,
+    output logic                    ap_enable_term
 );
 
   // checks start once the first reset edge has passed, before which four-state outputs are unknown
@@ -79,7 +83,9 @@ module tb_port_checks
   else fail("a port is active while reset is asserted");
 
   a_known_controls :
-  assert property (@(posedge clk) reset_seen |-> !$isunknown({ch_tready, data_tready, ap_tready, llr_tvalid, pready, irq}))
+  assert property (@(posedge clk) reset_seen |-> !$isunknown(
+      {ch_tready, data_tready, ap_tready, llr_tvalid, pready, irq}
+  ))
   else
     fail($sformatf(
          "unknown control output: ch_tready %b data_tready %b ap_tready %b llr_tvalid %b pready %b irq %b",
@@ -136,6 +142,15 @@ module tb_port_checks
   assert property (@(posedge clk) rst_n && out_stall ##1 rst_n |-> !data_tready)
   else fail("data tready high in the cycle after an output stall");
 
+  a_ap_ready_after_stall :
+  assert property (@(posedge clk) rst_n && out_stall ##1 rst_n |-> !ap_tready)
+  else fail("a priori tready high in the cycle after an output stall");
+
+  // slice_full holds the data slice count of the cycle before, from the scoreboard's model of the slice
+  a_data_ready_slice :
+  assert property (@(posedge clk) reset_seen && rst_n && slice_full |-> !data_tready)
+  else fail("data tready high after a cycle that ended with two tones in the data slice");
+
   wire marked_accept = data_tvalid && data_tready && data_tuser[DU_START] && data_tuser[DU_MARK];
 
   a_ch_ready :
@@ -143,7 +158,8 @@ module tb_port_checks
   else fail("channel tready low without reset or a marked start beat");
 
   // with registered readiness, channel tready falls only once the two-entry slice is full, which takes a beat
-  // accepted behind a first beat whose claim is held by a swap or by a waiting data beat
+  // accepted behind a first beat whose claim is held by a swap, by a waiting data beat or by a tone in the data
+  // slice that was accepted before a swap
   a_ch_ready_slice :
   assert property (@(posedge clk) rst_n && $past(
       rst_n
@@ -155,6 +171,8 @@ module tb_port_checks
       marked_accept
   ) || $past(
       data_tvalid && !data_tready, 2
+  ) || $past(
+      behind_swap
   )))
   else fail("channel tready low without a held claim behind a full slice");
 
@@ -163,7 +181,7 @@ module tb_port_checks
   else fail("a tready low in the first cycle after reset");
 
   // a priori enable term: the active enable, or the shadow one of a pending commit, followed here from the
-  // apb writes and the ppdu-start beats
+  // apb writes and the ppdu-start tones, which the scoreboard reports one cycle after they leave the data slice
   bit shadow_enable;
   bit active_enable;
   bit commit_pending;
@@ -175,8 +193,6 @@ module tb_port_checks
 
   wire [APB_ADDR_W-1:0] apb_word = {paddr[APB_ADDR_W-1:2], 2'b00};
   wire apb_write_done = psel && penable && pready && pwrite && !pslverr;
-  wire data_accept = data_tvalid && data_tready;
-  wire ppdu_accept = data_accept && data_tuser[DU_START] && data_tuser[DU_MARK] && data_tuser[DU_PPDU];
   wire enable_any = active_enable || (commit_pending && shadow_enable);
   assign ap_enable_term = enable_any;
 
@@ -188,7 +204,7 @@ module tb_port_checks
     end else begin
       if (apb_write_done && apb_word == REG_APRIORI && pstrb[0]) shadow_enable <= pwdata[0];
       if (apb_write_done && apb_word == REG_CTRL && pstrb[0] && pwdata[0]) commit_pending <= 1;
-      if (ppdu_accept && commit_pending) begin
+      if (ppdu_left && commit_pending) begin
         active_enable  <= shadow_enable;
         commit_pending <= 0;
       end
@@ -201,15 +217,16 @@ module tb_port_checks
   bit timed_out;
   int unsigned discarded_after_time_out;
 
-  // a priori slice: bit k of slice_counts is set while k beats in the slice agree with every o_ap_tready seen
+  // A priori slice: bit k of slice_counts is set while k beats in the slice agree with every o_ap_tready seen
   // since reset. Without the enable term, and with none in the two cycles before or from a write of this
-  // cycle, no data beat can take or drop a head, so a head leaves exactly when its ppdu field is earlier than
-  // the current ppdu. Otherwise any head may leave.
+  // cycle, no data head can take or drop an entry, so an entry leaves exactly when its ppdu field is earlier
+  // than the current ppdu, the second only behind the first. Otherwise any number of entries may leave. In the
+  // cycle after an output stall o_ap_tready is low whatever the count.
   logic [2:0] slice_counts;
   logic [PPDU_NUM_W-1:0] newest_ppdu;
   logic [PPDU_NUM_W-1:0] older_ppdu;
-  logic [PPDU_NUM_W-1:0] current_ppdu;
   bit [1:0] enable_before;
+  bit stall_before;
 
   function automatic bit ppdu_earlier(input logic [PPDU_NUM_W-1:0] field, input logic [PPDU_NUM_W-1:0] current);
     return ap_tag_order('{ppdu: field, symbol: '0, tone: '0}, '{ppdu: current, symbol: '0, tone: '0}) < 0;
@@ -218,7 +235,7 @@ module tb_port_checks
   wire ap_taken = ap_tvalid && ap_tready;
   wire enable_write = apb_write_done && (apb_word == REG_APRIORI || apb_word == REG_CTRL);
   wire slice_quiet = !enable_any && enable_before == '0 && !enable_write;
-  wire [2:0] slice_agrees = slice_counts & (ap_tready ? 3'b011 : 3'b100);
+  wire [2:0] slice_agrees = stall_before ? slice_counts : slice_counts & (ap_tready ? 3'b011 : 3'b100);
 
   // after a failure the counts restart from what the port shows, so each disagreement is reported once
   wire [2:0] slice_from = slice_agrees != '0 ? slice_agrees : (ap_tready ? 3'b011 : 3'b100);
@@ -228,19 +245,25 @@ module tb_port_checks
       slice_counts  <= 3'b001;
       newest_ppdu   <= '0;
       older_ppdu    <= '0;
-      current_ppdu  <= '0;
       enable_before <= '0;
+      stall_before  <= 0;
     end else begin
       logic [2:0] next;
+      int left;
       next = '0;
       for (int count = 0; count < 3; count++) begin
         if (slice_from[count]) begin
           if (count == 0) next[int'(ap_taken)] = 1;
-          else if (slice_quiet)
-            next[count-int'(ppdu_earlier(count == 2 ? older_ppdu : newest_ppdu, current_ppdu))+int'(ap_taken)] = 1;
-          else begin
-            next[count+int'(ap_taken)]   = 1;
-            next[count-1+int'(ap_taken)] = 1;
+          else if (slice_quiet) begin
+            left = 0;
+            if (ppdu_earlier(count == 2 ? older_ppdu : newest_ppdu, current_ppdu)) begin
+              left = 1;
+              if (count == 2 && ppdu_earlier(newest_ppdu, current_ppdu)) left = 2;
+            end
+            if (count - left + int'(ap_taken) <= 2) next[count-left+int'(ap_taken)] = 1;
+          end else begin
+            for (int remaining = 0; remaining <= count; remaining++)
+            if (remaining + int'(ap_taken) <= 2) next[remaining+int'(ap_taken)] = 1;
           end
         end
       end
@@ -249,8 +272,8 @@ module tb_port_checks
         older_ppdu  <= newest_ppdu;
         newest_ppdu <= ap_tuser[AU_PPDU+:PPDU_NUM_W];
       end
-      if (data_accept && data_tuser[DU_START]) current_ppdu <= data_tuser[DU_PPDU_NUM+:PPDU_NUM_W];
       enable_before <= {enable_before[0], enable_any};
+      stall_before  <= out_stall;
     end
   end
 
@@ -268,7 +291,7 @@ module tb_port_checks
       discarded_after_time_out <= 0;
     end else begin
       flushing <= time_out_end || (flushing && !flush_ends);
-      arming <= flushing && (arming || arm) && !flush_ends;
+      arming   <= flushing && (arming || arm) && !flush_ends;
       if (time_out_end) timed_out <= 1;
       if (flushing && ap_taken && timed_out) discarded_after_time_out <= discarded_after_time_out + 1;
     end

@@ -3,19 +3,29 @@ module tb_scoreboard
   import tb_pkg::*;
   import tb_util_pkg::*;
 (
-    input logic                               clk,
-    input longint unsigned                    cycle,
-    input logic                               rst_n,
-    input logic                               data_tvalid,
-    input logic                               data_tready,
-    input logic            [DATA_TUSER_W-1:0] data_tuser,
-    input logic                               data_tlast,
-    input logic                               llr_tvalid,
-    input logic                               llr_tready,
-    input logic            [ LLR_TDATA_W-1:0] llr_tdata,
-    input logic            [ LLR_TKEEP_W-1:0] llr_tkeep,
-    input logic            [ LLR_TUSER_W-1:0] llr_tuser,
-    input logic                               llr_tlast
+    input  logic                               clk,
+    input  longint unsigned                    cycle,
+    input  logic                               rst_n,
+    input  logic                               data_tvalid,
+    input  logic                               data_tready,
+    input  logic            [DATA_TUSER_W-1:0] data_tuser,
+    input  logic                               data_tlast,
+    input  logic                               ap_tvalid,
+    input  logic                               ap_tready,
+    input  logic            [  AP_TUSER_W-1:0] ap_tuser,
+    input  logic                               ap_tlast,
+    input  logic                               llr_tvalid,
+    input  logic                               llr_tready,
+    input  logic            [ LLR_TDATA_W-1:0] llr_tdata,
+    input  logic            [ LLR_TKEEP_W-1:0] llr_tkeep,
+    input  logic            [ LLR_TUSER_W-1:0] llr_tuser,
+    input  logic                               llr_tlast,
+    output logic                               time_out_end,
+    output logic                               slice_full,
+    output logic                               start_left,
+    output logic                               ppdu_left,
+    output logic                               behind_swap,
+    output logic            [  PPDU_NUM_W-1:0] current_ppdu
 );
 
   // phase state
@@ -26,9 +36,15 @@ module tb_scoreboard
   logic [LLR_TKEEP_W-1:0] sent[$];
   int unsigned received;
   int unsigned symbols_before_phase;
+  int unsigned timeouts_before_phase;
+  int unsigned timeouts_expected;
+
+  // the last marked start taken, behind which tones still in the data slice hold a channel claim
+  bit marked_seen;
+  longint unsigned marked_cycle;
 
   // run totals
-  latency_meter meter;
+  apriori_latency_meter meter;
   int unsigned beats_total;
 
   initial begin
@@ -47,6 +63,16 @@ module tb_scoreboard
     symbols_before_phase = meter.symbols_timed;
     hard = check_signs;
     void'(read_llr({directory, "/llr_expected.hex"}, expected));
+    meter.sources = read_values({directory, "/ap_waits.txt"});
+    meter.timeout_limit.delete();
+    begin
+      token_table_t rows;
+      rows = read_tokens({directory, "/ap_timeouts.txt"}, 2, 0);
+      foreach (rows[index]) meter.timeout_limit[int'(rows[index][0])] = int'(rows[index][1]);
+    end
+    meter.label = name;
+    timeouts_before_phase = meter.timeouts_measured;
+    timeouts_expected = meter.timeout_limit.num();
     if (hard) void'(read_sent({directory, "/sent_bits.hex"}, sent));
     else sent.delete();
     if (hard && sent.size() != expected.size())
@@ -65,8 +91,19 @@ module tb_scoreboard
     if (throughput_required)
       check(meter.symbols_timed > symbols_before_phase, $sformatf(
             "%s: no symbol passed with the output never stalled", phase_name));
+    if (!was_cut)
+      check(meter.timeouts_measured - timeouts_before_phase == timeouts_expected, $sformatf(
+            "%s: %0d of %0d a priori time-outs measured",
+            phase_name,
+            meter.timeouts_measured - timeouts_before_phase,
+            timeouts_expected
+            ));
     active = 0;
   endtask
+
+  function automatic int unsigned phase_timeouts();
+    return meter.timeouts_measured - timeouts_before_phase;
+  endfunction
 
   function automatic void compare(input int index);
     llr_item_t want;
@@ -115,14 +152,54 @@ module tb_scoreboard
           ));
   endfunction
 
+  // Outputs for the other checkers, each for the cycle after this edge: a time-out at its end, a full data slice
+  // and a start tone that left at the edge before, and the current ppdu and the claim hold at its start.
+  initial begin
+    time_out_end = 0;
+    slice_full = 0;
+    start_left = 0;
+    ppdu_left = 0;
+    behind_swap = 0;
+    current_ppdu = '0;
+    marked_seen = 0;
+    marked_cycle = 0;
+  end
+
+  function automatic bit tone_behind_swap();
+    for (int index = meter.next_leave; index < meter.in_flight.size(); index++)
+    if (marked_seen && meter.in_flight[index].accepted < marked_cycle) return 1;
+    return 0;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       meter.clear();
+      time_out_end <= 0;
+      slice_full <= 0;
+      start_left <= 0;
+      ppdu_left <= 0;
+      behind_swap <= 0;
+      current_ppdu <= '0;
+      marked_seen = 0;
     end else begin
-      meter.sample(cycle, data_tvalid && data_tready, data_tuser[DU_START], data_tlast, llr_tvalid, llr_tready,
-                   phase_name, received);
+      if (ap_tvalid && ap_tready) meter.take_apriori(ap_tuser, ap_tlast);
+      meter.sample(cycle, data_tvalid && data_tready, data_tuser[DU_START], data_tlast, {
+                   data_tuser[DU_MARK] && data_tuser[DU_PPDU],
+                   data_tuser[DU_PPDU_NUM+:PPDU_NUM_W],
+                   data_tuser[DU_SYMBOL+:SYMCNT_W]
+                   }, ap_tvalid && ap_tready, llr_tvalid, llr_tready, phase_name, received);
       foreach (meter.results[index]) check(meter.results[index].ok, meter.results[index].what);
       meter.results.delete();
+      if (data_tvalid && data_tready && data_tuser[DU_START] && data_tuser[DU_MARK]) begin
+        marked_seen  = 1;
+        marked_cycle = cycle;
+      end
+      time_out_end <= active && meter.time_out_next(cycle);
+      slice_full <= meter.slice_count() >= 2;
+      start_left <= meter.start_left;
+      ppdu_left <= meter.start_left && meter.start_left_fields[PPDU_NUM_W+SYMCNT_W];
+      behind_swap <= tone_behind_swap();
+      if (meter.start_left) current_ppdu <= PPDU_NUM_W'(meter.start_left_fields >> SYMCNT_W);
 
       if (llr_tvalid && llr_tready) begin
         beats_total++;
