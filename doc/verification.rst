@@ -329,7 +329,7 @@ options are columns of ``run.cfg``.
        first cycle after reset),
        ``apriori_repeat`` (a beat whose tag repeats or falls below the one
        taken before) and ``apriori_skip`` (a beat that skips tones of its
-       symbol)
+       symbol), and ``full_rate`` (see *Checks*)
 
 Stalls, gaps and cut points come from fixed seeds, so a run is repeatable.
 
@@ -349,16 +349,35 @@ These checks run in every phase.
        no beat appears during the drain of ``2 * 400 + 64`` cycles that ends
        a phase
    * - latency
-     - for every tone, the cycle its LLR beat is first presented minus the
-       cycle its data beat was accepted, less the output stall cycles in
-       between, equals the LATENCY register
+     - the testbench keeps its own model of the data slice. A tone leaves
+       it in the first cycle after its input cycle and after the cycle in
+       which the tone before it left that does not follow an output stall,
+       and its LLR beat must be first presented ``L - 1`` cycles later plus
+       the output stall cycles from that cycle on, where ``L`` is the
+       LATENCY register. The input cycle is the acceptance of the data
+       beat, or the acceptance of the a priori beat that the model names as
+       deciding the tone (``ap_waits.txt``) when that is later. For a tone
+       that the model names as timing out (``ap_timeouts.txt``) it is the
+       cycle ``h + T - 1``, where ``h`` is the first cycle in which the tone
+       is the head of the data slice and ``T`` the wait limit. The deciding
+       beat must carry the tone's tag or a higher one, or TLAST with a lower
+       tag of the tone's PPDU, as the pairing rules allow. A tone without a
+       deciding beat that follows a tone which left in time is therefore
+       presented ``L`` cycles plus stalls after its data beat was accepted
    * - LATENCY register
      - read at the start of every phase, at most 400, equal to the package
        constant ``LATENCY`` and the same in every phase
    * - throughput
      - a symbol whose 4,096 beats are accepted in consecutive cycles, with no
-       output stall until its last LLR beat, takes ``4096 + L`` cycles from
-       its first acceptance to its last LLR beat
+       output stall until its last LLR beat and no tone that leaves the data
+       slice later than the cycle after its acceptance, takes ``4096 + L``
+       cycles from its first acceptance to its last LLR beat
+   * - full rate
+     - in phases with ``full_rate``, every start beat is accepted in the
+       cycle in which it is presented, ``o_data_tready`` stays high from the
+       first presented data beat to the last accepted one, and ``n`` whole
+       symbols sent back to back take ``n * 4096 + L`` cycles from the
+       first data beat to the last LLR beat
    * - APB
      - PSLVERR and the read data under the model's mask match every access of
        the model, registers complete without a wait state, and a read of the
@@ -368,8 +387,9 @@ These checks run in every phase.
        their enables are set, at each point the model checks it
    * - deadline
      - the testbench runs the four deadline timers of the *Flow control*
-       chapter from the cycles in which symbol starts and LLR beats are
-       accepted, with each symbol's deadline from the model. It predicts the
+       chapter from the cycles in which start tones leave its model of the
+       data slice and LLR beats are accepted, with each symbol's deadline
+       from the model. It predicts the
        deadline-miss counter, its LAST_COUNT copy and the deadline-miss and
        timer-overflow flags for every read (as held in the setup phase), and
        requires ``o_irq`` high from the second cycle in which an enabled
@@ -386,24 +406,26 @@ These checks run in every phase.
      - a phase fails when it runs past its cycle budget or when no transfer
        happens on any port for 60,000 cycles
    * - data wait
-     - every data beat is accepted within ``W = D + 8`` cycles of the
-       interface chapter (*Timing at the ports*) after the later of its
-       first presented cycle and the acceptance of the channel beat that
+     - every data beat is accepted within ``W = D + 10`` cycles of the
+       interface chapter (*Data port*) after the later of its first
+       presented cycle and the acceptance of the channel beat that
        completes the pair it needs or ends that set short. The model names
-       that beat for every data beat. Cycles after an output stall do not
-       count. Cycles with two or more pairs waiting to be written are not
-       visible at the ports and do count, so a scenario must not wait
-       behind such a backlog.
+       that beat for every data beat. Cycles after an output stall, or
+       after a cycle that ended with two tones in the testbench's model of
+       the data slice, do not count. Cycles with two or more pairs waiting
+       to be written are not visible at the ports and do count, so a
+       scenario must not wait behind such a backlog.
    * - a priori time-out
      - a data beat that the model names as timing out (``ap_timeouts.txt``,
        with its limit ``2^(AP_WAIT + 9)`` from the model's registers, never
-       with AP_WAIT 0) is refused for exactly that limit from its first
-       presented cycle and accepted in the next, or later where an output
-       stall fell in its wait. Heads dropped during the wait do not change
-       the limit. The bound ``W`` does not apply to it. The port flushes
-       from reset and from the cycle after a time-out until the end of the
-       first cycle without a presented a priori beat or a time-out, from
-       the cycle in which an AP_ARM write completes on.
+       with AP_WAIT 0) times out at the end of the cycle ``h + T - 1`` of
+       the latency check, and its LLR beat is timed from there. Entries
+       dropped during the wait and output stalls do not change that cycle.
+       The testbench's model of the a priori port flushes from reset and
+       from the cycle after that time-out until the end of the first cycle
+       without a presented a priori beat or a time-out, from the cycle in
+       which an AP_ARM write completes on. Every time-out that the model
+       names must be timed.
    * - registered readiness
      - in phases with ``registered``, the TVALID, TUSER and TLAST inputs of
        both slave ports and ``i_llr_tready`` are inverted in the middle of
@@ -723,11 +745,25 @@ Test plan
      - An a priori stream 300 cycles late at tone 0 and at tone 2,000, an RU
        switch from four streams to one, a midamble swap while frozen and a
        missing channel, with a priori information enabled. The first beat of
-       a channel set meets the last midamble start, which waits for the a
-       priori slice and holds the claim, so the mark finds nothing to swap
-       in and the set claims the other bank after it.
+       a channel set meets the last midamble start. Both are accepted in
+       the same cycle, before the first beat reaches the channel head, so
+       the mark finds nothing to swap in and the set claims the other bank
+       after it. The late stream fills the data slice, so the data port
+       then waits as it would for a slow data source.
      - AP-9, AP-12, requirement 1 with a priori, interface section *Requests
        that meet*
+   * - ap_fullrate
+     - Three 4096-QAM symbols of one PPDU back to back with the enable on,
+       random a priori bytes, the a priori stream presented from the end of
+       the channel set on and the data 154 cycles later, data TVALID and
+       LLR TREADY held high. Every tone must join its own a priori beat,
+       every start beat must be accepted in its first cycle and the
+       symbols must take ``3 * 4096 + L`` cycles from the first data beat
+       to the last LLR beat (``full_rate``). The line that the testbench
+       prints gives the figure beside that of the symbols timed without a
+       priori information.
+     - interface section *A priori port*, full rate with a priori
+       information
    * - ap_late_reset
      - ``ap_random`` cut by a reset in mid-traffic, then a phase with a
        transfer on every port and an APB access in the first cycle after the
@@ -744,20 +780,20 @@ Test plan
        after reset are discarded. A CTRL write of COMMIT and AP_ARM while a
        commit is pending is refused, and the AP_ARM write after the beats
        are taken ends the flush. PPDU 0's stream stops without TLAST after
-       tone 19 of symbol 1, so tone 20 times out at the limit of AP_WAIT 1
-       (1,024 cycles) and the rest of that symbol and two more take zero
-       bytes, one event each. STATUS bit 11, IRQ_STATUS bits 5 and 6 and
+       tone 19 of symbol 1, so tone 20 times out 1,024 cycles (AP_WAIT 1)
+       after it became the head of the data slice, and the rest of that
+       symbol and two more take zero bytes, one event each. STATUS bit 11, IRQ_STATUS bits 5 and 6 and
        counter 9 are read while the port flushes. The rest of the cut
        stream and 48 beats with the tags of PPDU 2 are then presented,
        taken and discarded, and PPDU 1 takes zero bytes with one event.
        AP_ARM ends the flush again, STATUS bit 11 reads 0, and PPDU 2 joins
        its own stream with no wait limit. PPDU 3 has no a priori stream,
        and a replay of PPDU 2's symbol 0 loops 32 times (1,536 beats) while
-       its start beat waits. The start beat still times out, at the
-       AP_WAIT of the commit it applies (1,024 cycles), and the rest of the
-       replay is discarded. One phase runs without output stalls, where
-       each time-out must be exact, and one with single-cycle stalls and
-       gaps. A phase takes about 9,000 cycles, and the four-state run of
+       its start beat waits at the head of the data slice and drops them.
+       The start beat still times out, at the AP_WAIT of the commit it
+       applies (1,024 cycles), and the rest of the replay is discarded. One
+       phase runs without output stalls and one with single-cycle stalls
+       and gaps. Stalls do not move a time-out, so both are timed exactly. A phase takes about 9,000 cycles, and the four-state run of
        ``top`` leaves both phases out.
      - interface sections *Wait limit* and *Flushing and arming*, STATUS
        bit 11, APRIORI bits 11:8
@@ -950,8 +986,12 @@ the first reset edge on.
      - tone 4,095 leaves with TLAST
    * - ``a_llr_ppdu_tone``
      - the PPDU bit appears only on tone 0 of symbol 0
-   * - ``a_data_ready_after_stall``
-     - ``o_data_tready`` is low in the cycle after an output stall
+   * - ``a_data_ready_after_stall``, ``a_ap_ready_after_stall``
+     - ``o_data_tready`` and ``o_ap_tready`` are low in the cycle after an
+       output stall
+   * - ``a_data_ready_slice``
+     - ``o_data_tready`` is low in the cycle after a cycle that ended with
+       two tones in the testbench's model of the data slice
    * - ``a_ch_ready``
      - without ``registered``, ``o_ch_tready`` is low out of reset only in a
        cycle that accepts a data beat with start and mark set
@@ -959,8 +999,10 @@ the first reset edge on.
      - with ``registered``, ``o_ch_tready`` is low out of reset only if it
        was low in the cycle before, or a channel beat was accepted in the
        cycle before together with a marked start beat, or behind a data
-       beat refused two cycles before (a claim held by a swap or by a
-       waiting beat)
+       beat refused two cycles before, or while the data slice held a tone
+       accepted before the last marked start (a claim held by a swap, by a
+       waiting beat or by a tone that has not yet read the bank that a
+       swap made non-active)
    * - ``a_ready_after_reset``
      - with ``registered``, both TREADYs are high in the first cycle after
        reset
@@ -968,12 +1010,16 @@ the first reset edge on.
      - ``o_ap_tready`` agrees with a count of 0, 1 or 2 beats in the a
        priori slice, low exactly at 2. The count starts at 0 in reset, and
        every beat taken adds 1, except while the port flushes, when the
-       count stays 0 and ``o_ap_tready`` must stay high. Without the a priori enable term (in the
-       cycle and the two before, and with no APRIORI or CTRL write
-       completing) a head leaves exactly when its PPDU field is earlier
-       than the current PPDU, otherwise any head may leave, so the
-       testbench follows every count that agrees with the port so far and
-       fails when none is left
+       count stays 0 and ``o_ap_tready`` must stay high. In the cycle
+       after an output stall ``o_ap_tready`` is low at any count. Without
+       the a priori enable term (in the cycle and the two before, and with
+       no APRIORI or CTRL write completing) an entry leaves exactly when
+       its PPDU field is earlier than the current PPDU, the second only
+       together with the first, and otherwise any number of entries may
+       leave, so the testbench follows every count that agrees with the
+       port so far and fails when none is left. The current PPDU follows
+       the start tones as they leave the testbench's model of the data
+       slice
    * - ``a_apb_known``
      - PSLVERR, and the read data outside the RU window, are known when
        PREADY completes a transfer
@@ -1151,6 +1197,11 @@ file starts with seven timing fields.
    * - ``ap_timeouts.txt``
      - one line per data beat that times out on the a priori slice, its
        number in the phase (from 0) and its limit in cycles, no timing
+   * - ``ap_waits.txt``
+     - one line per data beat, the number of the a priori beat taken at the
+       port in the phase (from 0, beats discarded while the port flushes
+       included) that decides it, or -1 for a beat that needs none or times
+       out, no timing
    * - ``llr_expected.hex``
      - TDATA, TKEEP, TUSER, TLAST and TUSER mask (hex), no timing
    * - ``sent_bits.hex``
