@@ -89,7 +89,7 @@ fails if ``L`` exceeds 400.
    * - unit
      - depth (cycles)
    * - hsd_ingress
-     - 4
+     - 5
    * - hsd_rotate
      - 16
    * - hsd_enum, per level
@@ -101,7 +101,7 @@ fails if ``L`` exceeds 400.
    * - hsd_egress
      - 2
    * - L
-     - 360
+     - 361
 
 The QR has its own fixed depth and runs beside the data path, so it does not
 add to ``L``.
@@ -110,10 +110,12 @@ Flow control and freeze
 -----------------------
 
 An output stall (TVALID high, TREADY low at the LLR port) in cycle ``c``
-drops ``o_data_tready`` in cycle ``c + 1`` through one register, and freezes
-every stage from the ingress boundary onward in cycle ``c + 4`` through a
-replicated register tree. The three ingress stages in front of the boundary
-never freeze. The data slot refused in cycle ``c + 1`` reaches the boundary
+drops ``o_data_tready`` and ``o_ap_tready`` in cycle ``c + 1`` through one
+register each and keeps every tone in the data slice in that cycle, and
+freezes every stage from the ingress boundary onward in cycle ``c + 4``
+through a replicated register tree. The data slice and the three ingress
+stages behind it never freeze. The slot left empty in cycle ``c + 1``
+reaches the boundary
 exactly when the freeze of cycle ``c + 4`` applies, so a freeze only ever
 holds back an empty slot there, and a tone accepted after the stall is not
 delayed by it. The tag delay line in hsd_timing follows the same rule.

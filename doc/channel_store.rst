@@ -155,8 +155,12 @@ pair at the start of a cycle. Data framing errors can make reads of a bank
 more frequent, because a start beat inside a symbol restarts the tone count
 and tone 0 can then be read in consecutive cycles. To keep the buffer from
 overflowing, the data port's TREADY is held low while two or more pairs wait.
-This never happens with correct framing, and the testbench checks that it
-only follows a data framing error.
+Tones already accepted still read: up to two in the data slice of the
+ingress and two in the stages behind it. The buffer holds two pairs when
+the term rises and gains at most one pair every other cycle, and it writes
+a pair in every cycle without a read of the same bank, so it never holds
+more than four. This never happens with correct framing, and the testbench
+checks that it only follows a data framing error.
 
 Trailing reads
 --------------
@@ -172,6 +176,15 @@ beat in the next cycle, so its start and mark bits select the exact test for
 it from the second cycle of the wait. In the first cycle of a beat the test
 covers every beat that may come: between symbols it needs pair 0 of the
 active bank and, when the other bank holds a set, pair 0 of that bank too.
+
+A data beat reads its pair two cycles after it leaves the data slice of
+the ingress, which can be long after it was accepted while it waits there
+for its a priori beat. While a tone with channel waits in the data slice
+for a bank that a later marked start has made the non-active bank, the
+claim of a first beat at the channel head is held, so no set takes the bank
+before the tone has read it. A set that claims the bank one cycle after
+such a tone leaves writes its first record a QR depth later, after the
+read.
 
 While a beat is refused for its pair, the claim of a first beat at the
 channel head is held. The set that the beat waits for therefore keeps its

@@ -15,16 +15,18 @@ A stall is a cycle in which ``o_llr_tvalid`` is high and ``i_llr_tready`` is
 low. hsd_egress reports it combinationally on ``o_stall``, and hsd_timing
 registers it. For a stall in cycle ``c``:
 
-* hsd_ingress takes ``o_stall`` into its TREADY register, so
-  ``o_data_tready`` is low in cycle ``c + 1``, and ``o_stall_r`` is high in
-  that cycle,
+* hsd_ingress takes ``o_stall`` into both of its TREADY registers, so
+  ``o_data_tready`` and ``o_ap_tready`` are low in cycle ``c + 1``, and
+  ``o_stall_r`` is high in that cycle, in which no tone leaves the data
+  slice,
 * every frozen stage holds its contents in cycle ``c + 4`` (``FREEZE_DELAY``),
 * hsd_egress pushes nothing into its FIFO in cycle ``c + 4``.
 
 The frozen stages are the ingress boundary register, hsd_rotate, the tree
-levels and hsd_llr. The three ingress stages in front of the boundary never
-freeze. The slot refused in cycle ``c + 1`` reaches the front of the boundary
-in cycle ``c + 4``, so the freeze only ever holds back an empty slot there,
+levels and hsd_llr. The data slice and the three ingress stages between it
+and the boundary never freeze. The slot left empty in cycle ``c + 1``
+reaches the front of the boundary in cycle ``c + 4``, so the freeze only
+ever holds back an empty slot there,
 and the channel-store read result in that slot is never lost or repeated. A
 receiver that holds ``i_llr_tready`` low while ``o_llr_tvalid`` is low causes
 no stall.
@@ -40,7 +42,7 @@ its copy further inside.
    * - output
      - consumer
    * - ``o_stall_r``
-     - ingress check that data ``TREADY`` is low
+     - data slice, no tone leaves in the cycle
    * - ``o_freeze_ingress``
      - ingress boundary register
    * - ``o_freeze_rotate``
@@ -83,10 +85,12 @@ four cycles later. It stays between one and five, so the FIFO never overflows
 and a pop always finds a slot. A beat that leaves hsd_llr in cycle ``T`` is
 presented in cycle ``T + 2`` when no stall intervenes (``EGRESS_DEPTH``).
 
-A data beat accepted in cycle ``t`` is therefore presented in cycle
-``t + L + S``, where ``S`` is the number of stalls in cycles ``t`` to
-``t + L + S - 1``. Tones keep their spacing, and a stall delays only the tones
-already accepted when it occurs.
+A tone that leaves the data slice in cycle ``e`` is therefore presented in
+cycle ``e + L - 1 + S``, where ``S`` is the number of stalls in cycles ``e``
+to ``e + L - 2 + S``. Tones keep their spacing from the data slice on, and a
+stall delays only the tones that have left the slice when it occurs. The
+rule from the input cycles of a tone is given in the *Interface* chapter,
+*Timing at the ports*.
 
 The output register changes only when no stall is in progress, so TVALID and
 the payload stay stable until the beat is accepted. ``o_llr_tvalid`` is forced
@@ -106,10 +110,10 @@ Deadline timers
 hsd_timing checks the deadline of every symbol with four timers that form a
 FIFO, because symbols leave in the order in which they arrive.
 
-A symbol starts when its first beat is accepted in cycle ``t0``
+A symbol starts when its first tone leaves the data slice in cycle ``t0``
 (``i_symbol_start``). One cycle later hsd_timing samples ``i_deadline``, which
-is the active deadline from hsd_regs. This is the value that applies to a beat
-accepted in ``t0``, including a commit applied by that same beat. A deadline
+is the active deadline from hsd_regs. This is the value that applies to a
+tone that leaves in ``t0``, including a commit applied by that same tone. A deadline
 of 0 takes no timer. Otherwise the symbol claims the next free timer, which
 stores its expiry cycle ``t0 + D``.
 
@@ -169,208 +173,147 @@ cycle count toward the new PPDU.
    * - deadline miss, timer overflow
      - hsd_timing
      - as in the table of the deadline timers
-   * - PPDU-start accepted, symbol start, swap, data framing error,
-       missing channel
+   * - PPDU start, symbol start, swap, data framing error, missing
+       channel, a priori framing error
      - hsd_ingress
-     - the accepting cycle of the data beat that causes them
+     - the cycle in which the tone that causes them leaves the data slice
+   * - a priori time-out
+     - hsd_ingress
+     - the cycle of the time-out
    * - channel set, channel framing error
      - hsd_ingress
      - the cycle given in the *Interface* chapter, *Timing at the ports*,
        while the channel beat is at the head of the slice
 
-A commit is applied in the cycle in which ``i_ppdu_start_accept`` is high, so
+A commit is applied in the cycle in which ``i_ppdu_start_accept`` is high,
+which is the cycle in which the PPDU-start tone leaves the data slice, so
 the new gain, clip value, deadline and RU copy appear on the outputs of
-hsd_regs one cycle later. hsd_ingress samples them one cycle after acceptance,
-which gives the PPDU-start tone the committed values.
+hsd_regs one cycle later. hsd_ingress samples them one cycle after the tone
+leaves, which gives the PPDU-start tone the committed values. The swap that
+a marked start makes at the port is counted from the swap flag that travels
+with the tone, not from the store's swap, so it counts toward the PPDU of
+its tone.
 
-A priori port
--------------
+Data slice and a priori port
+----------------------------
 
-The a priori port feeds a register slice of two entries in
-hsd_ingress_apriori, like the channel port. A byte whose TKEEP bit is low is
-stored as zero, so the slice holds the bytes as they are used, and every
-entry also holds the beat's tag from TUSER and its TLAST. The beat in the
-first entry is the head. At most one beat leaves the slice in a cycle,
-joined with the data beat accepted in that cycle or dropped, and the tag and
-TLAST of the last beat to leave are kept beside the slice. Reset empties the
-slice, forgets that beat and leaves the port flushing (see *Wait limit and
-flushing* below).
+hsd_ingress_data frames the data port and keeps the data slice. hsd_ingress_apriori
+keeps the a priori slice, decides the data head and counts the wait, and
+hsd_ingress_pairing holds the state of the pairing that changes when a tone
+leaves. hsd_ingress_front holds the three stages from the data slice to the
+boundary.
 
-``o_ap_tready`` in cycle ``c + 1`` is high exactly when ``i_rst_n`` is high
-in ``c + 1`` and the slice holds fewer than two beats after the events of
-``c``. Its register resets to 1 and does not follow the enables, so beats
-enter the slice while a priori information is off and heads of earlier PPDUs
-drain through it. A beat taken while the port is flushing is discarded and
-does not enter the slice, so the register stays at 1 throughout the flush.
+Data slice
+^^^^^^^^^^
 
-hsd_regs gives the register values after cycle ``c`` as
-``o_ap_enable_next``, ``o_ap_enable_shadow_next`` and
-``o_commit_pending_next``, which are combinational from its inputs of ``c``
-(``i_ppdu_start_accept`` among them) and its registers. The a priori
-readiness of the data port for cycle ``c + 1`` is computed from them, so it
-always matches the registers of its own cycle.
-
-Symbol fields
-^^^^^^^^^^^^^
-
-hsd_ingress_pairing takes the PPDU and symbol fields of every accepted start
-beat from the data port's TUSER and holds them for the open symbol. The PPDU
-field is also the current PPDU, since it belongs to the last start
-accepted. Reset sets both to 0.
-
-A start inside an open symbol opens a cut-in symbol, whose first tone takes
-zero bytes without the slice. When its fields are not above the held ones
-(equal, or below with the PPDU field compared modulo 16), a flag records a
-zeroed cut-in symbol, and every tone of the symbol takes zero bytes. The
-compare takes the port's fields against the held registers and sits beside
-the tag compares. The flag is cleared when the symbol ends.
-
-Targets
-^^^^^^^
-
-Every tag that the pairing compares with a head is one of four targets,
-formed from the held fields, the fields at the data port and the tone
-count t of hsd_ingress_data:
+Every beat accepted inside a symbol is written into the data slice with its
+samples and the results of the port: tone index, start, PPDU start, cut-in
+start (a start inside an open symbol), last tone, output symbol count,
+phase and slope, bank, channel, the tag of the pairing, and the data
+framing error, missing-channel and swap flags. The head is the first entry,
+a register, so the pairing compares it with the a priori slice without any
+logic in front.
 
 .. list-table::
    :header-rows: 1
 
-   * - target
-     - tag
-     - use
-   * - ``AT_TONE``
-     - held fields, t
-     - a beat inside an open symbol, and the next tone with no beat at the
-       port
-   * - ``AT_START``
-     - port fields, 0
-     - a start while no symbol is open
-   * - ``AT_TONE_AFTER``
-     - held fields, t + 1
-     - the next tone after a tone accepted in this cycle
-   * - ``AT_START_AFTER``
-     - port fields, 1
-     - tone 1 after a start accepted in this cycle
+   * - signal
+     - value in cycle ``c``
+   * - leave
+     - head valid, ``o_stall_r`` low, and the head decided
+   * - ``o_data_tready`` register
+     - fewer than two entries after ``c``, no stall, no backlog, and the
+       data readiness
+   * - claim hold
+     - the refused-for-pair hold of ``c - 1``, or an entry whose channel is
+       set and whose bank is not the active bank
 
-hsd_ingress_tag_compare orders one tag against all four at once. It compares
-each field of the tag with one register, port field or constant: the PPDU
-field as a 4-bit difference from the held or the port's PPDU field, whose
-top bit marks an earlier field, the symbol field with the held and the
-port's symbol field, and the tone field with t and 0. It gives "at or above"
-for every target, "equal" for the first two, which are the only tags a data
-beat carries, "below within the same PPDU" for every target, and whether the
-tag is earlier than the current PPDU. Two PPDU fields 8 apart are each 8
-above the other, and the order is taken from the tag's side, so such a tag
-is earlier. Four instances run side by side, on the head, on the beat
-behind it, on the beat at the a priori port and on the last beat to leave,
-so every compare starts from a register or from a port and no 32-bit
-compare sits behind a multiplexer. Everything after them selects single
-bits.
+The data readiness is the registered channel-pair readiness of the data
+port, unchanged. The a priori side does not reach the data TREADY register
+at all.
+
+A priori slice
+^^^^^^^^^^^^^^
+
+The a priori slice holds two entries. A byte whose TKEEP bit is low is
+stored as zero, so an entry holds the bytes as they are used, with the
+beat's tag from TUSER and its TLAST. The tag and TLAST of the last beat to
+leave are kept beside the slice. Reset empties the slice, forgets that beat
+and leaves the port flushing.
+
+``o_ap_tready`` in cycle ``c + 1`` is high exactly when ``i_rst_n`` is high
+in ``c + 1``, the slice holds fewer than two beats after the events of
+``c`` and ``c`` is not a stall. Its register resets to 1 and does not follow
+the enables, so beats enter the slice while a priori information is off and
+heads of earlier PPDUs drain through it. A beat taken while the port is
+flushing is discarded and does not enter the slice.
+
+hsd_ingress_tag_compare orders one tag against the tag of the data head and
+against the current PPDU. It gives "below", "equal", "below within the PPDU
+of the head", "earlier than the current PPDU" and "in the current PPDU".
+Both operands are registers, the PPDU fields are compared as a 4-bit
+difference whose top bit marks an earlier field, and two PPDU fields 8
+apart are each 8 above the other, so the order is taken from the entry's
+side. Three instances run side by side, on the two entries and on the last
+beat to leave.
 
 Decisions
 ^^^^^^^^^
 
-In every cycle hsd_ingress_pairing classifies the beat at the data port:
+hsd_ingress_pairing classifies the data head in every cycle:
 
 .. list-table::
    :header-rows: 1
 
    * - output
      - value
-   * - beat enable
-     - the enable that applies to the beat, the shadow enable for a PPDU
-       start while a commit is pending and the active one otherwise
-   * - beat need
-     - a beat inside an open symbol that is not a zeroed cut-in symbol, or
-       a start while no symbol is open, with its enable set
-   * - beat target
-     - ``AT_TONE`` inside an open symbol, ``AT_START`` for a start
-   * - drop need and target
-     - the beat's need and target, or with no beat at the port, the next
-       tone of an open symbol that needs a head, against ``AT_TONE``
+   * - enable
+     - the shadow enable for a PPDU start while a commit is pending, the
+       active one otherwise
+   * - need
+     - the enable is set, and the head is not a cut-in start, not a tone of
+       a zeroed cut-in symbol, not flushed and has not timed out
 
-From the compares of the head, hsd_ingress_apriori then decides the cycle:
+hsd_ingress_apriori then decides the cycle from the compares of both
+entries:
 
 .. list-table::
    :header-rows: 1
 
    * - decision
      - condition
-   * - drop
-     - the head is earlier than the current PPDU, whatever the enables, or
-       the drop need holds and the head is below the drop target
+   * - drop of the first entry
+     - the entry is old, or the head needs a beat and the entry is below it
+   * - drop of the second entry
+     - the first entry is dropped and the same holds for the second
+   * - decided
+     - the head needs no beat, or an entry stays (it is at or above the
+       head), or none stays and the last beat out after the drops had TLAST
+       and lies below the head within its PPDU
    * - join
-     - an accepted data beat needs a head and the head equals its target,
-       the head leaves and its bytes go with the tone
+     - the head leaves, needs a beat and the entry that stays equals it
    * - zero bytes
-     - an accepted data beat of a symbol whose enable is set is not joined
+     - a head whose enable is set leaves and is not joined
 
-The data readiness accepts a beat that needs a head only when the slice
-decides it, so an accepted beat that is not joined found a higher head, or
-an empty slice after the TLAST of its PPDU, and a drop never meets a join.
-A flag records that the open data symbol has raised its a priori framing
-event. Every accepted start clears it, and the event (``o_framing_error``)
-is raised at the first zero-bytes beat of a symbol and sets it.
+An entry is old when it is earlier than the current PPDU, or when the
+current PPDU is flushed and the entry belongs to it. The slice shifts by
+the number of entries that leave (up to two), and the beat taken at the
+port fills the first free entry. A flag records that the open data symbol
+has raised its a priori framing event. Every start that leaves clears it,
+and the event is raised at the first tone of a symbol that leaves with zero
+bytes and sets it.
 
-Data readiness
-^^^^^^^^^^^^^^
+When a start leaves, hsd_ingress_pairing takes its PPDU and symbol fields,
+and its PPDU field becomes the current PPDU. A cut-in start whose fields are
+not above the held ones sets a flag that zeroes its symbol, and the flag
+clears when a last tone leaves.
 
-The data port's TREADY register also takes the a priori readiness, decided
-in cycle ``c`` for cycle ``c + 1``. The enables and the pending commit in the
-table are the values after ``c`` (``o_ap_enable_next``,
-``o_ap_enable_shadow_next`` and ``o_commit_pending_next``), and a symbol is
-open or not as it is after ``c``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - in cycle ``c``
-     - target
-     - the beat needs a head when
-   * - a data beat is presented and refused
-     - its beat target
-     - it needs one by the rule above
-   * - a start is accepted and its symbol stays open
-     - ``AT_START_AFTER``
-     - it does not open a zeroed cut-in symbol and the active enable is set
-   * - a tone is accepted and the symbol stays open
-     - ``AT_TONE_AFTER``
-     - the symbol is not a zeroed cut-in symbol and the active enable is
-       set
-   * - no beat is accepted or refused and a symbol is open
-     - ``AT_TONE``
-     - as above
-   * - no symbol is open otherwise
-     - none, the tag is not known
-     - the enable term holds
-
-The slice decides the beat when the slice holds a beat after ``c`` that is
-not earlier than the current PPDU and is at or above the target, or when it
-is empty and the last beat to leave it had TLAST and lies below the target
-within its PPDU. The beat after ``c`` is the one at the a priori port when
-the slice is empty after the pop of ``c``, the second entry when the head is
-popped from a full slice, and the head otherwise. The last beat to leave is
-the head when it is popped in ``c``. The readiness is true when the beat
-needs no head, or when its tag is known and the slice decides it.
-
-The current PPDU of ``c`` serves the old check also when a start is accepted
-in ``c``. A beat at or above that start's tone 1 is not earlier than the
-start's PPDU, and with the a priori stream within seven PPDUs of the data
-port not earlier than the current one either.
-
-The longest path to the TREADY register starts at the data port: the start
-bit chooses the target and the need, and the accept and the head's compares
-with the port's fields choose the pop, which selects the place of the next
-head. Both selections act on single bits that the compares have ready, and
-the result is ANDed with the pair readiness, the stall and the backlog
-terms. ``i_ap_tvalid`` and ``i_ap_tuser`` reach the TREADY register through
-the compare of the a priori port's beat, but no output.
-
-hsd_ingress_data keeps the a priori readiness that applies in each cycle in
-a register of its own. A start beat with mark set that is refused while it
-is low holds the claim of a channel set's first beat, as a beat refused for
-its channel pair does, so a set cannot claim the bank that the waiting start
-will swap in.
+The longest path starts at the data head and the a priori entries, all
+registers, runs through the compares and the drop and stay selection, and
+ends at the leave signal, which is ANDed with ``o_stall_r`` and drives the
+pop of both slices and the load of the first front stage. The leave signal
+does not reach a TREADY register in the same cycle, except through the
+count of the slices.
 
 Wait limit and flushing
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -380,49 +323,35 @@ are set by reset and by a time-out. The arming flag is set in a flushing
 cycle in which hsd_regs raises ``o_ap_arm`` and cleared when the flush ends.
 The flush ends at the end of a cycle in which the port is flushing, either
 ``o_ap_arm`` or the arming flag is high, and ``i_ap_tvalid`` is low. A
-time-out cannot meet the end of a flush, because no beat needs a head while
+time-out cannot meet the end of a flush, because no head needs a beat while
 the port is flushing. ``o_ap_arm`` while the port is not flushing is
-ignored. The flushed-PPDU flag is cleared by the first PPDU-start beat
-accepted while the port is not flushing, unless that beat is the one that
-timed out. The timed-out flag is set by a time-out and cleared when the
-waiting beat is accepted. A beat that carries it needs no head, so it takes
-zero bytes whenever it is accepted.
+ignored. The flushed-PPDU flag is cleared when a PPDU start leaves the data
+slice while the port is not flushing, unless that tone timed out. The
+timed-out flag is set by a time-out and cleared when the head leaves. A head
+that carries it needs no beat, so it takes zero bytes.
 
-A data beat is flushed when the port is flushing, or when the flushed-PPDU
-flag is set and the beat is not a PPDU start. A flushed beat needs no head,
-so it takes zero bytes without the slice and never drops a head, and the
-event rule gives its symbol one event. While the flushed-PPDU flag is set, a
-head whose PPDU field equals the current PPDU is taken as old and dropped.
-The readiness uses the flag as it is after the cycle without a time-out. The
-flushing flag reaches STATUS bit 11 as ``o_ap_flushing``.
+A head is flushed when the port is flushing, or when the flushed-PPDU flag
+is set and the head is not a PPDU start. A flushed head needs no beat, so it
+takes zero bytes without the slice and never drops an entry below it, and
+the event rule gives its symbol one event. The flushing flag reaches STATUS
+bit 11 as ``o_ap_flushing``.
 
 ``o_ap_arm`` is high in the cycle in which a CTRL write with AP_ARM set
 completes. A CTRL write that also sets COMMIT while a commit is pending is
 refused, so it does not raise ``o_ap_arm``. The time-out reaches IRQ_STATUS
 bit 6 as ``o_ap_time_out``.
 
-The wait count is a 24-bit register in hsd_ingress_apriori. It is cleared by
-every accepted data beat and steps by one in a cycle in which a data beat is
-refused, needs a head by the enables and flags of that cycle, and is not
-decided by the slice after the cycle, whether the slice is empty or holds a
-head that is old or below. It saturates at its largest value. A time-out is
-a step from a count at or above ``limit - 1``, where the limit is
-2^(AP_WAIT + 9), with the shadow AP_WAIT for a PPDU-start beat while a
+The wait count is a 24-bit register in hsd_ingress_apriori. It is cleared
+when a tone leaves the data slice and steps by one in a cycle in which the
+head needs a beat and is not decided. It saturates at its largest value. A
+time-out is a step from a count at or above ``limit - 1``, where the limit
+is 2^(AP_WAIT + 9), with the shadow AP_WAIT for a PPDU-start head while a
 commit is pending and the active one otherwise. AP_WAIT 0 never times out.
 A step from the saturated count counts as reaching 2^24, so AP_WAIT 15 still
 times out. The compare against ``limit - 1`` takes the count and the two
-AP_WAIT registers only, and the port's start and PPDU bits only select
-between the two results, so the time-out is one AND gate behind the slice's
-own decision.
-
-A time-out makes the readiness of its cycle true, because the time-out term
-is ORed into the slice's decision. It also empties the slice at the end of
-its cycle, a beat pushed in that cycle included, so the slice count and the
-TREADY register take the emptied count. A head dropped in that cycle still
-counts as the last beat to leave, and the emptied beats do not. The
-readiness for the next cycle takes the flags as they are after the cycle
-without the time-out, so the flags do not lie on the path from the slice to
-the TREADY register.
+AP_WAIT registers only. A time-out empties the slice at the end of its
+cycle, a beat pushed in that cycle included. Entries dropped in that cycle
+still count as the last beat to leave, and the emptied ones do not.
 
 .. list-table::
    :header-rows: 1
@@ -446,12 +375,12 @@ the TREADY register.
 Slots and the a priori buffer
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every tone accepted at the data port takes a slot, the count of accepted
-tones modulo 512 (reset to 0). Beats dropped by data framing take none. The
+Every tone that leaves the data slice takes a slot, the count of tones that
+left modulo 512 (reset to 0). Beats dropped by data framing take none. The
 tone job carries its bytes (zero when not joined), its slot, and the active
-gain_A, which is sampled one cycle after acceptance like the LLR gain. One
-cycle after acceptance stage 1 writes the bytes into the a priori buffer at
-the slot, for every accepted tone.
+gain_A, which is sampled one cycle after the tone leaves like the LLR gain.
+One cycle after the tone leaves, stage 1 writes the bytes into the a priori
+buffer at the slot, for every tone.
 
 hsd_apriori_buffer holds 512 slots of ``AP_TDATA_W`` bits in the 1R1W RAM
 wrapper ``hsd_ram_1r1w``, which tiles 128 x 64 register-file macros: 4 x 6

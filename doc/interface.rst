@@ -311,12 +311,39 @@ beats taken are dropped or held as *A priori pairing* gives.
 Timing at the ports
 -------------------
 
-A data beat accepted in cycle ``t`` leaves as an LLR beat presented in cycle
-``t + L + S``, where ``L`` is the latency register value and ``S`` is the
-number of output stall cycles during the tone's lifetime. An output stall is
-a cycle in which ``o_llr_tvalid`` is high and ``i_llr_tready`` is low. The
-spacing of accepted data beats is preserved at the output. A receiver that
-holds ``i_llr_tready`` low while ``o_llr_tvalid`` is low causes no stall.
+An output stall is a cycle in which ``o_llr_tvalid`` is high and
+``i_llr_tready`` is low. A receiver that holds ``i_llr_tready`` low while
+``o_llr_tvalid`` is low causes no stall. Neither the data port nor the a
+priori port accepts a beat in the cycle after an output stall.
+
+Every tone has an input cycle ``x``. It is the later of the cycle in which
+its data beat is accepted and the cycle in which the a priori beat that
+decides it is accepted (the beat it is joined with, or the beat that gives
+it zero bytes, see *A priori pairing*). For a tone that needs no a priori
+beat, ``x`` is the cycle of its data beat, and for a tone whose wait ends in
+a time-out it is the cycle of the time-out. The tone enters detection in the
+cycle ``e`` in which it leaves the data slice (see *Data port*), and ``e`` is
+the first cycle after both ``x`` and the cycle in which the tone before it
+left that does not follow an output stall. Its LLR beat is presented in
+cycle ``e + L - 1 + S``, where ``L`` is the latency register value and ``S``
+is the number of output stall cycles from ``e`` on.
+
+When the tone before it has left by cycle ``x``, which is the normal case,
+the LLR beat is therefore presented in cycle ``x + L + S`` with ``S``
+counted from ``x``. This holds because no beat is accepted in a cycle that
+follows a stall, and because both input streams keep the tone order. A
+tone leaves later than ``x + 1`` plus the stalls only when the tone before
+it was decided in or after ``x``, which happens in these cases:
+
+* the a priori beat that decides it also decided the tone before it (an a
+  priori beat above both tones after missing beats, or the TLAST beat of a
+  stream shorter than its data),
+* it needs no a priori beat and follows a tone that waited for one, for
+  example the PPDU start of a commit that clears AP_ENABLE behind the
+  previous PPDU's last tone, the first tone of a cut-in symbol, and the
+  tones after a time-out.
+
+Tones keep their order and never leave closer than one cycle apart.
 
 ``o_ch_tready``, ``o_data_tready``, ``o_ap_tready`` and ``o_llr_tvalid`` are
 registers ANDed with ``i_rst_n``. Their value in cycle ``c + 1`` is decided
@@ -343,15 +370,16 @@ while it is the head.
   are in the slice at the end of cycle ``c``. A port that sends at one beat
   per cycle without holds is therefore never refused.
 
-The claim of a first beat at the head is held in cycle ``c`` when either of
+The claim of a first beat at the head is held in cycle ``c`` when any of
 these holds:
 
 * a data beat accepted in ``c`` swaps the banks,
 * a data beat was presented and refused in ``c - 1`` while the data readiness
   that applied in ``c - 1`` (below, decided in ``c - 2``) was false, whatever
-  the stall and backlog terms were,
-* a start beat with mark set is presented and refused in ``c`` while the a
-  priori readiness that applies in ``c`` is false.
+  the stall, backlog and slice terms were,
+* at the start of ``c`` the data slice holds a tone with channel whose bank
+  is not the active bank. Such a tone was accepted before a swap and has not
+  yet read its pair.
 
 The events of a channel beat fall in these cycles:
 
@@ -384,15 +412,69 @@ QR depth of the channel path is therefore the slice, one input register and
 Data port
 ^^^^^^^^^
 
-``o_data_tready`` is high in cycle ``c + 1`` exactly when ``i_rst_n`` is high
-in ``c + 1`` and all of these hold in cycle ``c``:
+Accepted data beats that belong to a symbol enter a data slice of two
+entries. A beat outside any symbol is dropped at the port and does not enter
+it. The beat in the first entry is the head.
 
-* ``c`` is not an output stall,
-* fewer than two completed record pairs wait to be written into the channel
-  store at the end of ``c`` (possible only after data framing errors, which
-  can make reads of one bank more frequent than every other cycle),
-* the data readiness is true,
-* the a priori readiness is true (see *A priori port* below).
+* A beat accepted in cycle ``a`` is the head from cycle ``a + 1`` if the slice
+  was empty, or from the cycle after the beat before it leaves.
+* The head leaves in a cycle ``c`` in which it is the head, ``c`` does not
+  follow an output stall, and the head needs no a priori beat or the a
+  priori slice decides it in ``c`` (see *A priori pairing*). The decision
+  takes the head and the a priori slice as they are at the start of ``c``,
+  so a head is decided in the first cycle in which it is the head and the a
+  priori beat that decides it is in the a priori slice.
+* ``o_data_tready`` is high in cycle ``c + 1`` exactly when ``i_rst_n`` is high
+  in ``c + 1`` and all of these hold in cycle ``c``:
+
+  * fewer than two beats are in the data slice at the end of ``c``,
+  * ``c`` is not an output stall,
+  * fewer than two completed record pairs wait to be written into the channel
+    store at the end of ``c`` (possible only after data framing errors, which
+    can make reads of one bank more frequent than every other cycle),
+  * the data readiness is true.
+
+A head that leaves in every cycle keeps the slice at one beat, so a port
+that sends at one beat per cycle is never refused while the a priori stream
+keeps up. The a priori port has no part in ``o_data_tready``. A late a
+priori stream fills the data slice, and only then holds the data port.
+
+The work on a data beat is split between the cycle in which it is accepted
+and the cycle in which it leaves the slice. Everything that decides whether
+the beat must wait for its channel is done at the port, because a tone that
+waited for a pair after it left the slice would lose its latency. The
+results travel with the beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - what happens
+   * - accepted at the port
+     - symbol framing (tone count, start, TLAST, data framing errors), the
+       bank choice, the swap of a marked start, the decision whether the
+       tone has channel (see *Channel banks*), and the tag of the tone (see
+       *A priori pairing*)
+   * - leaves the data slice
+     - the join with the a priori beat or zero bytes, the enable, AP_GAIN,
+       gain and clip that apply, a commit applied by a PPDU start, the
+       current PPDU and the symbol fields of the pairing, the cut-in and
+       flush rules, the RU walk, the a priori buffer slot, the channel-store
+       read (two cycles later), and every event of the beat (symbol start,
+       PPDU start, swap, data framing error, missing channel, a priori
+       framing error)
+
+Because commits, register values and events all take effect when a tone
+leaves, and tones leave in order, a commit applied by a PPDU start never
+reaches a tone of the previous PPDU still in the slice, and a tone of the
+new PPDU never takes the values of the old one.
+
+While the backlog term is high no beat is accepted, but up to two beats
+already in the data slice and two in the stages behind it still read the
+channel store. The pair buffer holds four pairs. It holds two when the term
+rises, takes at most one pair every other cycle and writes one in every
+cycle without a read of the same bank, so it holds at most four pairs and
+never overflows.
 
 The data readiness is decided from the state after the events of cycle
 ``c``: the active bank, the bank states, the written pairs, and the symbol
@@ -439,8 +521,9 @@ A data beat presented from cycle ``P`` is accepted no later than cycle
   beat waits for: the odd beat ``2p + 1`` of the set whose pair ``p`` it needs,
   or the first beat or early TLAST beat that ends that set short,
 * ``X`` is the number of cycles of the wait with an output stall in the cycle
-  before, or with two or more pairs waiting to be written,
-* ``W = D + 8``.
+  before, with two or more pairs waiting to be written, or with two beats
+  in the data slice,
+* ``W = D + 10``.
 
 .. list-table::
    :header-rows: 1
@@ -455,8 +538,9 @@ A data beat presented from cycle ``P`` is accepted no later than cycle
      - ``D``
    * - pair buffer
      - 1
-   * - bank port taken by reads of tones accepted before the wait
-     - 2
+   * - bank port taken by reads of tones accepted before the wait (two in
+       the data slice, two behind it)
+     - 4
    * - written count register
      - 1
    * - data readiness register
@@ -466,7 +550,7 @@ A waiting data beat holds every claim at the channel head, so the set it
 waits for keeps its bank until the pair is written or the set is cut short.
 A set cut short is discarded when the cutting beat is the head, and a beat
 waiting on it is accepted one cycle later as a tone without channel. With
-``D`` of 122 and 134, ``W`` is 130 and 142 cycles. The channel store
+``D`` of 122 and 134, ``W`` is 132 and 144 cycles. The channel store
 testbench measured at most ``D + 4`` at QR depths of 41 and 301 cycles. A channel source that
 pauses inside a set delays only the data beats that need records of that
 set, which is an upstream stall and not a fault.
@@ -474,66 +558,47 @@ set, which is an upstream stall and not a fault.
 A priori port
 ^^^^^^^^^^^^^
 
-Accepted a priori beats enter a register slice of two entries, and the beat
-in the first entry is the head.
+Accepted a priori beats enter an a priori slice of two entries, and the
+beat in the first entry is the head.
 
 * A beat accepted in cycle ``a`` is the head from cycle ``a + 1`` if the slice
-  was empty, or from the cycle after the beat before it leaves.
-* The head leaves in a cycle in which a data beat is accepted that joins it,
-  or in which it is dropped (see *A priori pairing*). At most one beat
-  leaves in a cycle.
+  was empty, or from the cycle after the beats before it leave.
+* A beat leaves when it is joined with the data head that leaves in that
+  cycle, or when it is dropped (see *A priori pairing*). Both entries can
+  leave in one cycle, when the first is dropped and the second is dropped
+  or joined.
 * ``o_ap_tready`` is high in cycle ``c + 1`` exactly when ``i_rst_n`` is high
-  in ``c + 1`` and fewer than two beats are in the slice at the end of cycle
-  ``c``. The enables play no part in it.
+  in ``c + 1``, fewer than two beats are in the slice at the end of cycle
+  ``c``, and ``c`` is not an output stall. The enables play no part in it.
 * While the port is flushing (see *Flushing and arming*), accepted beats are
   discarded and never enter the slice.
 
-While AP_ENABLE is clear and the port is not flushing, beats therefore
-still enter the slice. A head of
-a PPDU earlier than the current PPDU is dropped, as in every cycle, so the
-rest of a stream that ran past its data drains at one beat a cycle once the
-next PPDU has started. A head of the current or a later PPDU stays, so the
-slice fills and the port then waits until the enable is set again.
+The stall term keeps the a priori port from taking a beat in the cycle
+after a stall, in which no data head can leave. Without it, a tone whose a
+priori beat arrived in that cycle could queue behind a tone that the stall
+delayed, and its latency would no longer follow from its input cycle.
 
-The a priori enable term holds in a cycle when AP_ENABLE is set in the active
-configuration or a commit is pending with AP_ENABLE set in the shadow
-register, both as they are in that cycle. An APRIORI or COMMIT write that
-completes in cycle ``c``, and a PPDU-start beat accepted in ``c`` that
-applies a commit, change them from cycle ``c + 1`` on. The term decides the
-readiness for a start beat whose tag is not yet known, as given below.
+While AP_ENABLE is clear and the port is not flushing, beats still enter
+the slice. Heads of a PPDU earlier than the current PPDU are dropped, as in
+every cycle, so the rest of a stream that ran past its data drains at up to
+two beats a cycle once the next PPDU has started. A head of the current or
+a later PPDU stays, so the slice fills and the port then waits until the
+enable is set again.
 
-A data beat needs an a priori beat when it belongs to a symbol, the enable
-that applies to it is set (see *Joining the two streams*), and it is not a
-beat that *A priori pairing* or *Flushing and arming* gives zero bytes
-without looking at the slice. A time-out in cycle ``c`` makes the a priori
-readiness of ``c`` true (see *Wait limit*).
-The a priori readiness of cycle ``c`` is true when the beat considered
-needs no a priori beat, or when the slice at the end of ``c`` decides it
-(see *A priori pairing*). The beat considered is
+A tone at the head of the data slice needs an a priori beat in cycle ``c``
+when the enable that applies to it in ``c`` is set (see *Joining the two
+streams*), and it is not a tone that *A priori pairing*, *Wait limit* or
+*Flushing and arming* gives zero bytes without looking at the slice. The
+enables, the pending commit and the flushing state are taken as they are in
+``c``. A COMMIT write that completes in cycle ``c`` therefore applies to a
+PPDU-start head from ``c + 1`` on, also when that head has waited in the
+data slice since before ``c``. A sender that writes COMMIT while a
+PPDU-start beat may be in the data slice must expect either outcome.
 
-* the refused beat, when a data beat is presented and refused in ``c``,
-* otherwise, while a symbol is open, the next tone of that symbol, with the
-  tag of that symbol,
-* otherwise a start beat, whose tag is not known before it is presented.
-  The readiness is then false when the port is not flushing and AP_ENABLE
-  is set in the active configuration, or in the shadow register while a
-  commit is pending.
-
-The enables and the pending commit are taken as they are in cycle ``c + 1``,
-after the writes and the commit of ``c``. A COMMIT write that completes while
-a PPDU-start beat waits at the data port, or in the cycle before that beat
-is presented, therefore already applies to it, and the beat is joined with
-its own a priori beat. A sender that writes COMMIT while a PPDU-start beat
-may be waiting at the data port must expect either outcome. As with the data
-readiness, the decision is exact for a beat from its second cycle of
-waiting. A data beat that waits only for the slice is accepted in the cycle
-after the one at whose end the slice decides it.
-
-While either enable is set and the port is not flushing, every start beat
-presented while no symbol is open is refused in its first cycle, so consecutive symbols take 4,097
-cycles each, and beats outside any symbol are taken at one every second
-cycle. A start beat inside an open symbol can be accepted on the readiness
-of the next tone, because its first tone takes zero bytes.
+No readiness is decided ahead for a tone that is not yet known, so a start
+beat is accepted in its first cycle whenever the data slice has room, and
+consecutive symbols take 4,096 cycles with the a priori stream ahead of the
+data.
 
 Symbol framing
 --------------
@@ -566,28 +631,29 @@ until the next first beat.
 Joining the two streams
 -----------------------
 
-The enable that applies to a data beat is AP_ENABLE of the active
-configuration in the cycle the beat is accepted. A PPDU-start beat that
+The enable that applies to a tone is AP_ENABLE of the active configuration
+in the cycle in which the tone leaves the data slice. A PPDU-start tone that
 applies a pending commit is the exception: the AP_ENABLE of the shadow
 register applies to it, which is the value that becomes active with that
-beat. Each tone captures the active AP_GAIN at acceptance, and a PPDU-start
-beat that applies a commit captures the new value.
+tone. Each tone captures the active AP_GAIN when it leaves the slice, and a
+PPDU-start tone that applies a commit captures the new value.
 
-A data beat that needs an a priori beat is accepted only in a cycle in which
-the slice decides it. When the head carries the beat's own tag, the two are
-joined and the head leaves the slice in that cycle, so a late a priori stream
-holds the data port as a slow data source would. A joined beat's bytes are
-used as they are, with TKEEP applied. Every other data beat that belongs to
-a symbol carries zero a priori information: a beat whose enable is clear,
-and a beat that *A priori pairing* gives zero bytes. Beats dropped by the
-data framing (outside any symbol) take no a priori beat.
+A tone that needs an a priori beat leaves the data slice only in a cycle in
+which the a priori slice decides it. When an entry carries the tone's own
+tag, the two are joined and the entry leaves the a priori slice in that
+cycle, so a late a priori stream holds the tone as a slow data source would.
+A joined tone's bytes are used as they are, with TKEEP applied. Every other
+tone carries zero a priori information: a tone whose enable is clear, and a
+tone that *A priori pairing* gives zero bytes. Beats dropped by the data
+framing (outside any symbol) take no a priori beat.
 
 A priori pairing
 ----------------
 
 Every data beat that belongs to a symbol has a tag of the same three fields
 as an a priori beat: the PPDU and symbol fields of its symbol's start beat
-and its own tone index. It is joined with the a priori beat that carries the
+and its own tone index. The tag is formed when the beat is accepted and
+travels with it in the data slice. It is joined with the a priori beat that carries the
 same tag. A sender that uses the a priori port drives both fields on every
 data beat (not only on start beats), with the same values on every beat of
 a symbol. The outcome of every case below depends only on the order of the
@@ -603,59 +669,97 @@ carries only some of the symbols of the original PPDU.
 Tags are ordered by PPDU field, then symbol, then tone. The PPDU field of
 an a priori beat is compared with that of the data side modulo 16: when it
 lies 1 to 7 above, the beat is later, and when it lies 8 to 15 above, the
-beat is earlier. The current PPDU is the PPDU field of the last start beat
-accepted at the data port, whatever its enable, and 0 after reset. A sender
+beat is earlier. The current PPDU is the PPDU field of the last start tone
+that left the data slice, whatever its enable, and 0 after reset. A sender
 keeps the a priori stream within seven PPDUs above the current PPDU. It
 therefore numbers the first PPDU after a reset from 0 to 7 (it normally
 restarts its count at 0), or its a priori beats that arrive before that
 PPDU's start beat count as earlier and are dropped.
 
-In every cycle, a head whose PPDU field is earlier than the current PPDU at
-the start of the cycle is dropped, whether or not the enable term holds. A
-head is also dropped in cycle ``c`` when it is below the tag of the data
-beat presented in ``c``, or with none presented, below the tag of the next
-tone of the open symbol, while that beat needs an a priori beat. Both
-compare the head as it is at the start of ``c``. At most one head leaves in
-a cycle, and a dropped beat raises no event.
-
-The slice decides a data beat with tag ``D`` that needs an a priori beat by
-the first of these rows that applies:
+In every cycle ``c`` the a priori slice compares both of its entries, as
+they are at the start of ``c``, with the current PPDU and with the tag ``D``
+of the data head. The entries are taken in order, the first entry first,
+and the first of these rows that applies to an entry gives its outcome:
 
 .. list-table::
    :header-rows: 1
 
-   * - slice
+   * - entry
      - outcome
-   * - head of a PPDU earlier than the current PPDU, also with tag ``D``
-     - not decided, the head is dropped
-   * - head equal to ``D``
-     - joined, the head leaves the slice
-   * - head above ``D``
-     - zero bytes, the head stays
-   * - head below ``D``
-     - not decided, the head is dropped
-   * - empty, and the last beat to leave it had TLAST, belongs to the PPDU
-       of ``D`` and lies below ``D``
+   * - of a PPDU earlier than the current PPDU, also with tag ``D``
+     - dropped, the next entry is taken
+   * - below ``D``, while the data head needs an a priori beat
+     - dropped, the next entry is taken
+   * - equal to ``D``, while the data head needs an a priori beat
+     - the head is decided and joined, and the entry leaves with it
+   * - otherwise
+     - the entry stays, and so does the entry behind it
+
+A data head that needs an a priori beat is decided with zero bytes when the
+entry that stays is above ``D``. When no entry stays, it is decided with
+zero bytes if the last beat to leave the slice, counting the beats dropped
+in ``c``, had TLAST, belongs to the PPDU of ``D`` and lies below ``D``.
+Otherwise it is not decided in ``c``. A dropped beat raises no event. Heads
+of the current or a later PPDU are dropped only while a data head needs an
+a priori beat, so beats that the data side has passed may wait in the slice
+until the next tone that needs one.
+
+A data head that is decided but follows an output stall stays, and so does
+the entry it would be joined with. The entries dropped in that cycle still
+leave.
+
+Every a priori beat that a tone can use is therefore either in the slice
+when the tone becomes the head, or arrives later, and the beats ahead of it
+in the slice are dropped in the cycle in which it becomes the first entry
+that stays. The cases work out as below, for a data head ``D`` that needs an
+a priori beat, with the entries at the start of the cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - entries
+     - outcome in the cycle
+   * - own beat
+     - joined
+   * - stale beat, own beat
+     - stale beat dropped, own beat joined
+   * - two stale beats
+     - both dropped, not decided, the port takes a beat again from the
+       next cycle
+   * - stale beat, beat above ``D``
+     - stale beat dropped, zero bytes
+   * - beat above ``D``
+     - zero bytes, the beat stays
+   * - empty, last beat out had TLAST and lies below ``D`` in its PPDU
      - zero bytes
+   * - stale beat with TLAST of the PPDU of ``D``
+     - dropped, zero bytes
    * - empty otherwise
      - not decided
 
+The decision depends only on the first beat of the a priori stream, after
+the beats that earlier tones dropped or joined, that is not below ``D``, so
+it follows from the order of the two streams alone. A tone is decided no
+later than the first cycle after the later of its two input beats in which
+it is the head, and in the normal case it becomes the head in that cycle
+(see *Timing at the ports*).
+
 A start beat inside an open symbol (a data framing error) opens a cut-in
-symbol. Its first tone takes zero bytes without looking at the slice,
-because it may be accepted before its tag is known. Its PPDU and symbol
-fields are compared with those of the symbol it cuts, the PPDU field modulo
-16 as above. When they are above (a PPDU field 1 to 7 above, or an equal
+symbol. Its first tone takes zero bytes without looking at the slice. When
+it leaves the data slice, its PPDU and symbol fields are compared with
+those of the symbol it cuts, the PPDU field modulo 16 as above. When they are above (a PPDU field 1 to 7 above, or an equal
 PPDU field and a higher symbol field), the later tones of the cut-in symbol
 are joined by their tags like those of any other symbol. Otherwise every
 tone of the cut-in symbol takes zero bytes without looking at the slice.
 Equal fields come from a start bit set by mistake. Lower fields are treated
-alike because the beats of the cut-in symbol may already have been dropped
-as below the next tone of the cut symbol while the data port was idle, and
-how many were dropped would depend on when they arrived.
+alike because the a priori beats of the cut-in symbol come before those of
+the cut symbol in the stream, so the tones of the cut symbol may already
+have dropped them as below.
 
 A data symbol whose enable is set raises at most one a priori framing error
 event, which sets IRQ_STATUS bit 5 and increments counter 9. It is raised in
-the cycle in which the first beat of the symbol with zero bytes is accepted.
+the cycle in which the first tone of the symbol with zero bytes leaves the
+data slice.
 
 The cases of misframed streams come out as below. In each, the symbols
 that follow are joined with their own a priori beats.
@@ -675,13 +779,15 @@ that follow are joined with their own a priori beats.
        symbol
    * - extra a priori beats, repeated or out of order, or beats of tones
        that the data side has passed
-     - dropped when a data beat above them is considered, no event
+     - dropped when a data head above them needs an a priori beat, no
+       event
    * - a priori stream of a PPDU longer than its data
-     - the rest is dropped, one beat a cycle, from the cycle after the next
-       PPDU's first start beat is accepted, whatever the enable
+     - the rest is dropped, up to two beats a cycle, from the cycle after
+       the next PPDU's first start tone leaves the data slice, whatever the
+       enable
    * - data symbol without its start bit
      - its beats are dropped by the data framing, and its a priori beats are
-       dropped when the next symbol is considered
+       dropped when the next symbol's first tone is the data head
    * - start beat inside a data symbol with fields not above those of the
        symbol it cuts (a start bit set by mistake, or a lower symbol)
      - the cut-in symbol uses zero bytes (one event), and the remaining a
@@ -698,20 +804,21 @@ that follow are joined with their own a priori beats.
        PPDU, a replay tagged with its original PPDU field, or any other
        stream that leaves a data beat waiting on an empty slice
      - with AP_WAIT set, a time-out after the wait limit, then zero bytes
-       to the end of the PPDU and of every later PPDU whose start is
-       accepted before the port is armed again, one event a symbol. With
-       AP_WAIT 0 the data port waits for good
+       to the end of the PPDU and of every later PPDU whose start leaves
+       the data slice before the port is armed again, one event a symbol.
+       With AP_WAIT 0 the data head waits for good, and the data port
+       stops once the data slice is full
 
 A sender sends no beat of a PPDU after that PPDU's TLAST beat, because a
-data beat that the empty slice has already decided would not see it. A
-short a priori stream without TLAST on its last beat leaves the next data
-beat of that PPDU waiting until an a priori beat of a higher tag arrives,
-as a late stream would, or until the wait limit ends the wait.
+tone that the empty slice has already decided would not see it. A short a
+priori stream without TLAST on its last beat leaves the next tone of that
+PPDU waiting at the data head until an a priori beat of a higher tag
+arrives, as a late stream would, or until the wait limit ends the wait.
 
 Every PPDU whose enable is set must have an a priori stream of at least one
-beat. Its first start beat waits until the slice decides it, so a PPDU
-without a priori beats holds the data port until a beat of a later PPDU
-arrives or the wait limit ends the wait. The smallest stream is one beat with the tag of tone 0
+beat. Its first start tone waits at the data head until the slice decides
+it, so a PPDU without a priori beats holds the data port until a beat of a
+later PPDU arrives or the wait limit ends the wait. The smallest stream is one beat with the tag of tone 0
 of symbol 0, TKEEP all low and TLAST set. Tone 0 is joined with it, every
 other tone of the PPDU takes zero bytes from the empty slice, and every
 symbol raises one event (symbol 0 on tone 1).
@@ -734,24 +841,24 @@ the slice before software arms the port.
 Wait limit
 ^^^^^^^^^^
 
-A data beat that waits for an a priori beat waits as it would for a slow
-data source. A sender that breaks the rules above may never send the beat
-that decides it, so the ingress can bound the wait. AP_WAIT in APRIORI bits
+A tone that waits at the data head for an a priori beat waits as it would
+for a slow data source. A sender that breaks the rules above may never send
+the beat that decides it, so the ingress can bound the wait. AP_WAIT in APRIORI bits
 11:8 sets the limit. AP_WAIT 0, the reset value, sets no limit. AP_WAIT
 ``n`` from 1 to 15 sets a limit of 2^(n + 9) cycles, from 1,024 (1.9 us)
 to 16,777,216 (31 ms). With a limit set, every a priori beat that decides a
-data beat must arrive within the limit of that data beat's first cycle at
-the port, counting the cycles given below.
+tone must arrive within the limit of that tone's first cycle as the data
+head, counting the cycles given below.
 
-The wait count is 0 after reset and after every cycle in which a data beat
-is accepted. It increases by one at the end of any other cycle ``c`` in
-which a data beat is presented and refused, that beat needs an a priori
-beat by the enables of ``c``, and the slice at the end of ``c`` does not
-decide it. An empty slice and a head that is dropped count alike. Cycles in
-which the beat is also held for another reason (an output stall, a channel
-pair not yet written, a stale stream that drains) count too. The count stops at 2^24, the largest limit. The AP_WAIT of the shadow register applies while the
-presented beat is a PPDU-start beat and a commit is pending, and that of the
-active configuration otherwise.
+The wait count is 0 after reset and after every cycle in which a tone
+leaves the data slice. It increases by one at the end of any other cycle
+``c`` in which the data head needs an a priori beat by the enables and
+flags of ``c`` and the a priori slice does not decide it in ``c``. An empty
+slice and entries that are dropped count alike. A cycle that follows an
+output stall counts only when the head is not decided in it. The count
+stops at 2^24, the largest limit. The AP_WAIT of the shadow register
+applies while the data head is a PPDU start and a commit is pending, and
+that of the active configuration otherwise.
 
 A time-out happens at the end of a cycle ``c`` in which the count
 increases to a value at or above the limit, so a limit lowered below the
@@ -761,14 +868,15 @@ count takes effect at the next cycle that counts. At a time-out
   port in ``c`` included, and the emptied beats do not count as leaving it,
 * the port is flushing from ``c + 1`` (see *Flushing and arming*),
 * IRQ_STATUS bit 6 is set,
-* the waiting beat needs no a priori beat. Its a priori readiness is true in
-  the decision of ``c``, and it takes zero bytes whenever it is accepted,
-  even after the port is armed again, and raises its symbol's a priori
-  framing error event unless the symbol has raised it already.
+* the waiting head needs no a priori beat from ``c + 1`` on. It leaves in
+  the first cycle from ``c + 1`` that does not follow an output stall, with
+  zero bytes, also when the port has been armed again in between, and
+  raises its symbol's a priori framing error event unless the symbol has
+  raised it already.
 
-A beat that nothing else holds is therefore accepted exactly limit cycles
-after the cycle in which it was first presented, as long as its enable
-does not change while it waits.
+A head that nothing else holds therefore leaves exactly limit cycles after
+its first cycle as the head, as long as its enable does not change while
+it waits.
 
 Flushing and arming
 ^^^^^^^^^^^^^^^^^^^
@@ -777,13 +885,13 @@ Reset and a time-out set the port flushing, and STATUS bit 11 reads 1 while
 it is. While the port is flushing, the slice is empty, so ``o_ap_tready``
 stays high, and every accepted a priori beat is discarded. No data beat
 needs an a priori beat. The current PPDU is flushed from a time-out, or from
-its PPDU-start beat when that beat is accepted while the port is flushing,
-up to the first PPDU-start beat accepted after the flush has ended, other
-than a beat that timed out. Reset leaves no PPDU flushed, so the stream of
-the first PPDU after the arming may run ahead of its start beat. A data
-beat that belongs to a symbol and whose enable is set takes zero bytes
-without looking at the slice when it is accepted while the port is
-flushing or the current PPDU is flushed. Each symbol of a flushed PPDU
+its PPDU-start tone when that tone leaves the data slice while the port is
+flushing, up to the first PPDU-start tone that leaves after the flush has
+ended, other than a tone that timed out. Reset leaves no PPDU flushed, so
+the stream of the first PPDU after the arming may run ahead of its start
+beat. A tone whose enable is set takes zero bytes without looking at the
+slice when it leaves the data slice while the port is flushing or the
+current PPDU is flushed. Each symbol of a flushed PPDU
 raises one a priori framing error event. A beat whose enable is clear
 takes no a priori information and raises no event, as at any time. While
 the current PPDU is flushed, heads of the slice whose PPDU field equals the
@@ -798,16 +906,17 @@ no time-out happens. Beats accepted up to that cycle are discarded, so
 beats that were queued between the source and the port are drained before
 the slice takes any. A source that presents beats in every cycle keeps the
 port flushing, and STATUS bit 11 then stays 1. An AP_ARM write while the
-port is not flushing has no effect. The flushing state is taken as it is
-in cycle ``c + 1`` in the readiness of ``c``, like the enables.
+port is not flushing has no effect. A data head takes the flushing state of
+its own cycle.
 
 After a reset, software sets APRIORI and the RU table for the next PPDU,
 writes COMMIT, stops the a priori source and writes AP_ARM. It starts the
 source once STATUS bit 11 reads 0. After a time-out, which it sees as
 IRQ_STATUS bit 6, it stops the source, writes AP_ARM and starts the source
-with the stream of the first PPDU whose start has not yet been accepted.
-The PPDU that timed out runs to its end with zero bytes, and so does every
-later PPDU whose start is accepted before the flush has ended. Software
+with the stream of the first PPDU whose start has not yet left the data
+slice. The PPDU that timed out runs to its end with zero bytes, and so does
+every later PPDU whose start leaves the data slice before the flush has
+ended. Software
 reads the symbol counter (counter 0) and the PPDU fields it has sent to
 tell which PPDU that is.
 
@@ -850,8 +959,12 @@ that set claimed the bank.
 
 A data beat takes its bank and its channel from the state at the start of its
 accepting cycle, before that cycle's claim, discard and swap, except that a
-marked start that swaps already uses the new bank. Because a claim happens
-when the first beat leaves the head, a first beat accepted at the channel port
+marked start that swaps already uses the new bank. It reads the pair two
+cycles after it leaves the data slice. The claim holds given in *Timing at
+the ports* keep a set from claiming the bank of a tone that waits in the
+data slice, and a tone accepted before a discard keeps its record.
+
+Because a claim happens when the first beat leaves the head, a first beat accepted at the channel port
 in cycle ``m - 1`` does not claim in time for a marked start accepted in cycle
 ``m``. The mark uses the banks as they were, and the claim follows in
 ``m + 1`` on the new non-active bank.
@@ -888,11 +1001,11 @@ entry ``n + 1`` at the first tone ``t >= first_tone[n + 1]``, unless entry
 per tone. Each tone uses the entry that is current after this step.
 
 Every tone of a symbol walks the table that is active in the cycle after
-the symbol's start beat is accepted, which is the table applied by that beat
-when it applies a commit. This holds for any spacing of start beats, one
-beat apart included. A commit applied by a later start beat, and host writes
-to the copy that then becomes the shadow, never change the entry of a tone
-accepted before that beat. For example, a one-beat PPDU-start symbol whose
+the symbol's start tone leaves the data slice, which is the table applied by
+that tone when it applies a commit. This holds for any spacing of start
+beats, one beat apart included. A commit applied by a later start tone, and
+host writes to the copy that then becomes the shadow, never change the entry
+of a tone that left the data slice before it. For example, a one-beat PPDU-start symbol whose
 entry 1 starts at tone 0 uses entry 1 even when the next beat is a PPDU
 start that applies a commit.
 
@@ -1010,8 +1123,8 @@ gives PSLVERR and has no effect, and its read data is 0.
      - DEADLINE
      - RW, shadowed
      - 0
-     - 15:0 cycles from a symbol's first accepted beat to its last LLR
-       beat, 0 disables the check
+     - 15:0 cycles from the cycle in which a symbol's first tone leaves the
+       data slice to its last LLR beat, 0 disables the check
    * - 0x02C
      - APRIORI
      - RW, shadowed
@@ -1038,8 +1151,8 @@ gives PSLVERR and has no effect, and its read data is 0.
 ``o_irq`` is high while any bit of IRQ_STATUS is set together with its
 enable bit.
 
-The latency ``L`` is 360 cycles on both the 4-chain and the 8-chain build,
-with a priori information in use or not.
+The latency ``L`` is 361 cycles on both the 4-chain and the 8-chain build,
+with a priori information in use or not (see *Timing at the ports*).
 CHAINS encodes the build as below. Release 1.0 parts read 0 in bits 31:16 of
 LATENCY, so a driver that finds code 0 can take any part as a 4-chain build.
 
@@ -1071,7 +1184,7 @@ The counters are 32 bits wide and saturate. Counter ``k`` is at
      - event point
    * - 0
      - symbols
-     - a start beat accepted
+     - a start tone leaving the data slice
    * - 1
      - output tones
      - an LLR beat accepted
@@ -1105,8 +1218,10 @@ The counters are 32 bits wide and saturate. Counter ``k`` is at
      - a priori framing errors
      - an a priori framing error event (see *A priori pairing*)
 
-Input-side counters (0, 2, 3, 4, 5 and 9) restart when the PPDU-start beat is
-accepted. Output-side counters (1, 6, 7 and 8) restart when the PPDU-start
+Input-side counters (0, 2, 3, 4, 5 and 9) restart when the PPDU-start tone
+leaves the data slice. The data events of counters 0, 3, 4, 5 and 9 are
+counted when their tone leaves the data slice, so they count toward the
+PPDU of their tone. Output-side counters (1, 6, 7 and 8) restart when the PPDU-start
 tone's LLR beat is accepted. At a restart the counter is copied to its
 last-PPDU register, and an event in the same cycle counts toward the new
 PPDU, so the counter loads 1.
@@ -1115,11 +1230,12 @@ Shadowed registers and commits
 ------------------------------
 
 GAIN, CLIP, DEADLINE and APRIORI are written into shadow copies. Writing 1 to COMMIT
-sets commit pending. At the next PPDU-start beat accepted in a later cycle
-than the one that completed the COMMIT write, the shadow values become
-active and the RU copies exchange roles, and commit pending clears in the
-same cycle. The copy that becomes the shadow holds the previous table, so
-the host writes every entry it needs before each commit. A PPDU-start beat in the same cycle as the COMMIT write does not
+sets commit pending. When the next PPDU-start tone leaves the data slice in
+a later cycle than the one that completed the COMMIT write, the shadow
+values become active and the RU copies exchange roles, and commit pending
+clears in the same cycle. The copy that becomes the shadow holds the previous table, so
+the host writes every entry it needs before each commit. A PPDU-start tone
+that leaves the data slice in the same cycle as the COMMIT write does not
 apply it. Midamble marks never apply a commit.
 
 While a commit is pending, writes to the RU window, GAIN, CLIP, DEADLINE and
@@ -1132,8 +1248,9 @@ field, so a CTRL write that does not set COMMIT (bit 0 or PSTRB bit 0 low)
 has no effect on commits and completes without PSLVERR at any time. Its
 AP_ARM bit acts as given in *Flushing and arming*.
 
-Each tone captures the active gain, clip value and AP_GAIN when it is
-accepted, and each symbol captures the active deadline at its first beat. The
+Each tone captures the active gain, clip value and AP_GAIN when it leaves
+the data slice, and each symbol captures the active deadline when its first
+tone leaves. The
 AP_ENABLE that applies to a beat is given in *Joining the two streams*.
 
 AP_GAIN (``gain_A``, largest value 8 - 2^-12) multiplies the a priori
@@ -1154,8 +1271,8 @@ Reset
 While ``i_rst_n`` is low, ``o_ch_tready``, ``o_data_tready``,
 ``o_ap_tready``, ``o_llr_tvalid``, ``o_pready`` and ``o_irq`` are low, every
 register takes its reset value, both banks and both RU copies become
-invalid, and every tone in flight is discarded. The channel slice empties
-and no claim is held. The TREADY registers of the channel and data ports
+invalid, and every tone in flight is discarded. The channel slice and the
+data slice empty and no claim is held. The TREADY registers of the channel and data ports
 reset to 1, so a transfer on either port is accepted in the first cycle
 after ``i_rst_n`` rises, and a data beat that waited before the reset is then
 taken without channel. RAM contents are not reset. Both RU copies are
@@ -1189,6 +1306,9 @@ Requests that meet
        in the cycle before
      - a set cut short by the first beat is discarded now, the claim waits
        until no beat is refused for its pair
+   * - a first beat at the channel head and a tone in the data slice whose
+       bank is no longer active
+     - the claim waits until that tone has left the data slice
    * - a first beat at the head that cuts short a set in the bank it claims
      - the claim replaces the set, the bank stays writing, and the framing
        error is raised
@@ -1199,51 +1319,52 @@ Requests that meet
    * - a marked start beat and a ready or writing set in the other bank
      - the swap takes that set, a ready set in the active bank is not
        possible
-   * - a COMMIT write and a PPDU-start beat
+   * - a COMMIT write and a PPDU-start tone leaving the data slice
      - the commit waits for the next PPDU start
-   * - a PPDU-start beat that applies a pending commit which switches
+   * - a PPDU-start tone that applies a pending commit which switches
        AP_ENABLE
-     - the new AP_ENABLE applies to that beat already, so a beat switched
+     - the new AP_ENABLE applies to that tone already, so a tone switched
        on is joined with an a priori beat and one switched off takes none,
        and the tone captures the new AP_GAIN
-   * - a COMMIT write and a PPDU-start beat, with the COMMIT switching
-       AP_ENABLE
-     - the old AP_ENABLE applies to the beat and the new one from the next
+   * - a COMMIT write and a PPDU-start tone leaving the data slice, with the
+       COMMIT switching AP_ENABLE
+     - the old AP_ENABLE applies to the tone and the new one from the next
        PPDU start
-   * - a COMMIT write that switches AP_ENABLE on, and a PPDU-start beat
-       presented in the next cycle
-     - the commit applies, the beat is refused in its first cycle and then
-       waits for the slice to decide it
-   * - a head of an earlier PPDU and a data beat whose tag the head would
-       decide
-     - the head is dropped, the data beat waits
-   * - a marked start refused for the slice and a first beat at the
-       channel head
-     - the claim is held, as for a beat refused for its channel pair
+   * - a COMMIT write that switches AP_ENABLE on, and a PPDU-start tone
+       at the data head in the next cycle
+     - the commit applies, and the tone waits at the head for the a priori
+       slice to decide it
+   * - an a priori entry of an earlier PPDU and a data head whose tag the
+       entry would decide
+     - the entry is dropped, the data head waits
+   * - a stale a priori entry ahead of the data head's own beat
+     - the stale entry is dropped and the own beat joined in one cycle
    * - a time-out and the cycle in which a flush would end
      - the port goes on flushing, and a later cycle without an a priori
        beat ends it
-   * - a data beat waiting for an a priori beat and an a priori beat
+   * - a data head waiting for an a priori beat and an a priori beat
        accepted
-     - the wait count increases unless the slice decides the waiting beat
-       at the end of the cycle, and a time-out discards the accepted beat
-   * - an AP_ARM write and a PPDU-start beat accepted before the flush has
-       ended
-     - the beat's PPDU stays flushed, its enabled beats take zero bytes,
+     - the wait count increases, since the accepted beat is seen from the
+       next cycle, and a time-out discards the accepted beat
+   * - an AP_ARM write and a PPDU-start tone leaving the data slice before
+       the flush has ended
+     - the tone's PPDU stays flushed, its enabled tones take zero bytes,
        and joins resume at the next PPDU start
-   * - a beat that timed out and is still held when the flush ends
-     - it takes zero bytes when accepted, and its PPDU stays flushed
+   * - a head that timed out and is still held when the flush ends
+     - it takes zero bytes when it leaves, and its PPDU stays flushed
    * - a time-out and reset
      - reset
    * - a CTRL write that sets COMMIT and AP_ARM while a commit is pending
      - PSLVERR, no effect on either
    * - a data framing error and an a priori framing error of one beat
      - each is counted in its own counter (4 and 9) and sets its own flag
-   * - an a priori framing error and a PPDU-start beat accepted
-     - the error counts toward the new PPDU, counter 9 loads 1
+   * - an a priori framing error and a PPDU-start tone leaving the data
+       slice
+     - the error is that of the PPDU-start tone and counts toward the new
+       PPDU, counter 9 loads 1
    * - an RU window or shadowed register write while commit is pending
      - PSLVERR, no effect
-   * - a write of 1 to COMMIT and the PPDU-start beat that applies the
+   * - a write of 1 to COMMIT and the PPDU-start tone that applies the
        pending commit
      - the commit is applied once, the write gets PSLVERR and has no effect
    * - a counter restart and an event of that counter
@@ -1253,10 +1374,11 @@ Requests that meet
    * - a channel set discarded while detection reads its bank
      - the bank becomes invalid, the remaining tones of the symbol are
        emitted with zero LLRs and the no-channel bit, a tone accepted in
-       the cycle of the discard keeps its record, and a tone waiting for a
-       pair of that set is accepted in the next cycle without channel
-   * - an output stall and an accepted data beat
-     - the beat is accepted and keeps its latency rule, TREADY is low in
-       the next cycle
+       or before the cycle of the discard keeps its record, also while it
+       waits in the data slice, and a tone waiting for a pair of that set
+       is accepted in the next cycle without channel
+   * - an output stall and an accepted data or a priori beat
+     - the beat is accepted and keeps its latency rule, both TREADYs are
+       low in the next cycle and no tone leaves the data slice in it
    * - reset and beats waiting on either port
      - TREADY is low during reset and high in the first cycle after it
