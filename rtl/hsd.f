@@ -26,6 +26,7 @@ rtl/hsd_ingress_channel.sv
 rtl/hsd_ingress_tag_compare.sv
 rtl/hsd_ingress_pairing.sv
 rtl/hsd_ingress_apriori.sv
+rtl/hsd_ingress_front.sv
 rtl/hsd_ingress_data.sv
 rtl/hsd_apriori_buffer.sv
 rtl/hsd_ingress.sv

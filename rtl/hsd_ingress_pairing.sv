@@ -1,17 +1,13 @@
 module hsd_ingress_pairing
   import hsd_pkg::*;
-  import hsd_ingress_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
-    // registers, now and after this cycle's write and commit
+    // registers
     input logic i_ap_enable,
     input logic i_ap_enable_shadow,
     input logic i_commit_pending,
-    input logic i_ap_enable_next,
-    input logic i_ap_enable_shadow_next,
-    input logic i_commit_pending_next,
 
     // a priori port flushing, and a time-out or an arming write in this cycle
     input  logic i_ap_tvalid,
@@ -19,36 +15,23 @@ module hsd_ingress_pairing
     input  logic i_arm,
     output logic o_flushing,
     output logic o_flushed_ppdu,
-    output logic o_flushed_ppdu_next,
 
-    // data beat at the port in this cycle, and the framing around it
-    input logic                  i_beat_valid,
-    input logic                  i_beat_start,
-    input logic                  i_beat_ppdu,
-    input logic [PPDU_NUM_W-1:0] i_beat_ppdu_number,
-    input logic [  SYMCNT_W-1:0] i_beat_symbol_number,
-    input logic                  i_accept,
-    input logic                  i_symbol_open,
-    input logic                  i_symbol_open_next,
+    // data head, and whether it leaves in this cycle
+    input logic                  i_head_valid,
+    input logic                  i_head_start,
+    input logic                  i_head_ppdu,
+    input logic                  i_head_cut,
+    input logic                  i_head_last,
+    input logic [PPDU_NUM_W-1:0] i_head_ppdu_number,
+    input logic [  SYMCNT_W-1:0] i_head_symbol_number,
+    input logic                  i_leave,
 
-    // fields of the open symbol's start beat, the ppdu field being also the current ppdu
-    output logic [PPDU_NUM_W-1:0] o_symbol_ppdu,
-    output logic [  SYMCNT_W-1:0] o_symbol_number,
+    // current ppdu, the ppdu field of the last start that left
+    output logic [PPDU_NUM_W-1:0] o_current,
 
-    // the beat at the port
-    output logic       o_beat_belongs,
-    output logic       o_beat_enable,
-    output logic       o_beat_need,
-    output ap_target_e o_beat_target,
-
-    // the beat whose tag drops lower heads in this cycle
-    output logic       o_drop_need,
-    output ap_target_e o_drop_target,
-
-    // the beat that the readiness for the next cycle is decided for
-    output logic       o_considered_need,
-    output logic       o_considered_unknown,
-    output ap_target_e o_considered_target
+    // the enable that applies to the head, and whether the head needs an a priori beat
+    output logic o_enable,
+    output logic o_need
 );
 
   logic [PPDU_NUM_W-1:0] symbol_ppdu_r;
@@ -60,103 +43,64 @@ module hsd_ingress_pairing
   logic [PPDU_NUM_W-1:0] cut_ppdu_ahead;
   logic cut_above;
 
-  // beat classes
-  logic refused;
-  logic tone_beat;
-  logic open_start;
-  logic cut_start;
-  logic accept_start;
   logic start_enable;
-  logic start_enable_next;
-  logic tone_need;
-  logic tone_need_next;
-  logic port_enabled_next;
+  logic start_flushed;
+  logic tone_flushed;
 
-  // Beats accepted while the port flushes, and later ones of a ppdu that timed out or started in a flush, take
+  // Tones that leave while the port flushes, and later ones of a ppdu that timed out or started in a flush, take
   // zero bytes without the slice. Reset flags no ppdu, so a first stream that runs ahead of its start is kept.
   logic flushing_r;
   logic flushing_nxt;
   logic arming_r;
   logic arming;
   logic flush_end;
-  logic flush_hold;
   logic flushed_ppdu_r;
   logic flushed_ppdu_nxt;
-  logic flushed_ppdu_kept;
-  logic beat_flushed;
-  logic beat_flushed_next;
-  logic tone_flushed;
-  logic tone_flushed_next;
 
-  // The data beat that timed out takes zero bytes whenever it is accepted, and its ppdu start does not end the
-  // flushed ppdu, even once the port is armed again.
+  // the head that timed out takes zero bytes whenever it leaves, and its ppdu start does not end the flushed ppdu
   logic timed_out_r;
   logic timed_out_nxt;
 
-  assign refused = i_beat_valid && !i_accept;
-  assign tone_beat = i_beat_valid && i_symbol_open && !i_beat_start;
-  assign open_start = i_beat_valid && !i_symbol_open && i_beat_start;
-  assign cut_start = i_beat_valid && i_symbol_open && i_beat_start;
-  assign accept_start = i_accept && i_beat_start;
-
   // a ppdu start that applies a commit already uses the shadow enable
-  assign start_enable = (i_beat_ppdu && i_commit_pending) ? i_ap_enable_shadow : i_ap_enable;
-  assign start_enable_next = (i_beat_ppdu && i_commit_pending_next) ? i_ap_enable_shadow_next : i_ap_enable_next;
-  assign port_enabled_next = i_ap_enable_next || (i_commit_pending_next && i_ap_enable_shadow_next);
-  assign tone_need = i_ap_enable && !mistaken_r && !tone_flushed;
-  assign tone_need_next = i_ap_enable_next && !mistaken_r && !tone_flushed_next;
+  assign start_enable = (i_head_ppdu && i_commit_pending) ? i_ap_enable_shadow : i_ap_enable;
+  assign o_enable = i_head_start ? start_enable : i_ap_enable;
+
+  assign tone_flushed = flushing_r || flushed_ppdu_r;
+  assign start_flushed = flushing_r || (flushed_ppdu_r && !i_head_ppdu);
+
+  always_comb begin
+    if (i_head_start) begin
+      o_need = !i_head_cut && start_enable && !start_flushed;
+    end else begin
+      o_need = i_ap_enable && !mistaken_r && !tone_flushed;
+    end
+    o_need = o_need && i_head_valid && !timed_out_r;
+  end
 
   // An arming write ends the flush at the first cycle without an a priori beat, so beats queued before the port
-  // are drained first. The readiness takes flushing after this cycle without a time-out, which makes it true.
+  // are drained first.
   assign arming = flushing_r && (i_arm || arming_r);
   assign flush_end = arming && !i_ap_tvalid;
-  assign flush_hold = flushing_r && !flush_end;
-  assign flushing_nxt = i_time_out || flush_hold;
-  assign flushed_ppdu_kept = (i_accept && i_beat_ppdu) ? flushing_r || timed_out_r : flushed_ppdu_r;
-  assign timed_out_nxt = (i_time_out || timed_out_r) && !i_accept;
-  assign flushed_ppdu_nxt = i_time_out || flushed_ppdu_kept;
-  assign tone_flushed = flushing_r || flushed_ppdu_r;
-  assign beat_flushed = flushing_r || (flushed_ppdu_r && !i_beat_ppdu);
-  assign tone_flushed_next = flush_hold || flushed_ppdu_kept;
-  assign beat_flushed_next = flush_hold || (flushed_ppdu_r && !i_beat_ppdu);
+  assign flushing_nxt = i_time_out || (flushing_r && !flush_end);
+  assign timed_out_nxt = (i_time_out || timed_out_r) && !i_leave;
 
-  // The first tone of a cut-in symbol takes zero bytes without the slice, since it can be accepted before its
-  // tag is known. A cut-in start whose fields are not above those of the symbol it cuts zeroes the whole
-  // symbol, because its beats may already have been dropped as below the cut symbol's next tone.
-  assign cut_ppdu_ahead = i_beat_ppdu_number - symbol_ppdu_r;
-  assign cut_above = cut_ppdu_ahead == '0 ? i_beat_symbol_number > symbol_number_r : !cut_ppdu_ahead[PPDU_NUM_W-1];
-  assign mistaken_nxt = i_symbol_open_next && (accept_start ? cut_start && !cut_above : mistaken_r);
-
-  // the beat at the port
-  assign o_beat_belongs = i_beat_valid && (i_beat_start || i_symbol_open);
-  assign o_beat_enable = i_beat_start ? start_enable : i_ap_enable;
-  assign o_beat_need = !timed_out_r && ((tone_beat && tone_need) || (open_start && start_enable && !beat_flushed));
-  assign o_beat_target = tone_beat ? AT_TONE : AT_START;
-
-  // a beat at the port that needs a head drops lower ones, with none there the next tone does
-  assign o_drop_need = i_beat_valid ? o_beat_need : i_symbol_open && tone_need;
-  assign o_drop_target = i_beat_valid ? o_beat_target : AT_TONE;
-
-  // the refused beat, the next tone of the open symbol, or a start whose tag is not known yet
   always_comb begin
-    o_considered_unknown = 1'b0;
-    if (refused) begin
-      o_considered_need = !timed_out_r &&
-          ((tone_beat && tone_need_next) || (open_start && start_enable_next && !beat_flushed_next));
-      o_considered_target = o_beat_target;
-    end else if (i_symbol_open_next) begin
-      o_considered_need = i_ap_enable_next && !mistaken_nxt && !tone_flushed_next;
-      if (accept_start) begin
-        o_considered_target = AT_START_AFTER;
-      end else if (i_accept) begin
-        o_considered_target = AT_TONE_AFTER;
-      end else begin
-        o_considered_target = AT_TONE;
-      end
-    end else begin
-      o_considered_need = port_enabled_next && !flush_hold;
-      o_considered_unknown = 1'b1;
-      o_considered_target = AT_START;
+    flushed_ppdu_nxt = flushed_ppdu_r;
+    if (i_leave && i_head_ppdu) begin
+      flushed_ppdu_nxt = flushing_r || timed_out_r;
+    end
+    flushed_ppdu_nxt = flushed_ppdu_nxt || i_time_out;
+  end
+
+  // A cut-in start whose fields are not above those of the symbol it cuts zeroes the whole symbol, because its a
+  // priori beats come before those of the cut symbol and may have been dropped as below its tones.
+  assign cut_ppdu_ahead = i_head_ppdu_number - symbol_ppdu_r;
+  assign cut_above = cut_ppdu_ahead == '0 ? i_head_symbol_number > symbol_number_r : !cut_ppdu_ahead[PPDU_NUM_W-1];
+
+  always_comb begin
+    mistaken_nxt = mistaken_r;
+    if (i_leave) begin
+      mistaken_nxt = !i_head_last && (i_head_start ? i_head_cut && !cut_above : mistaken_r);
     end
   end
 
@@ -170,9 +114,9 @@ module hsd_ingress_pairing
       arming_r        <= 1'b0;
       timed_out_r     <= 1'b0;
     end else begin
-      if (accept_start) begin
-        symbol_ppdu_r   <= i_beat_ppdu_number;
-        symbol_number_r <= i_beat_symbol_number;
+      if (i_leave && i_head_start) begin
+        symbol_ppdu_r   <= i_head_ppdu_number;
+        symbol_number_r <= i_head_symbol_number;
       end
       mistaken_r     <= mistaken_nxt;
       flushing_r     <= flushing_nxt;
@@ -182,49 +126,57 @@ module hsd_ingress_pairing
     end
   end
 
-  assign o_symbol_ppdu = symbol_ppdu_r;
-  assign o_symbol_number = symbol_number_r;
+  assign o_current = symbol_ppdu_r;
   assign o_flushing = flushing_r;
   assign o_flushed_ppdu = flushed_ppdu_r;
-  assign o_flushed_ppdu_next = tone_flushed_next;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n);
 
-  assert property (mistaken_r |-> i_symbol_open)
+  logic symbol_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      symbol_open_r <= 1'b0;
+    end else if (i_leave) begin
+      symbol_open_r <= !i_head_last;
+    end
+  end
+
+  assert property (mistaken_r |-> symbol_open_r)
   else $error("hsd_ingress_pairing: mistaken cut-in flag without an open symbol");
 
-  assert property (o_beat_need |-> o_beat_belongs && o_beat_enable && !cut_start)
-  else $error("hsd_ingress_pairing: a beat needs a priori data that takes zero bytes without it");
+  assert property (i_head_valid && i_head_cut |-> i_head_start && symbol_open_r)
+  else $error("hsd_ingress_pairing: cut-in start at the head while no symbol is open");
 
-  assert property (o_beat_need |-> i_ap_enable || (i_commit_pending && i_ap_enable_shadow))
-  else $error("hsd_ingress_pairing: a beat needs a priori data while the enable term does not hold");
+  assert property (i_head_valid && !i_head_start |-> symbol_open_r)
+  else $error("hsd_ingress_pairing: tone at the head outside a symbol");
 
-  assert property (o_considered_need |-> port_enabled_next)
-  else $error("hsd_ingress_pairing: the next beat needs a priori data while the next enable term does not hold");
+  assert property (o_need |-> o_enable && !i_head_cut)
+  else $error("hsd_ingress_pairing: the head needs a priori data that takes zero bytes without it");
 
-  assert property (o_considered_unknown |-> !refused && !i_symbol_open_next)
-  else $error("hsd_ingress_pairing: readiness decided without a tag for a known beat");
+  assert property (o_need |-> !flushing_r)
+  else $error("hsd_ingress_pairing: the head needs a priori data while the port flushes");
 
-  assert property (i_time_out |=> flushing_r && flushed_ppdu_r)
-  else $error("hsd_ingress_pairing: time-out without a flushed ppdu");
+  assert property (i_time_out |=> flushing_r && flushed_ppdu_r && timed_out_r)
+  else $error("hsd_ingress_pairing: time-out without a flushed ppdu and a timed-out head");
 
-  assert property (o_beat_need |-> !flushing_r)
-  else $error("hsd_ingress_pairing: a beat needs a priori data while the port flushes");
+  assert property (i_time_out |-> o_need && !i_leave)
+  else $error("hsd_ingress_pairing: time-out without a waiting head that needs a priori data");
 
-  assert property (i_time_out |-> i_beat_valid && !i_accept && o_beat_need)
-  else $error("hsd_ingress_pairing: time-out without a refused beat that needs a priori data");
+  assert property (i_leave |-> i_head_valid)
+  else $error("hsd_ingress_pairing: leave without a head");
 
-  assert property (i_accept && i_beat_ppdu && !flushing_r && !timed_out_r |=> !flushed_ppdu_r || flushing_r)
+  assert property (i_leave && i_head_ppdu && !flushing_r && !timed_out_r |=> !flushed_ppdu_r || flushing_r)
   else $error("hsd_ingress_pairing: a ppdu start after the flush left its ppdu flushed");
 
-  assert property (i_accept && i_beat_ppdu && timed_out_r |=> flushed_ppdu_r)
+  assert property (i_leave && i_head_ppdu && timed_out_r |=> flushed_ppdu_r)
   else $error("hsd_ingress_pairing: the ppdu start that timed out ended the flushed ppdu");
 
-  assert property (timed_out_r |-> i_beat_valid && !o_beat_need)
-  else $error("hsd_ingress_pairing: the beat that timed out left the port or needs a priori data");
+  assert property (timed_out_r |-> i_head_valid && !o_need)
+  else $error("hsd_ingress_pairing: the head that timed out is gone or needs a priori data");
 
   assert property (arming_r |-> flushing_r)
   else $error("hsd_ingress_pairing: arming outside a flush");
@@ -240,25 +192,23 @@ module hsd_ingress_pairing
   cover property (arming_r && i_ap_tvalid);
   cover property (arming_r && !i_ap_tvalid);
   cover property (i_arm && !flushing_r);
-  cover property (i_arm && i_accept && i_beat_ppdu);
+  cover property (i_arm && i_leave && i_head_ppdu);
   cover property (timed_out_r && !flushing_r);
-  cover property (timed_out_r && i_accept && i_beat_ppdu && !flushing_r);
-  cover property (timed_out_r && i_accept && !i_beat_start);
-  cover property (i_accept && i_beat_ppdu && flushed_ppdu_r && !flushing_r);
-  cover property (i_accept && i_beat_start && !i_beat_ppdu && flushed_ppdu_r && !flushing_r);
-  cover property (i_accept && tone_beat && i_ap_enable && flushed_ppdu_r && !flushing_r);
-  cover property (refused && open_start && !flushing_r && flushed_ppdu_r && !i_beat_ppdu);
+  cover property (timed_out_r && i_leave && i_head_ppdu && !flushing_r);
+  cover property (timed_out_r && i_leave && !i_head_start);
+  cover property (i_leave && i_head_ppdu && flushed_ppdu_r && !flushing_r);
+  cover property (i_leave && i_head_start && !i_head_ppdu && flushed_ppdu_r && !flushing_r);
+  cover property (i_leave && !i_head_start && i_ap_enable && flushed_ppdu_r && !flushing_r);
 
-  cover property (accept_start && cut_start && mistaken_nxt && i_beat_ppdu_number == symbol_ppdu_r &&
-                  i_beat_symbol_number == symbol_number_r);
-  cover property (accept_start && cut_start && mistaken_nxt && i_beat_ppdu_number == symbol_ppdu_r &&
-                  i_beat_symbol_number < symbol_number_r);
-  cover property (accept_start && cut_start && mistaken_nxt && i_beat_ppdu_number != symbol_ppdu_r);
-  cover property (accept_start && cut_start && !mistaken_nxt && i_symbol_open_next);
-  cover property (i_accept && tone_beat && mistaken_r);
-  cover property (accept_start && i_beat_ppdu_number != symbol_ppdu_r);
-  cover property (refused && open_start && start_enable_next && !start_enable);
-  cover property (o_drop_need && !i_beat_valid);
+  cover property (i_leave && i_head_cut && mistaken_nxt && i_head_ppdu_number == symbol_ppdu_r &&
+                  i_head_symbol_number == symbol_number_r);
+  cover property (i_leave && i_head_cut && mistaken_nxt && i_head_ppdu_number == symbol_ppdu_r &&
+                  i_head_symbol_number < symbol_number_r);
+  cover property (i_leave && i_head_cut && mistaken_nxt && i_head_ppdu_number != symbol_ppdu_r);
+  cover property (i_leave && i_head_cut && !mistaken_nxt && !i_head_last);
+  cover property (i_leave && !i_head_start && mistaken_r);
+  cover property (i_leave && i_head_start && i_head_ppdu_number != symbol_ppdu_r);
+  cover property (i_head_valid && i_head_ppdu && i_commit_pending && i_ap_enable_shadow && !i_ap_enable && o_need);
 `endif
 
 endmodule

@@ -8,18 +8,24 @@ package hsd_ingress_pkg;
     logic [TONE_W-1:0]     tone;
   } ap_tag_t;
 
-  // Tags that a head is compared with: the ppdu and symbol fields of the open symbol's start beat (registered)
-  // or of the beat at the data port, with t the next tone of the open symbol. Every head is compared with all of
-  // them at once, so no wide compare sits behind a selection. The first AP_CARRIED are the tags that a data beat
-  // at the port carries, and only they are also compared for equality.
-  typedef enum logic [1:0] {
-    AT_TONE        = 2'd0,  // open symbol, t
-    AT_START       = 2'd1,  // port, 0
-    AT_TONE_AFTER  = 2'd2,  // open symbol, t + 1
-    AT_START_AFTER = 2'd3   // port, 1
-  } ap_target_e;
-
-  localparam int AP_TARGETS = 4;
-  localparam int AP_CARRIED = 2;
+  // a tone in the data slice, with everything the port decided for it
+  typedef struct packed {
+    logic [N_RX-1:0][CPLX_W-1:0] y;
+    logic [TONE_W-1:0]           tone;
+    logic                        skip;
+    logic                        start;
+    logic                        ppdu;
+    logic                        cut;
+    logic                        last_tone;
+    logic [SYMCNT_W-1:0]         symbol;
+    logic [PHASE_W-1:0]          phase;
+    logic [SLOPE_W-1:0]          slope;
+    logic                        bank;
+    logic                        channel;
+    ap_tag_t                     tag;
+    logic                        framing_error;
+    logic                        missing_channel;
+    logic                        swap;
+  } tone_entry_t;
 
 endpackage

@@ -586,7 +586,7 @@ package hsd_pkg;
 
   // pipeline depths, from a unit's input register to its output
   localparam int FREEZE_DELAY = 4;
-  localparam int INGRESS_DEPTH = 4;
+  localparam int INGRESS_DEPTH = 5;
   localparam int ROTATE_DEPTH = 16;
   localparam int ENUM_DEPTH = 19;
   localparam int KBEST_DEPTH = 21;

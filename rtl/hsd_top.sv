@@ -102,9 +102,6 @@ module hsd_top
   logic                                               ap_enable_shadow;
   logic       [            GAIN_A_W-1:0]              ap_gain;
   logic                                               commit_pending;
-  logic                                               ap_enable_next;
-  logic                                               ap_enable_shadow_next;
-  logic                                               commit_pending_next;
   logic       [           AP_WAIT_W-1:0]              ap_wait;
   logic       [           AP_WAIT_W-1:0]              ap_wait_shadow;
   logic                                               ap_arm;
@@ -135,6 +132,13 @@ module hsd_top
   // input-side events and status
   logic                                               symbol_start;
   logic                                               ppdu_start_accept;
+  // the register values after each cycle are no longer read, the ingress decides the a priori side in its own cycle
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                               ap_enable_next;
+  logic                                               ap_enable_shadow_next;
+  logic                                               commit_pending_next;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                               swap_event;
   logic                                               data_framing_error;
   logic                                               channel_framing_error;
   logic                                               set_done;
@@ -224,9 +228,6 @@ module hsd_top
       .i_ap_enable_shadow     (ap_enable_shadow),
       .i_ap_gain              (ap_gain),
       .i_commit_pending       (commit_pending),
-      .i_ap_enable_next       (ap_enable_next),
-      .i_ap_enable_shadow_next(ap_enable_shadow_next),
-      .i_commit_pending_next  (commit_pending_next),
       .i_ap_wait              (ap_wait),
       .i_ap_wait_shadow       (ap_wait_shadow),
       .i_ap_arm               (ap_arm),
@@ -239,6 +240,7 @@ module hsd_top
       .o_tag                  (job_tag),
       .o_symbol_start         (symbol_start),
       .o_ppdu_start_accept    (ppdu_start_accept),
+      .o_swap_event           (swap_event),
       .o_data_framing_error   (data_framing_error),
       .o_channel_framing_error(channel_framing_error),
       .o_set_done             (set_done),
@@ -430,7 +432,7 @@ module hsd_top
       .i_ppdu_start_accept    (ppdu_start_accept),
       .i_symbol_start         (symbol_start),
       .i_channel_set_done     (set_done),
-      .i_swap                 (swap),
+      .i_swap                 (swap_event),
       .i_framing_error_data   (data_framing_error),
       .i_framing_error_channel(channel_framing_error),
       .i_missing_channel      (missing_channel),

@@ -1,4 +1,4 @@
-// a job that reaches the ingress boundary was accepted INGRESS_DEPTH cycles before, unless the boundary held it
+// a job that reaches the ingress boundary left the data slice INGRESS_DEPTH - 1 cycles before, unless the boundary held it
 bind hsd_top hsd_latency_check #(
     .LATENCY(hsd_pkg::LATENCY),
     .FRONT  (hsd_pkg::INGRESS_DEPTH),
