@@ -940,12 +940,12 @@ whose length was cut must still reach.
        each. The cut-in symbol fits in the length of the symbol it cuts, and
        the symbol cut short by the next start and the one ended early by
        TLAST share one symbol's length. The symbol without a start bit takes
-       the time of three symbols, because its beats outside a symbol are
-       taken one every second cycle and its 4,096 a priori beats are dropped
-       one a cycle before the next symbol can join. The delivery variants use
-       two symbols of 200 tones each, and PPDUs 5 to 15 use symbols of 8
-       and 16 tones. The phase has 37,033 data beats on both shipped builds
-       and 6,462 a priori beats dropped while a data beat waits, about 11.6
+       the time of two symbols, because its 4,096 a priori beats wait in the
+       slice until the next start is the head of the data slice, and the a
+       priori port takes one beat a cycle while they are dropped. The
+       delivery variants use two symbols of 200 tones each, and PPDUs 5 to
+       15 use symbols of 8 and 16 tones. The phase has 37,033 data beats on
+       both shipped builds and 6,462 a priori beats dropped, about 10.6
        symbols of cycles in all, which the model's self-test keeps below
        12.
 

@@ -2242,12 +2242,10 @@ def pairing_long_stream_through_disabled_ppdus():
 def ap_framing_scenario_cases():
     scenario = scenarios.ap_framing(1)
     model = scenario.model
-    # a beat outside a symbol takes two cycles and a start beat one more while the enable is set, and a dropped
-    # a priori beat one while a data beat waits for it
+    # every data beat takes a cycle, and a dropped a priori beat about one more while a data head waits for it,
+    # because the a priori port takes one beat a cycle
     data = sum(len(beats) for beats in scenario.data_beats)
-    outside = data - sum(len(out) for out in scenario.llr_beats)
-    starts = sum(int(beats.start.sum()) for beats in scenario.data_beats)
-    cycles = data + outside + starts + model.apriori_pairing.dropped
+    cycles = data + model.apriori_pairing.dropped
     print(f"    {data} data beats, {model.apriori_pairing.dropped} a priori beats dropped, "
           f"{model.apriori_pairing.joined} joined, about {cycles / N_TONE:.1f} symbols of cycles")
     # only the shipped builds run the scenario, and its short PPDUs of fixed length weigh more at 256 tones
