@@ -690,7 +690,8 @@ def deadline(seed):
     scenario = Scenario("deadline")
     scenario.write(hm.A_IRQ_ENABLE, hm.TIMING_FLAGS)
     scenario.write(hm.A_GAIN, 0x0005)
-    scenario.write(hm.A_DEADLINE, N_TONE - 1 + LATENCY + STRETCH_MARGIN)
+    # a timer starts when the first tone leaves the data slice, a cycle after its beat is accepted
+    scenario.write(hm.A_DEADLINE, N_TONE - 2 + LATENCY + STRETCH_MARGIN)
     scenario.write_ru(all_streams(hm.MOD_QPSK))
     scenario.commit()
     h = rayleigh(rng, 300.0)
@@ -703,7 +704,7 @@ def deadline(seed):
     timing_reads(scenario)
 
     # short symbols whose last LLR beat leaves one cycle before, at and one cycle after the deadline
-    scenario.write(hm.A_DEADLINE, EDGE_TONES - 1 + LATENCY)
+    scenario.write(hm.A_DEADLINE, EDGE_TONES - 2 + LATENCY)
     scenario.write_ru(all_streams(hm.MOD_QPSK))
     scenario.commit()
     scenario.data(short_beats(rng, h, EDGE_TONES - 1, mark=True, ppdu=True))

@@ -1777,8 +1777,8 @@ def deadline_bits_left_to_the_testbench():
 def deadline_scenario_edges():
     scenario = scenarios.deadline(1)
     values = scenario.model.symbol_deadlines
-    assert values[:6] == [pkg.N_TONE - 1 + pkg.LATENCY + scenarios.STRETCH_MARGIN] * 6
-    assert values[6:] == [scenarios.EDGE_TONES - 1 + pkg.LATENCY] * 11
+    assert values[:6] == [pkg.N_TONE - 2 + pkg.LATENCY + scenarios.STRETCH_MARGIN] * 6
+    assert values[6:] == [scenarios.EDGE_TONES - 2 + pkg.LATENCY] * 11
     lengths = [int(line.split()[1]) for line in scenario.commands if line.startswith("data")]
     assert lengths == [pkg.N_TONE] * 6 + [scenarios.EDGE_TONES - 1, scenarios.EDGE_TONES, scenarios.EDGE_TONES + 1, 7, 3]
     assert sum(line.endswith(" 1") for line in scenario.commands if line.startswith("read")) == 15
