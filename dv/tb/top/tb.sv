@@ -1043,6 +1043,8 @@ module tb;
     $display("latency %0d cycles on %0d tones (measured %0d to %0d), register %0d, %0d symbols at full rate",
              scoreboard.meter.latency, scoreboard.meter.tones_measured, scoreboard.meter.latency_min,
              scoreboard.meter.latency_max, scoreboard.meter.latency, scoreboard.meter.symbols_timed);
+    $display("%0d tones left the data slice later than the cycle after their data beat, %0d a priori time-outs timed",
+             scoreboard.meter.tones_moved, scoreboard.meter.timeouts_measured);
     $display("data wait at most %0d cycles on %0d beats, bound %0d", wait_check.worst, wait_check.beats_measured,
              wait_check.WAIT_BOUND);
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
