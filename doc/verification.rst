@@ -1026,9 +1026,9 @@ the first reset edge on.
    * - ``a_latency_exact``, ``a_latency_order``
      - a tone whose job reaches the ingress boundary is presented at the
        LLR port exactly while ``L`` cycles without an output stall have
-       passed since its data beat was accepted, and tones leave in the
-       order of acceptance (checker ``hsd_latency_check``, bound to
-       ``hsd_top``)
+       passed since the cycle before it left the data slice, and tones
+       leave in the order of acceptance (checker ``hsd_latency_check``,
+       bound to ``hsd_top``)
 
 The single latency value, the order of the LLR beats and the bit-true match
 with the model are checked by the scoreboard (see *Checks*).
