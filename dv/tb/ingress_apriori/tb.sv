@@ -7,7 +7,8 @@ module tb;
   localparam int QUEUE_AHEAD = 16;
   localparam int RANDOM_CASES = 4;
   localparam int RANDOM_PPDUS = 48;
-  localparam int DIRECTED_CASES = 40;
+  localparam int DIRECTED_CASES = 44;
+  localparam int COUNT_W = $clog2(TONES / 2 + 1);
   localparam int WAIT_UNIT = 1024;
 
   typedef struct {
@@ -22,7 +23,8 @@ module tb;
     C_PRESENT,
     C_WAITING,
     C_SAME,
-    C_TIMEOUT
+    C_TIMEOUT,
+    C_HEAD
   } commit_e;
 
   // a data beat carries the ppdu and symbol fields of its symbol on every beat
@@ -46,7 +48,16 @@ module tb;
     logic [AP_TKEEP_W-1:0] keep;
     int                    id;
     int                    arms;
+    int                    accepted;
   } ap_beat_t;
+
+  // a tone in the data slice, with the tag and bank the port gave it
+  typedef struct {
+    data_beat_t beat;
+    tag_t       tag;
+    bit         bank;
+    int         accepted;
+  } tone_t;
 
   // ap_id is the joined beat, ZERO for zero bytes and OUTSIDE for a beat outside any symbol
   typedef struct {
@@ -73,6 +84,7 @@ module tb;
     bit   valid;
     bit   last;
     tag_t tag;
+    int   accepted;
   } left_t;
 
   typedef enum int {
@@ -107,7 +119,7 @@ module tb;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  // register stand-in, with the values after this cycle's write and commit
+  // register stand-in
   logic ap_enable = 1'b0;
   logic ap_enable_shadow = 1'b0;
   logic commit_pending = 1'b0;
@@ -117,12 +129,8 @@ module tb;
   logic [AP_WAIT_W-1:0] ap_wait = '0;
   logic [AP_WAIT_W-1:0] ap_wait_shadow = '0;
   logic [AP_WAIT_W-1:0] shadow_wait_value = '0;
-  logic commit_apply;
   logic arm;
   logic arm_alone = 1'b0;
-  logic ap_enable_next;
-  logic ap_enable_shadow_next;
-  logic commit_pending_next;
 
   // a priori source
   logic ap_tvalid = 1'b0;
@@ -153,7 +161,7 @@ module tb;
   int ppdu_starts = 0;
   bit ap_held;
 
-  // data source and the framing of the data side, with a registered ready
+  // data source
   data_beat_t data_queue[$];
   logic data_valid = 1'b0;
   data_beat_t beat = '{
@@ -171,27 +179,57 @@ module tb;
   bit data_hold = 1'b0;
   bit data_forced = 1'b0;
   int data_gap_percent = 0;
-  logic tready_r = 1'b0;
-  bit gate_block = 1'b0;
-  int gate_percent = 100;
-  logic in_symbol_r = 1'b0;
-  logic [TONE_W-1:0] tone_r = '0;
-  logic [TONE_W-1:0] tone;
-  logic [TONE_W-1:0] tone_nxt;
-  logic final_tone;
+  logic data_tready;
+  logic [DATA_TUSER_W-1:0] data_tuser;
+  logic [DATA_TDATA_W-1:0] data_tdata;
   logic accept;
-  logic in_symbol_nxt;
   bit sources_off = 1'b1;
 
-  logic ready_next;
-  logic joined;
-  logic [AP_TDATA_W-1:0] bytes;
+  // Output stalls and the backlog term, both from registers of this testbench. The backlog term stands in for
+  // every other reason of the data port to refuse a beat.
+  logic stall = 1'b0;
+  logic stall_r = 1'b0;
+  logic [FREEZE_DELAY-1:0] freeze_line = '0;
+  logic backlog_next = 1'b0;
+  logic write_backlog = 1'b0;
+  bit gate_block = 1'b0;
+  int gate_percent = 100;
+  int stall_permille = 0;
+
+  // The channel store as the data side sees it: both banks hold a whole set, so every tone has channel and every
+  // ppdu start swaps. The testbench follows the active bank to check the claim hold.
+  logic active_bank = 1'b0;
+  logic active_next;
+  logic hold;
+  logic swap_request;
+  logic swap_accept;
+
+  // outputs of the data side
+  logic ap_write;
+  logic [AP_SLOT_W-1:0] ap_write_slot;
+  logic [AP_TDATA_W-1:0] ap_write_data;
   logic framing_error;
   logic time_out_seen;
   logic flushing;
+  logic symbol_start_seen;
+  logic ppdu_start_seen;
+  logic swap_event_seen;
 
-  // references
+  // references: the pairing side follows the tones that leave, the port side the beats accepted
   side_t side;
+  side_t port_side;
+  tone_t data_slice[$];
+  bit expected_data_ready;
+  bit write_expected;
+  logic [AP_TDATA_W-1:0] write_bytes_expected;
+  int write_slot_expected;
+  int slot_count;
+  int head_id;
+  int head_since;
+  bit head_decided_seen;
+  bit head_need_first;
+  bit head_need_changed;
+  int head_timeout_cycle;
   ap_beat_t slice_model[$];
   left_t left_model;
   bit cycle_event_done;
@@ -216,6 +254,22 @@ module tb;
   int timeout_waits[$];
   int run_timeouts;
   int run_arm_timeouts;
+
+  // Random output stalls go only with plans whose outcome cannot depend on them. A case that times a beat to the
+  // cycle of a time-out clears this.
+  bit stalls_allowed = 1'b1;
+
+  // full-rate run, and the cycles in which the rules of a one-cycle decision were seen
+  bit full_rate_run;
+  int last_start_accept;
+  int last_leave;
+  int run_start_refusals;
+  int latency_checks;
+  int total_drop_joins;
+  int total_double_drops;
+  int total_drop_zeros;
+  int total_stall_before_ap;
+  int total_tail_holds;
 
   int passed;
   int failed;
@@ -289,39 +343,73 @@ module tb;
       .failed(ram_failed[2])
   );
 
-  hsd_ingress_apriori u_dut (
-      .i_clk                  (clk),
-      .i_rst_n                (rst_n),
-      .i_ap_tvalid            (ap_tvalid),
-      .o_ap_tready            (ap_tready),
-      .i_ap_tdata             (ap_tdata),
-      .i_ap_tkeep             (ap_tkeep),
-      .i_ap_tuser             (ap_tuser),
-      .i_ap_tlast             (ap_tlast),
-      .i_ap_enable            (ap_enable),
-      .i_ap_enable_shadow     (ap_enable_shadow),
-      .i_commit_pending       (commit_pending),
-      .i_ap_enable_next       (ap_enable_next),
-      .i_ap_enable_shadow_next(ap_enable_shadow_next),
-      .i_commit_pending_next  (commit_pending_next),
-      .i_ap_wait              (ap_wait),
-      .i_ap_wait_shadow       (ap_wait_shadow),
-      .i_arm                  (arm),
-      .i_beat_valid           (data_valid),
-      .i_beat_start           (beat.start),
-      .i_beat_ppdu            (beat.ppdu),
-      .i_beat_ppdu_number     (PPDU_NUM_W'(beat.ppdu_number)),
-      .i_beat_symbol_number   (SYMCNT_W'(beat.symbol_number)),
-      .i_accept               (accept),
-      .i_symbol_open          (in_symbol_r),
-      .i_symbol_open_next     (in_symbol_nxt),
-      .i_tone                 (tone_r),
-      .o_ready_next           (ready_next),
-      .o_joined               (joined),
-      .o_bytes                (bytes),
-      .o_framing_error        (framing_error),
-      .o_time_out             (time_out_seen),
-      .o_flushing             (flushing)
+  hsd_ingress_data #(
+      .TONE_COUNT(TONES)
+  ) u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_data_tvalid      (data_valid),
+      .o_data_tready      (data_tready),
+      .i_data_tdata       (data_tdata),
+      .i_data_tuser       (data_tuser),
+      .i_data_tlast       (beat.last),
+      .i_ap_tvalid        (ap_tvalid),
+      .o_ap_tready        (ap_tready),
+      .i_ap_tdata         (ap_tdata),
+      .i_ap_tkeep         (ap_tkeep),
+      .i_ap_tuser         (ap_tuser),
+      .i_ap_tlast         (ap_tlast),
+      .i_stall            (stall),
+      .i_stall_r          (stall_r),
+      .i_freeze           (freeze_line[FREEZE_DELAY-1]),
+      .i_active_bank      (active_bank),
+      .i_bank_live        (2'b11),
+      .i_pairs_written    ({2{COUNT_W'(TONES / 2)}}),
+      .i_write_backlog    (write_backlog),
+      .i_active_next      (active_next),
+      .i_live_next        (2'b11),
+      .i_pairs_next       ({2{COUNT_W'(TONES / 2)}}),
+      .i_backlog_next     (backlog_next),
+      .o_hold             (hold),
+      .o_swap_request     (swap_request),
+      .o_swap_accept      (swap_accept),
+      .o_read_enable      (),
+      .o_read_bank        (),
+      .o_read_pair        (),
+      .o_read_enable_next (),
+      .o_read_bank_next   (),
+      .o_read_pair_next   (),
+      .o_result_take      (),
+      .o_result_odd       (),
+      .i_record           ('0),
+      .o_ru_read_enable   (),
+      .o_ru_read_address  (),
+      .i_ru_read_data     ('0),
+      .i_ru_head          ('0),
+      .i_ru_copy_valid    (1'b0),
+      .i_gain             ('0),
+      .i_clip             ('0),
+      .i_ap_enable        (ap_enable),
+      .i_ap_enable_shadow (ap_enable_shadow),
+      .i_ap_gain          ('0),
+      .i_commit_pending   (commit_pending),
+      .i_ap_wait          (ap_wait),
+      .i_ap_wait_shadow   (ap_wait_shadow),
+      .i_ap_arm           (arm),
+      .o_ap_flushing      (flushing),
+      .o_symbol_start     (symbol_start_seen),
+      .o_ppdu_start_accept(ppdu_start_seen),
+      .o_swap_event       (swap_event_seen),
+      .o_framing_error    (),
+      .o_missing_channel  (),
+      .o_ap_framing_error (framing_error),
+      .o_ap_time_out      (time_out_seen),
+      .o_ap_write         (ap_write),
+      .o_ap_write_slot    (ap_write_slot),
+      .o_ap_write_data    (ap_write_data),
+      .o_job_valid        (),
+      .o_job              (),
+      .o_tag              ()
   );
 
   function automatic void check(input bit ok, input string what);
@@ -352,9 +440,16 @@ module tb;
     return outcome.data_id == other.data_id && outcome.ap_id == other.ap_id && outcome.raised == other.raised;
   endfunction
 
+  // beats outside a symbol give their outcome when taken and tones when they leave, so the lists go by data beat
   function automatic bit same_outcomes(input outcome_t list[$], input outcome_t other[$]);
+    outcome_t sorted[$];
+    outcome_t other_sorted[$];
     if (list.size() != other.size()) return 1'b0;
-    foreach (list[index]) if (!same_outcome(list[index], other[index])) return 1'b0;
+    sorted = list;
+    other_sorted = other;
+    sorted.sort(entry) with (entry.data_id);
+    other_sorted.sort(entry) with (entry.data_id);
+    foreach (sorted[index]) if (!same_outcome(sorted[index], other_sorted[index])) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -473,7 +568,12 @@ module tb;
           ap_stream[order_index].tag.ppdu, data_beat.ppdu_number
       ) < 0 && !(ap_hold_id >= 0 && ap_stream[order_index].id >= ap_hold_id &&
                  ppdu_starts + int'(data_beat.ppdu) < ap_hold_starts)) begin
-        order_left = '{valid: 1'b1, last: ap_stream[order_index].last, tag: ap_stream[order_index].tag};
+        order_left = '{
+            valid: 1'b1,
+            last: ap_stream[order_index].last,
+            tag: ap_stream[order_index].tag,
+            accepted: 0
+        };
         order_index++;
       end
     end
@@ -484,12 +584,22 @@ module tb;
       ) < 0 || tag_order(
           ap_stream[order_index].tag, tag
       ) < 0)) begin
-        order_left = '{valid: 1'b1, last: ap_stream[order_index].last, tag: ap_stream[order_index].tag};
+        order_left = '{
+            valid: 1'b1,
+            last: ap_stream[order_index].last,
+            tag: ap_stream[order_index].tag,
+            accepted: 0
+        };
         order_index++;
       end
       if (order_index < ap_stream.size() && tag_order(ap_stream[order_index].tag, tag) == 0) begin
         outcome.ap_id = ap_stream[order_index].id;
-        order_left = '{valid: 1'b1, last: ap_stream[order_index].last, tag: ap_stream[order_index].tag};
+        order_left = '{
+            valid: 1'b1,
+            last: ap_stream[order_index].last,
+            tag: ap_stream[order_index].tag,
+            accepted: 0
+        };
         order_index++;
       end else if (order_index >= ap_stream.size() && !ended_below(order_left, tag)) begin
         check(1'b0, $sformatf("order reference ran out of a priori beats at %s", tag_text(tag)));
@@ -500,59 +610,57 @@ module tb;
     return outcome;
   endfunction
 
-  // framing stand-in, every input of the dut comes from a register of this testbench
-  assign tone = beat.start ? '0 : tone_r;
-  assign final_tone = tone == TONE_W'(TONES - 1);
-  assign accept = data_valid && tready_r && rst_n;
-
+  // data port stand-in
   always_comb begin
-    in_symbol_nxt = in_symbol_r;
-    tone_nxt = tone_r;
-    if (accept && (beat.start || in_symbol_r)) begin
-      in_symbol_nxt = !(beat.last || final_tone);
-      tone_nxt = tone + 1'b1;
-    end
+    data_tuser = '0;
+    data_tuser[DU_START] = beat.start;
+    data_tuser[DU_MARK] = beat.start && beat.ppdu;
+    data_tuser[DU_PPDU] = beat.start && beat.ppdu;
+    data_tuser[DU_SYMBOL+:SYMCNT_W] = SYMCNT_W'(beat.symbol_number);
+    data_tuser[DU_PPDU_NUM+:PPDU_NUM_W] = PPDU_NUM_W'(beat.ppdu_number);
   end
 
-  // register rules: writes are refused while a commit is pending, a ppdu start applies the commit
-  assign commit_apply = accept && beat.start && beat.ppdu && commit_pending;
-  assign commit_pending_next = (commit_write && !commit_pending) || (commit_pending && !commit_apply);
-  assign ap_enable_next = commit_apply ? ap_enable_shadow : ap_enable;
-  assign ap_enable_shadow_next = shadow_write && !commit_pending ? shadow_value : ap_enable_shadow;
+  assign data_tdata = DATA_TDATA_W'(beat.id);
+  assign accept = data_valid && data_tready;
+  assign active_next = swap_accept ? !active_bank : active_bank;
+
   // the host sets AP_ARM beside every COMMIT it writes, and also writes it alone
   assign arm = (commit_write && !commit_pending) || arm_alone;
 
   always @(posedge clk) begin
     bit enable;
-    bit refused;
     bit need;
     bit head_valid;
-    bit head_old;
-    bit decided;
-    bit expected_join;
-    bit expected_event;
-    bit drop_need;
-    bit expected_drop;
-    bit considered_need;
-    bit considered_known;
-    bit decides;
-    bit expected_ready;
-    bit more;
+    bit timed_out;
     bit flushed;
+    bit stay_valid;
+    bit slice_decides;
+    bit decided;
+    bit leave;
+    bit joined;
+    bit zero_bytes;
+    bit expected_event;
+    bit expected_hold;
     bit wait_step;
     bit time_out;
     bit flushing_after;
     bit flushed_ppdu_after;
-    bit timed_out;
     bit armed;
     bit flush_end;
     bit pushed;
+    bit more;
+    bit commit_apply;
+    bit belongs_port;
+    bit swap_expected;
+    int drops;
     int limit;
+    int expected_decided;
+    int new_head;
     tag_t tag;
-    tag_t drop_tag;
-    tag_t considered;
-    side_t after;
-    ap_beat_t head;
+    left_t left_after;
+    tone_t head;
+    ap_beat_t stay;
+    ap_beat_t entry;
     outcome_t expected;
     outcome_t seen;
     cycle++;
@@ -560,17 +668,20 @@ module tb;
       commit_pending <= 1'b0;
       ap_enable <= 1'b0;
       ap_enable_shadow <= 1'b0;
-      tready_r <= 1'b1;
-      in_symbol_r <= 1'b0;
-      tone_r <= '0;
       side = side_reset();
+      port_side = side_reset();
+      data_slice.delete();
       slice_model.delete();
-      left_model = '{valid: 1'b0, last: 1'b0, tag: make_tag(0, 0, 0)};
+      left_model = '{valid: 1'b0, last: 1'b0, tag: make_tag(0, 0, 0), accepted: 0};
       cycle_event_done = 1'b0;
       order_event_done = 1'b0;
       order_index = ap_sent;
       order_left = left_model;
       expected_ap_ready = 1'b1;
+      expected_data_ready = 1'b1;
+      write_expected = 1'b0;
+      slot_count = 0;
+      head_id = -1;
       ap_wait <= '0;
       ap_wait_shadow <= '0;
       ref_flushing = 1'b1;
@@ -581,71 +692,132 @@ module tb;
       wait_run = 0;
       arms_seen = 0;
       arm_alone <= 1'b0;
+      stall <= 1'b0;
+      stall_r <= 1'b0;
+      freeze_line <= '0;
+      backlog_next <= 1'b0;
+      write_backlog <= 1'b0;
+      active_bank <= 1'b0;
       if (sources_off) begin
         data_valid <= 1'b0;
         ap_tvalid  <= 1'b0;
       end
     end else begin
-      enable = applying_enable(beat, ap_enable, ap_enable_shadow, commit_pending);
-      refused = data_valid && !accept;
-      timed_out = data_valid && beat.id == ref_timed_out_id;
-      flushed = flushed_of(beat, ref_flushing, ref_flushed_ppdu) || timed_out;
-      need = data_valid && !timed_out &&
-          needs(side, beat, ap_enable, ap_enable_shadow, commit_pending, ref_flushing, ref_flushed_ppdu);
-      tag = tag_of(side, beat);
-      head_valid = slice_model.size() > 0;
-      if (head_valid) head = slice_model[0];
-      head_old = head_valid && old_head(head.tag, side.current, ref_flushed_ppdu);
+      head_valid = data_slice.size() > 0;
+      if (head_valid) head = data_slice[0];
+      timed_out = head_valid && head.beat.id == ref_timed_out_id;
+      enable = head_valid && applying_enable(head.beat, ap_enable, ap_enable_shadow, commit_pending);
+      flushed = head_valid && (flushed_of(head.beat, ref_flushing, ref_flushed_ppdu) || timed_out);
+      need = head_valid && !timed_out &&
+          needs(side, head.beat, ap_enable, ap_enable_shadow, commit_pending, ref_flushing, ref_flushed_ppdu);
+      tag = head_valid ? tag_of(side, head.beat) : make_tag(0, 0, 0);
+      if (head_valid) begin
+        check(tag_order(tag, head.tag) == 0, $sformatf(
+              "head %s took tag %s at the port", tag_text(tag), tag_text(head.tag)));
+      end
 
-      // outputs of this cycle against the cycle reference
+      // ports and flags of this cycle
+      check(data_tready === expected_data_ready, $sformatf(
+            "data ready %b, expected %b", data_tready, expected_data_ready));
       check(ap_tready === expected_ap_ready, $sformatf("a priori ready %b, expected %b", ap_tready, expected_ap_ready));
-      check(!$isunknown({joined, framing_error, ready_next, flushing}), "unknown join, event, readiness or flush");
+      check(!$isunknown({framing_error, time_out_seen, flushing, ap_write, hold}), "unknown event, flush or write");
       check(flushing === ref_flushing, $sformatf("flushing %b, expected %b", flushing, ref_flushing));
-      decided = head_valid ? !head_old && tag_order(head.tag, tag) >= 0 : ended_below(left_model, tag);
-      if (accept && need) begin
-        check(decided, $sformatf(
-              "beat %s accepted without a slice that decides it (head %s)",
-              tag_text(
-                  tag
-              ),
-              head_valid ? tag_text(
-                  head.tag
-              ) : "none"
-              ));
+      check(ap_write === write_expected, $sformatf("a priori write %b, expected %b", ap_write, write_expected));
+      if (write_expected) begin
+        check(ap_write_data === write_bytes_expected, $sformatf(
+              "bytes %h of the tone that left, expected %h", ap_write_data[31:0], write_bytes_expected[31:0]));
+        check(ap_write_slot == AP_SLOT_W'(write_slot_expected), $sformatf(
+              "slot %0d, expected %0d", ap_write_slot, write_slot_expected));
       end
-      expected_join  = accept && need && head_valid && !head_old && tag_order(head.tag, tag) == 0;
-      expected_event = accept && belongs(side, beat) && enable && !expected_join && (beat.start || !cycle_event_done);
-      check(joined === expected_join, $sformatf("beat %s joined %b, expected %b", tag_text(tag), joined, expected_join
-            ));
-      check(bytes === (expected_join ? masked(head) : '0), $sformatf("beat %s bytes %h", tag_text(tag), bytes[31:0]));
+      check(slice_model.size() <= 2 && data_slice.size() <= 2, "a slice holds more than two beats");
+
+      // claims wait while a tone in the data slice has a bank that a later swap made non-active
+      expected_hold = 1'b0;
+      foreach (data_slice[index]) if (data_slice[index].bank != active_bank) expected_hold = 1'b1;
+      check(hold === expected_hold, $sformatf("claim hold %b, expected %b", hold, expected_hold));
+      if (expected_hold) total_tail_holds++;
+      swap_expected = accept && beat.start && beat.ppdu;
+      check(swap_accept === swap_expected, $sformatf("swap %b, expected %b", swap_accept, swap_expected));
+
+      // both entries of the a priori slice against the head, in order
+      left_after = left_model;
+      drops = 0;
+      stay_valid = 1'b0;
+      for (int index = 0; index < slice_model.size(); index++) begin
+        if (old_head(
+                slice_model[index].tag, side.current, ref_flushed_ppdu
+            ) || (need && tag_order(
+                slice_model[index].tag, tag
+            ) < 0)) begin
+          drops++;
+          left_after = '{
+              valid: 1'b1,
+              last: slice_model[index].last,
+              tag: slice_model[index].tag,
+              accepted: slice_model[index].accepted
+          };
+        end else begin
+          stay_valid = 1'b1;
+          stay = slice_model[index];
+          break;
+        end
+      end
+      slice_decides = stay_valid || ended_below(left_after, tag);
+      decided = head_valid && (!need || slice_decides);
+      leave = decided && !stall_r;
+      joined = leave && need && stay_valid && tag_order(stay.tag, tag) == 0;
+      zero_bytes = leave && enable && !joined;
+      expected_event = zero_bytes && (head.beat.start || !cycle_event_done);
       check(framing_error === expected_event, $sformatf(
-            "beat %s event %b, expected %b", tag_text(tag), framing_error, expected_event));
-      if (accept && belongs(side, beat)) begin
-        cycle_event_done = (cycle_event_done && !beat.start) || expected_event;
+            "tone %s event %b, expected %b", tag_text(tag), framing_error, expected_event));
+      check(symbol_start_seen === (leave && head.beat.start), "symbol start event not with the leaving start");
+      check(ppdu_start_seen === (leave && head.beat.start && head.beat.ppdu),
+            "ppdu start event not with the leaving ppdu start");
+      check(swap_event_seen === (leave && head.beat.start && head.beat.ppdu),
+            "swap event not with the leaving tone that swapped");
+      if (drops > 0 && joined) total_drop_joins++;
+      if (drops == 2) total_double_drops++;
+      if (drops > 0 && zero_bytes && stay_valid) total_drop_zeros++;
+      if (stall_r && ap_tvalid && need) total_stall_before_ap++;
+
+      // A head is decided in the first cycle in which it is the head and the beat that decides it is in the slice,
+      // unless its need changed while it waited.
+      if (head_valid) begin
+        if (cycle == head_since) begin
+          head_need_first = need;
+        end else if (need != head_need_first && !timed_out) begin
+          head_need_changed = 1'b1;
+        end
+      end
+      if (decided && !head_decided_seen) begin
+        head_decided_seen = 1'b1;
+        if (timed_out) expected_decided = head_timeout_cycle + 1;
+        else if (!need) expected_decided = head_since;
+        else if (stay_valid) expected_decided = stay.accepted + 1;
+        else expected_decided = left_after.accepted + 1;
+        if (expected_decided < head_since) expected_decided = head_since;
+        if (!head_need_changed) begin
+          latency_checks++;
+          check(cycle == expected_decided, $sformatf(
+                "tone %s decided in cycle %0d, expected %0d (head from %0d)",
+                tag_text(
+                    tag
+                ),
+                cycle,
+                expected_decided,
+                head_since
+                ));
+        end
       end
 
-      // drops: a head of a ppdu before the current one, or below the beat at the port, or with none there the
-      // next tone, that needs a head
-      if (data_valid) begin
-        drop_need = need;
-        drop_tag  = tag;
-      end else begin
-        drop_need = side.open && !side.mistaken && ap_enable && !ref_flushing && !ref_flushed_ppdu;
-        drop_tag  = make_tag(side.ppdu, side.symbol, side.tone);
-      end
-      expected_drop = head_old || (head_valid && drop_need && tag_order(head.tag, drop_tag) < 0);
-
-      // outcomes of an accepted beat against the order-only reference
-      if (accept) begin
-        expected = order_outcome(beat, enable, flushed);
-        seen = '{
-            data_id: beat.id,
-            ap_id: joined ? int'(bytes[31:0]) : belongs(side, beat) ? ZERO : OUTSIDE,
-            raised: framing_error
-        };
+      // outcome of a tone that leaves against the order-only reference
+      write_expected = leave;
+      if (leave) begin
+        expected = order_outcome(head.beat, enable, flushed);
+        seen = '{data_id: head.beat.id, ap_id: joined ? stay.id : ZERO, raised: framing_error};
         check(same_outcome(seen, expected), $sformatf(
               "data beat %0d (%s): a priori beat %0d event %b, order reference gives %0d event %b",
-              beat.id,
+              head.beat.id,
               tag_text(
                   tag
               ),
@@ -655,17 +827,25 @@ module tb;
               expected.raised
               ));
         outcomes.push_back(seen);
-        if (belongs(side, beat)) total_tones++;
+        total_tones++;
         if (joined) run_joins++;
         if (framing_error) run_events++;
+        write_bytes_expected = joined ? masked(stay) : '0;
+        write_slot_expected  = slot_count % AP_SLOTS;
+        slot_count++;
+        cycle_event_done = (cycle_event_done && !head.beat.start) || expected_event;
+        if (full_rate_run) begin
+          if (last_leave >= 0) check(cycle == last_leave + 1, "tones not leaving one a cycle at full rate");
+          last_leave = cycle;
+        end
       end
-      if (expected_drop) run_drops++;
+      run_drops += drops;
 
       // the slice after this cycle
-      if (expected_join || expected_drop) begin
-        left_model = '{valid: 1'b1, last: head.last, tag: head.tag};
-        void'(slice_model.pop_front());
-      end
+      repeat (drops) void'(slice_model.pop_front());
+      if (joined) void'(slice_model.pop_front());
+      left_model = joined ? '{valid: 1'b1, last: stay.last, tag: stay.tag, accepted: stay.accepted} : left_after;
+
       // a beat taken while flushing is discarded, and the order reference passes it by
       pushed = ap_tvalid && ap_tready && !ref_flushing;
       if (ap_tvalid && ap_tready) begin
@@ -675,24 +855,20 @@ module tb;
             order_left  = left_model;
           end
         end else begin
-          slice_model.push_back(ap_stream[ap_sent]);
+          entry = ap_stream[ap_sent];
+          entry.accepted = cycle;
+          slice_model.push_back(entry);
         end
       end
-      after = accept ? side_after(side, beat) : side;
 
-      // wait count and time-out, against the slice at the end of this cycle
-      limit = wait_limit((beat.start && beat.ppdu && commit_pending) ? int'(ap_wait_shadow) : int'(ap_wait));
-      if (slice_model.size() > 0) begin
-        decides = !old_head(slice_model[0].tag, side.current, ref_flushed_ppdu) &&
-            tag_order(slice_model[0].tag, tag) >= 0;
-      end else begin
-        decides = ended_below(left_model, tag);
-      end
-      wait_step = refused && need && !decides;
+      // wait count and time-out, from the slice at the start of this cycle
+      limit = wait_limit((head_valid && head.beat.start && head.beat.ppdu && commit_pending) ? int'(ap_wait_shadow) :
+                         int'(ap_wait));
+      wait_step = need && !slice_decides;
       time_out = wait_step && limit > 0 && ref_wait_count + 1 >= limit;
       check(time_out_seen === time_out, $sformatf("time-out %b, expected %b", time_out_seen, time_out));
-      wait_run = (data_valid && !accept) ? wait_run + 1 : 0;
-      if (accept) ref_wait_count = 0;
+      wait_run = (head_valid && !leave) ? wait_run + 1 : 0;
+      if (leave) ref_wait_count = 0;
       else if (wait_step) ref_wait_count++;
 
       // The slice is emptied, a beat taken in this cycle included, and none of it counts as leaving. The order
@@ -707,7 +883,8 @@ module tb;
           order_index = ap_sent + int'(ap_tvalid && ap_tready);
           order_left  = left_model;
         end
-        ref_timed_out_id = beat.id;
+        ref_timed_out_id   = head.beat.id;
+        head_timeout_cycle = cycle;
       end
 
       // an arming write ends the flush at the first cycle from its own without an a priori beat presented
@@ -715,65 +892,74 @@ module tb;
       flush_end = armed && !ap_tvalid;
       if (armed && ap_tvalid) run_arm_waits++;
       flushing_after = time_out || (ref_flushing && !flush_end);
-      // a ppdu is flushed from a start taken while the port flushes, or from a time-out, to the next other start
-      if (accept && beat.start && beat.ppdu) flushed_ppdu_after = time_out || ref_flushing || timed_out;
+      // a ppdu is flushed from a start that leaves while the port flushes, or from a time-out, to the next other start
+      if (leave && head.beat.start && head.beat.ppdu) flushed_ppdu_after = time_out || ref_flushing || timed_out;
       else flushed_ppdu_after = time_out || ref_flushed_ppdu;
       if (flush_end) arms_seen++;
       ref_arming = armed && flushing_after;
-
-      // readiness for the beat considered in the next cycle, with the registers of the next cycle
-      considered_known = 1'b1;
-      if (refused) begin
-        considered = tag;
-        considered_need = !timed_out && !time_out && needs(
-            side, beat, ap_enable_next, ap_enable_shadow_next, commit_pending_next, flushing_after, flushed_ppdu_after
-        );
-      end else if (after.open) begin
-        considered = make_tag(after.ppdu, after.symbol, after.tone);
-        considered_need = !after.mistaken && ap_enable_next && !flushing_after && !flushed_ppdu_after;
-      end else begin
-        considered_known = 1'b0;
-        considered = make_tag(0, 0, 0);
-        considered_need = (ap_enable_next || (commit_pending_next && ap_enable_shadow_next)) && !flushing_after;
-      end
-      if (slice_model.size() > 0) begin
-        decides = !old_head(slice_model[0].tag, after.current, flushed_ppdu_after) &&
-            tag_order(slice_model[0].tag, considered) >= 0;
-      end else begin
-        decides = ended_below(left_model, considered);
-      end
-      expected_ready = !considered_need || (considered_known && decides);
-      check(ready_next === expected_ready, $sformatf(
-            "readiness %b for %s, expected %b", ready_next, tag_text(considered), expected_ready));
-      expected_ap_ready = slice_model.size() < 2;
-      side = after;
       ref_flushing = flushing_after;
       ref_flushed_ppdu = flushed_ppdu_after;
 
-      // register and framing stand-ins
-      commit_pending <= commit_pending_next;
-      ap_enable <= ap_enable_next;
-      ap_enable_shadow <= ap_enable_shadow_next;
-      if (commit_apply) ap_wait <= ap_wait_shadow;
-      if (shadow_write && !commit_pending) ap_wait_shadow <= shadow_wait_value;
-      tready_r <= ready_next && !gate_block && (data_forced || $urandom_range(1, 100) <= gate_percent);
-      in_symbol_r <= in_symbol_nxt;
-      tone_r <= tone_nxt;
+      // register stand-in: writes are refused while a commit is pending, a ppdu start that leaves applies it
+      commit_apply = leave && head.beat.start && head.beat.ppdu && commit_pending;
+      commit_pending <= (commit_write && !commit_pending) || (commit_pending && !commit_apply);
+      if (commit_apply) begin
+        ap_enable <= ap_enable_shadow;
+        ap_wait   <= ap_wait_shadow;
+      end
+      if (shadow_write && !commit_pending) begin
+        ap_enable_shadow <= shadow_value;
+        ap_wait_shadow   <= shadow_wait_value;
+      end
+
+      // the pairing side moves with the tone that leaves, the port side with the beat taken
+      if (leave) begin
+        side = side_after(side, head.beat);
+        void'(data_slice.pop_front());
+        if (timed_out) ref_timed_out_id = -1;
+        if (head.beat.start && head.beat.ppdu) ppdu_starts++;
+      end
+      if (accept) begin
+        belongs_port = beat.start || port_side.open;
+        if (belongs_port) begin
+          data_slice.push_back('{beat: beat, tag: tag_of(port_side, beat), bank: active_next, accepted: cycle});
+        end else begin
+          outcomes.push_back('{data_id: beat.id, ap_id: OUTSIDE, raised: 1'b0});
+        end
+        port_side = side_after(port_side, beat);
+        if (full_rate_run && beat.start) begin
+          if (last_start_accept >= 0) check(cycle == last_start_accept + TONES, "symbols not back to back");
+          last_start_accept = cycle;
+        end
+      end
+      if (full_rate_run && data_valid && !accept && beat.start) run_start_refusals++;
+      new_head = data_slice.size() > 0 ? data_slice[0].beat.id : -1;
+      if (new_head != head_id) begin
+        head_id = new_head;
+        head_since = cycle + 1;
+        head_decided_seen = 1'b0;
+        head_need_changed = 1'b0;
+      end
+      expected_data_ready = data_slice.size() < 2 && !stall && !backlog_next;
+      expected_ap_ready   = slice_model.size() < 2 && !stall;
+
+      // stalls, the backlog stand-in and the store's active bank
+      stall_r <= stall;
+      freeze_line <= {freeze_line[FREEZE_DELAY-2:0], stall};
+      write_backlog <= backlog_next;
+      active_bank <= active_next;
+      stall <= (stall_id >= 0 && new_head == stall_id && wait_run < stall_cycles) || (!data_forced && $urandom_range(
+          0, 999
+      ) < stall_permille);
+      backlog_next <= gate_block || (!data_forced && $urandom_range(1, 100) > gate_percent);
+      arm_alone <= stall_id >= 0 && new_head == stall_id && wait_run == arm_at_wait;
 
       // sources, a beat stays presented until it is taken
-      if (accept && timed_out) ref_timed_out_id = -1;
       if (accept) void'(data_queue.pop_front());
-      if (accept && beat.start && beat.ppdu) ppdu_starts++;
       more = data_queue.size() > 0 &&
           ((data_valid && !accept) || (!data_hold && (data_forced || $urandom_range(0, 99) >= data_gap_percent)));
       data_valid <= more;
       if (more) beat <= data_queue[0];
-
-      // a stall of the data port alone, as an output stall would hold it
-      if (stall_id >= 0 && data_queue.size() > 0 && data_queue[0].id == stall_id && wait_run < stall_cycles) begin
-        tready_r <= 1'b0;
-      end
-      arm_alone <= stall_id >= 0 && data_valid && !accept && beat.id == stall_id && wait_run == arm_at_wait;
 
       if (ap_tvalid && ap_tready) ap_sent++;
       if (ap_pause_left > 0) begin
@@ -781,7 +967,7 @@ module tb;
       end else if ($urandom_range(0, 99) < ap_pause_percent) begin
         ap_pause_left = $urandom_range(5, 20);
       end
-      if (ap_release_id >= 0 && data_valid && beat.id == release_data_id && wait_run >= ap_release_wait) begin
+      if (ap_release_id >= 0 && new_head == release_data_id && wait_run >= ap_release_wait) begin
         ap_released = 1'b1;
       end
       ap_held = ap_sent < ap_stream.size() &&
@@ -990,16 +1176,16 @@ module tb;
   task automatic drain();
     int idle_cycles;
     idle_cycles = 0;
-    while (data_queue.size() > 0 && idle_cycles < STALL_LIMIT) begin
+    while ((data_queue.size() > 0 || data_slice.size() > 0) && idle_cycles < STALL_LIMIT) begin
       @(negedge clk);
-      idle_cycles = accept ? 0 : idle_cycles + 1;
+      idle_cycles = (accept || ap_write) ? 0 : idle_cycles + 1;
     end
-    check(data_queue.size() == 0, $sformatf(
-          "data port stuck at beat %0d start %b ppdu %b tone %0d, enable %b shadow %b pending %b, a priori sent %0d of %0d",
+    check(data_queue.size() == 0 && data_slice.size() == 0, $sformatf(
+          "data side stuck at beat %0d start %b ppdu %b, head %0d, enable %b shadow %b pending %b, a priori sent %0d of %0d",
           beat.id,
           beat.start,
           beat.ppdu,
-          tone,
+          head_id,
           ap_enable,
           ap_enable_shadow,
           commit_pending,
@@ -1010,7 +1196,8 @@ module tb;
   endtask
 
   // A ppdu start with a commit: the commit is made with the port idle, completes in the cycle before the beat is
-  // first presented, or completes while the beat waits at the port.
+  // first presented, while the beat waits at the port, in the cycle in which the start leaves the data slice, in
+  // the cycle at whose end the start times out, or while the start waits at the data head.
   task automatic present_commit(input data_beat_t data_beat);
     int limit;
     int waited;
@@ -1030,29 +1217,33 @@ module tb;
         check(data_valid && beat.id == data_beat.id, "ppdu start not presented right after its commit");
         data_forced = 1'b0;
       end
+      // the backlog stand-in reaches the data ready register one cycle after it is set
       C_WAITING: begin
         gate_block = 1'b1;
+        repeat (2) @(negedge clk);
         data_queue.push_back(data_beat);
         do @(negedge clk); while (!data_valid);
         repeat (data_beat.wait_cycles) @(negedge clk);
-        check(data_valid && !tready_r && beat.id == data_beat.id, "ppdu start not waiting at its commit");
+        check(data_valid && !data_tready && beat.id == data_beat.id, "ppdu start not waiting at its commit");
         commit_write = 1'b1;
         @(negedge clk);
         commit_write = 1'b0;
         gate_block   = 1'b0;
       end
+
+      // the leave is seen on the data side's ppdu-start event, which the cycle reference checks on its own
       C_SAME: begin
-        data_hold   = 1'b1;
-        data_forced = 1'b1;
         data_queue.push_back(data_beat);
-        @(negedge clk);
-        data_hold = 1'b0;
-        @(negedge clk);
-        check(data_valid && tready_r && beat.id == data_beat.id, "ppdu start not taken in the cycle of its commit");
+        waited = 0;
+        while (!(ppdu_start_seen && data_slice.size() > 0 && data_slice[0].beat.id == data_beat.id) &&
+               waited < STALL_LIMIT) begin
+          @(negedge clk);
+          waited++;
+        end
+        check(waited < STALL_LIMIT, "ppdu start never left the data slice for its commit");
         commit_write = 1'b1;
         @(negedge clk);
         commit_write = 1'b0;
-        data_forced  = 1'b0;
       end
 
       // the commit completes in the cycle at whose end the waiting start times out
@@ -1063,12 +1254,28 @@ module tb;
         do begin
           @(negedge clk);
           waited++;
-        end while (!(data_valid && beat.id == data_beat.id && wait_run == limit - 1) && waited < STALL_LIMIT);
+        end while (!(data_slice.size() > 0 && data_slice[0].beat.id == data_beat.id && wait_run == limit - 1) &&
+                   waited < STALL_LIMIT);
         check(waited < STALL_LIMIT, "ppdu start never reached its last cycle before the time-out");
         commit_write = 1'b1;
         @(negedge clk);
         commit_write = 1'b0;
       end
+
+      C_HEAD: begin
+        data_queue.push_back(data_beat);
+        waited = 0;
+        do begin
+          @(negedge clk);
+          waited++;
+        end while (!(data_slice.size() > 0 && data_slice[0].beat.id == data_beat.id &&
+                     wait_run == data_beat.wait_cycles) && waited < STALL_LIMIT);
+        check(waited < STALL_LIMIT, "ppdu start never waited at the data head for its commit");
+        commit_write = 1'b1;
+        @(negedge clk);
+        commit_write = 1'b0;
+      end
+
       // the host reads STATUS bit 11 until the flush that its arming write ends is over
       default: begin
         write_commit();
@@ -1086,18 +1293,21 @@ module tb;
         ap_pause_percent = 0;
         data_gap_percent = 50;
         gate_percent = 80;
+        stall_permille = 0;
       end
       T_LATE: begin
         ap_gap_percent = 40;
         ap_pause_percent = 6;
         data_gap_percent = 0;
         gate_percent = 100;
+        stall_permille = stalls_allowed ? 40 : 0;
       end
       default: begin
         ap_gap_percent = 25;
         ap_pause_percent = 0;
         data_gap_percent = 25;
         gate_percent = 85;
+        stall_permille = stalls_allowed ? 20 : 0;
       end
     endcase
   endtask
@@ -1119,7 +1329,8 @@ module tb;
         data: '0,
         keep: '1,
         id: next_ap_id,
-        arms: host_arm_hold
+        arms: host_arm_hold,
+        accepted: 0
     };
     last_beat.data[31:0] = next_ap_id;
     next_ap_id++;
@@ -1355,7 +1566,7 @@ module tb;
     @(negedge clk);
     rst_n = 1'b1;
     #1;
-    check(data_valid && ap_tvalid && tready_r && ap_tready && beat.id == reset_id,
+    check(data_valid && ap_tvalid && data_tready && ap_tready && beat.id == reset_id,
           "beats not presented across the reset, or the wrong readiness in the first cycle after it");
     @(negedge clk);
     check(outcomes.size() > 0 && outcomes[$].data_id == reset_id && outcomes[$].ap_id == OUTSIDE,
@@ -1426,7 +1637,53 @@ module tb;
     cases_run++;
   endtask
 
+  // A well-framed stream with the a priori source ahead and the data source presenting a beat in every cycle:
+  // no start is refused, symbols follow each other every TONES cycles and tones leave one a cycle.
+  task automatic run_full_rate();
+    int waited;
+    sources_off = 1'b1;
+    reset_dut();
+    sources_off = 1'b0;
+    set_timing(T_EARLY);
+    data_gap_percent = 0;
+    gate_percent = 100;
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(3);
+    begin_ppdu(C_NONE);
+    good_symbols(3);
+    begin_ppdu(C_NONE);
+    good_symbols(2);
+    plan_data[0].commit = C_NONE;
+    start_streams();
+    write_shadow(1'b1);
+    write_commit();
+    waited = 0;
+    while ((ref_flushing || slice_model.size() < 2) && waited < STALL_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < STALL_LIMIT, "a priori slice never filled ahead of the data");
+    data_forced = 1'b1;
+    full_rate_run = 1'b1;
+    last_start_accept = -1;
+    last_leave = -1;
+    run_start_refusals = 0;
+    feed(0, plan_data.size());
+    drain();
+    full_rate_run = 1'b0;
+    data_forced   = 1'b0;
+    repeat (4) @(negedge clk);
+    check(outcomes.size() == plan_data.size() && run_joins == 8 * TONES && run_events == 0, $sformatf(
+          "full rate: %0d beats, %0d joins, %0d events", outcomes.size(), run_joins, run_events));
+    check(run_start_refusals == 0, $sformatf("full rate: %0d cycles with a start refused", run_start_refusals));
+    $display("full rate: %0d beats, %0d joins, starts every %0d cycles", outcomes.size(), run_joins, TONES);
+    total_joins += run_joins;
+    cases_run++;
+  endtask
+
   initial begin
+    int holds_before;
     repeat (4) @(negedge clk);
 
     // well framed streams over two ppdus, no commit at the second
@@ -1738,7 +1995,7 @@ module tb;
     good_symbols(1);
     run_all_timings("timeout_mid_symbol", 2 * TONES + 5, 2, -1, 0, 1, WAIT_UNIT);
 
-    // the data port held for 1,500 cycles as by an output stall, which counts toward the limit as well
+    // the head held for 1,500 cycles by output stalls, which count toward the limit as well
     new_plan();
     begin_ppdu(C_IDLE, 1'b1, 0, 1);
     good_symbols(1);
@@ -1750,14 +2007,16 @@ module tb;
     good_symbols(1);
     run_all_timings("timeout_in_stall", 2 * TONES, 1, -1, 0, 1, WAIT_UNIT);
 
-    // the start's own a priori beat taken in the last cycle before the limit, so no time-out happens
+    // The start's own a priori beat taken in the cycle before its last head cycle within the limit, so the slice
+    // decides it in that last cycle and no time-out happens. A beat taken in a cycle is seen from the next one.
+    stalls_allowed = 1'b0;
     new_plan();
     begin_ppdu(C_IDLE, 1'b1, 0, 1);
     good_symbols(1);
     begin_ppdu(C_NONE);
     release_data_id = next_data_id;
     ap_release_id   = next_ap_id;
-    ap_release_wait = WAIT_UNIT - 1;
+    ap_release_wait = WAIT_UNIT - 2;
     good_symbols(1);
     run_all_timings("ap_beat_at_limit", 2 * TONES, 0);
 
@@ -1768,12 +2027,13 @@ module tb;
     begin_ppdu(C_NONE);
     release_data_id = next_data_id;
     ap_release_id   = next_ap_id;
-    ap_release_wait = WAIT_UNIT;
+    ap_release_wait = WAIT_UNIT - 1;
     good_symbols(1);
     host_arm_hold = 2;
     begin_ppdu(C_IDLE);
     good_symbols(1);
     run_all_timings("ap_beat_after_limit", 2 * TONES, 1, -1, 0, 1, WAIT_UNIT);
+    stalls_allowed = 1'b1;
 
     // With AP_WAIT 0 the start waits 5,000 cycles for its own beat without a time-out and joins it.
     new_plan();
@@ -1786,12 +2046,12 @@ module tb;
     good_symbols(1);
     run_all_timings("no_limit_long_wait", 2 * TONES, 0);
 
-    // A start waits 1,500 cycles with no limit active. The commit written while it waits brings AP_WAIT 1 from
-    // the shadow register, below the count, so the next cycle that counts times out.
+    // A start waits 1,500 cycles at the data head with no limit active. The commit written while it waits brings
+    // AP_WAIT 1 from the shadow register, below the count, so the next cycle that counts times out.
     new_plan();
     begin_ppdu(C_IDLE);
     good_symbols(1);
-    begin_ppdu(C_WAITING, 1'b1, 1500, 1);
+    begin_ppdu(C_HEAD, 1'b1, 1500, 1);
     host_symbol_of(D_FULL, 0, A_NONE);
     host_arm_hold = 2;
     begin_ppdu(C_IDLE);
@@ -1889,6 +2149,52 @@ module tb;
     good_symbols(1);
     run_all_timings("flushed_symbol_after_arm", 2 * TONES, 2, -1, 0, 1, WAIT_UNIT);
 
+    // A stale beat of symbol 0 ahead of symbol 1's own beats. The data port pauses until both sit in the slice,
+    // so the start drops the stale beat and joins its own in one cycle.
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    push_ap(host_ppdu, 0, TONES - 3);
+    pause_index = plan_data.size();
+    good_symbols(2);
+    run_all_timings("stale_then_own", 3 * TONES, 0, pause_index, 20);
+
+    // two stale beats fill the slice, both are dropped in one cycle, and the own beat is taken in the next
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    push_ap(host_ppdu, 0, TONES - 3);
+    push_ap(host_ppdu, 0, TONES - 2);
+    pause_index = plan_data.size();
+    good_symbols(2);
+    run_all_timings("two_stale", 3 * TONES, 0, pause_index, 20);
+
+    // a stale beat ahead of a beat above the start, which loses its own: one drop and zero bytes in one cycle
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    push_ap(host_ppdu, 0, TONES - 3);
+    pause_index = plan_data.size();
+    host_symbol_of(D_FULL, 0, A_LOST, 0);
+    good_symbols(1);
+    run_all_timings("stale_then_above", 3 * TONES - 1, 1, pause_index, 20);
+
+    // The a priori beat of the last tone of ppdu 0 is held back, so that tone waits in the data slice while the
+    // marked start of ppdu 1 is taken behind it and swaps the banks. Claims wait until the tone has left.
+    new_plan();
+    begin_ppdu(C_IDLE);
+    release_data_id = next_data_id + TONES - 1;
+    ap_release_id   = next_ap_id + TONES - 1;
+    ap_release_wait = 12;
+    good_symbols(1);
+    begin_ppdu(C_NONE);
+    good_symbols(2);
+    holds_before = total_tail_holds;
+    run_all_timings("swap_behind_tail", 3 * TONES, 0);
+    check(total_tail_holds - holds_before > 0, "claims not held while the tail waited behind a swap");
+
+    run_full_rate();
+
     // random mixes
     for (int index = 0; index < RANDOM_CASES; index++) begin
       random_plan(RANDOM_PPDUS);
@@ -1903,9 +2209,19 @@ module tb;
     reset_dut();
     $display("%0d cases, %0d tones, %0d joins, %0d events, %0d drops", cases_run, total_tones, total_joins,
              total_events, total_drops);
-    check(cases_run == DIRECTED_CASES * 3 + RANDOM_CASES * 3 + 3, "not every case ran");
+    check(cases_run == DIRECTED_CASES * 3 + RANDOM_CASES * 3 + 4, "not every case ran");
     check(total_timeout_pushes > 0, "no time-out emptied the slice with a beat taken in its cycle");
     check(total_arm_waits > 0, "no arming write waited for the a priori port to go idle");
+    check(total_drop_joins > 0, "no cycle dropped a stale beat and joined the own beat behind it");
+    check(total_double_drops > 0, "no cycle dropped both entries of the a priori slice");
+    check(total_drop_zeros > 0, "no cycle dropped a stale beat and gave zero bytes from the beat behind it");
+    check(total_stall_before_ap > 0, "no a priori beat presented in the cycle after a stall to a waiting head");
+    check(latency_checks > total_tones / 2, $sformatf(
+          "decision cycle checked on %0d tones of %0d", latency_checks, total_tones));
+    $display("%0d decision cycles checked, %0d drop-and-join, %0d double drops, %0d drop-and-zero cycles",
+             latency_checks, total_drop_joins, total_double_drops, total_drop_zeros);
+    $display("%0d a priori beats after a stall to a waiting head, %0d cycles of claim hold behind a swap",
+             total_stall_before_ap, total_tail_holds);
     wait (&ram_done);
     for (int ram = 0; ram < 3; ram++) begin
       passed += ram_passed[ram];
