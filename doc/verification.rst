@@ -759,9 +759,8 @@ Test plan
        LLR TREADY held high. Every tone must join its own a priori beat,
        every start beat must be accepted in its first cycle and the
        symbols must take ``3 * 4096 + L`` cycles from the first data beat
-       to the last LLR beat (``full_rate``). The line that the testbench
-       prints gives the figure beside that of the symbols timed without a
-       priori information.
+       to the last LLR beat (``full_rate``). The testbench prints the
+       figure, and the phase adds about 18,200 cycles to each group.
      - interface section *A priori port*, full rate with a priori
        information
    * - ap_late_reset
@@ -782,8 +781,9 @@ Test plan
        are taken ends the flush. PPDU 0's stream stops without TLAST after
        tone 19 of symbol 1, so tone 20 times out 1,024 cycles (AP_WAIT 1)
        after it became the head of the data slice, and the rest of that
-       symbol and two more take zero bytes, one event each. STATUS bit 11, IRQ_STATUS bits 5 and 6 and
-       counter 9 are read while the port flushes. The rest of the cut
+       symbol and two more take zero bytes, one event each. STATUS bit 11,
+       IRQ_STATUS bits 5 and 6 and counter 9 are read while the port
+       flushes. The rest of the cut
        stream and 48 beats with the tags of PPDU 2 are then presented,
        taken and discarded, and PPDU 1 takes zero bytes with one event.
        AP_ARM ends the flush again, STATUS bit 11 reads 0, and PPDU 2 joins
@@ -793,8 +793,9 @@ Test plan
        The start beat still times out, at the AP_WAIT of the commit it
        applies (1,024 cycles), and the rest of the replay is discarded. One
        phase runs without output stalls and one with single-cycle stalls
-       and gaps. Stalls do not move a time-out, so both are timed exactly. A phase takes about 9,000 cycles, and the four-state run of
-       ``top`` leaves both phases out.
+       and gaps. Stalls do not move a time-out, so both are timed exactly.
+       A phase takes about 9,000 cycles, and the four-state run of ``top``
+       leaves both phases out.
      - interface sections *Wait limit* and *Flushing and arming*, STATUS
        bit 11, APRIORI bits 11:8
    * - ap_timeout_rx8, ap_timeout_reduced (``top_rx8``, ``top_reduced``)
