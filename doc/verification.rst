@@ -362,8 +362,11 @@ These checks run in every phase.
        is the head of the data slice and ``T`` the wait limit. The deciding
        beat must carry the tone's tag or a higher one, or TLAST with a lower
        tag of the tone's PPDU, as the pairing rules allow. A tone without a
-       deciding beat that follows a tone which left in time is therefore
-       presented ``L`` cycles plus stalls after its data beat was accepted
+       deciding beat is therefore presented ``L`` cycles plus stalls after
+       its data beat was accepted. The input cycle of a PPDU-start tone
+       whose need for an a priori beat a COMMIT write changes while it
+       waits at the data head is not modelled, so no scenario may stall the
+       output while such a tone waits
    * - LATENCY register
      - read at the start of every phase, at most 400, equal to the package
        constant ``LATENCY`` and the same in every phase
@@ -406,13 +409,13 @@ These checks run in every phase.
      - a phase fails when it runs past its cycle budget or when no transfer
        happens on any port for 60,000 cycles
    * - data wait
-     - every data beat is accepted within ``W = D + 10`` cycles of the
+     - every data beat is accepted within ``W = D + 9`` cycles of the
        interface chapter (*Data port*) after the later of its first
        presented cycle and the acceptance of the channel beat that
        completes the pair it needs or ends that set short. The model names
-       that beat for every data beat. Cycles after an output stall, or
-       after a cycle that ended with two tones in the testbench's model of
-       the data slice, do not count. Cycles with two or more pairs waiting
+       that beat for every data beat. Cycles after an output stall, and
+       cycles whose data head cannot leave by the testbench's model of the
+       data slice (the head term), do not count. Cycles with two or more pairs waiting
        to be written are not visible at the ports and do count, so a
        scenario must not wait behind such a backlog.
    * - a priori time-out
@@ -748,8 +751,8 @@ Test plan
        a channel set meets the last midamble start. Both are accepted in
        the same cycle, before the first beat reaches the channel head, so
        the mark finds nothing to swap in and the set claims the other bank
-       after it. The late stream fills the data slice, so the data port
-       then waits as it would for a slow data source.
+       after it. The late stream holds the data port through the head
+       term, as a slow data source would.
      - AP-9, AP-12, requirement 1 with a priori, interface section *Requests
        that meet*
    * - ap_fullrate
@@ -990,9 +993,10 @@ the first reset edge on.
    * - ``a_data_ready_after_stall``, ``a_ap_ready_after_stall``
      - ``o_data_tready`` and ``o_ap_tready`` are low in the cycle after an
        output stall
-   * - ``a_data_ready_slice``
-     - ``o_data_tready`` is low in the cycle after a cycle that ended with
-       two tones in the testbench's model of the data slice
+   * - ``a_data_ready_head``
+     - ``o_data_tready`` is low in a cycle whose data head cannot leave in
+       it by the testbench's model of the data slice, and the scoreboard
+       fails a data beat accepted in a cycle in which the data head stays
    * - ``a_ch_ready``
      - without ``registered``, ``o_ch_tready`` is low out of reset only in a
        cycle that accepts a data beat with start and mark set
@@ -1000,10 +1004,9 @@ the first reset edge on.
      - with ``registered``, ``o_ch_tready`` is low out of reset only if it
        was low in the cycle before, or a channel beat was accepted in the
        cycle before together with a marked start beat, or behind a data
-       beat refused two cycles before, or while the data slice held a tone
-       accepted before the last marked start (a claim held by a swap, by a
-       waiting beat or by a tone that has not yet read the bank that a
-       swap made non-active)
+       beat refused two cycles before, or together with a refused marked
+       start (a claim held by a swap, by a beat refused for its pair or by
+       a marked start that waits)
    * - ``a_ready_after_reset``
      - with ``registered``, both TREADYs are high in the first cycle after
        reset

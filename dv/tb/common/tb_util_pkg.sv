@@ -270,6 +270,15 @@ package tb_util_pkg;
       known = 1;
     endfunction
 
+    // a tone is the data head in the cycle after cycle and its input cycle is not before that cycle
+    function bit head_waits_next(longint unsigned cycle);
+      longint unsigned from;
+      bit known;
+      if (next_leave >= in_flight.size()) return 0;
+      input_cycle(in_flight[next_leave], head_from(in_flight[next_leave]), from, known);
+      return !known || from > cycle;
+    endfunction
+
     // checks on a tone as it leaves
     virtual function void left(input tone_timing_t record);
     endfunction

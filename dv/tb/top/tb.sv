@@ -30,10 +30,9 @@ module tb;
   // bus master and checkers
   logic ap_enable_term;
   logic time_out_end;
-  logic slice_full;
+  logic head_waits;
   logic start_left;
   logic ppdu_left;
-  logic behind_swap;
   logic [PPDU_NUM_W-1:0] current_ppdu;
 
   tb_apb_master apb (
@@ -70,10 +69,9 @@ module tb;
       .llr_tuser(llr_tuser),
       .llr_tlast(llr_tlast),
       .time_out_end(time_out_end),
-      .slice_full(slice_full),
+      .head_waits(head_waits),
       .start_left(start_left),
       .ppdu_left(ppdu_left),
-      .behind_swap(behind_swap),
       .current_ppdu(current_ppdu)
   );
 
@@ -109,8 +107,7 @@ module tb;
       .pslverr(pslverr),
       .irq(irq),
       .time_out_end(time_out_end),
-      .slice_full(slice_full),
-      .behind_swap(behind_swap),
+      .head_waits(head_waits),
       .ppdu_left(ppdu_left),
       .current_ppdu(current_ppdu),
       .ap_enable_term(ap_enable_term)
@@ -145,7 +142,7 @@ module tb;
       .data_tready(data_tready),
       .llr_tvalid(llr_tvalid),
       .llr_tready(llr_tready),
-      .slice_full(slice_full)
+      .head_waits(head_waits)
   );
 
   tb_cover cover_points (

@@ -33,8 +33,7 @@ module tb_port_checks
     input  logic                    pslverr,
     input  logic                    irq,
     input  logic                    time_out_end,
-    input  logic                    slice_full,
-    input  logic                    behind_swap,
+    input  logic                    head_waits,
     input  logic                    ppdu_left,
     input  logic [  PPDU_NUM_W-1:0] current_ppdu,
     output logic                    ap_enable_term
@@ -146,10 +145,10 @@ module tb_port_checks
   assert property (@(posedge clk) rst_n && out_stall ##1 rst_n |-> !ap_tready)
   else fail("a priori tready high in the cycle after an output stall");
 
-  // slice_full holds the data slice count of the cycle before, from the scoreboard's model of the slice
-  a_data_ready_slice :
-  assert property (@(posedge clk) reset_seen && rst_n && slice_full |-> !data_tready)
-  else fail("data tready high after a cycle that ended with two tones in the data slice");
+  // head_waits: by the scoreboard's model of the data slice, the data head of this cycle cannot be decided in it
+  a_data_ready_head :
+  assert property (@(posedge clk) reset_seen && rst_n && head_waits |-> !data_tready)
+  else fail("data tready high while the data head cannot leave");
 
   wire marked_accept = data_tvalid && data_tready && data_tuser[DU_START] && data_tuser[DU_MARK];
 
@@ -158,8 +157,8 @@ module tb_port_checks
   else fail("channel tready low without reset or a marked start beat");
 
   // with registered readiness, channel tready falls only once the two-entry slice is full, which takes a beat
-  // accepted behind a first beat whose claim is held by a swap, by a waiting data beat or by a tone in the data
-  // slice that was accepted before a swap
+  // accepted behind a first beat whose claim is held by a swap, by a data beat refused for its pair or by a
+  // refused marked start
   a_ch_ready_slice :
   assert property (@(posedge clk) rst_n && $past(
       rst_n
@@ -172,7 +171,7 @@ module tb_port_checks
   ) || $past(
       data_tvalid && !data_tready, 2
   ) || $past(
-      behind_swap
+      data_tvalid && !data_tready && data_tuser[DU_START] && data_tuser[DU_MARK]
   )))
   else fail("channel tready low without a held claim behind a full slice");
 

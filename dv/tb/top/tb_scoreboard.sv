@@ -21,10 +21,9 @@ module tb_scoreboard
     input  logic            [ LLR_TUSER_W-1:0] llr_tuser,
     input  logic                               llr_tlast,
     output logic                               time_out_end,
-    output logic                               slice_full,
+    output logic                               head_waits,
     output logic                               start_left,
     output logic                               ppdu_left,
-    output logic                               behind_swap,
     output logic            [  PPDU_NUM_W-1:0] current_ppdu
 );
 
@@ -38,10 +37,6 @@ module tb_scoreboard
   int unsigned symbols_before_phase;
   int unsigned timeouts_before_phase;
   int unsigned timeouts_expected;
-
-  // the last marked start taken, behind which tones still in the data slice hold a channel claim
-  bit marked_seen;
-  longint unsigned marked_cycle;
 
   // run totals
   apriori_latency_meter meter;
@@ -152,35 +147,24 @@ module tb_scoreboard
           ));
   endfunction
 
-  // Outputs for the other checkers, each for the cycle after this edge: a time-out at its end, a full data slice
-  // and a start tone that left at the edge before, and the current ppdu and the claim hold at its start.
+  // Outputs for the other checkers, each for the cycle after this edge: a time-out at its end, a data head that
+  // cannot be decided in it, a start tone that left at the edge before, and the current ppdu at its start.
   initial begin
     time_out_end = 0;
-    slice_full = 0;
+    head_waits = 0;
     start_left = 0;
     ppdu_left = 0;
-    behind_swap = 0;
     current_ppdu = '0;
-    marked_seen = 0;
-    marked_cycle = 0;
   end
-
-  function automatic bit tone_behind_swap();
-    for (int index = meter.next_leave; index < meter.in_flight.size(); index++)
-    if (marked_seen && meter.in_flight[index].accepted < marked_cycle) return 1;
-    return 0;
-  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       meter.clear();
       time_out_end <= 0;
-      slice_full <= 0;
+      head_waits <= 0;
       start_left <= 0;
       ppdu_left <= 0;
-      behind_swap <= 0;
       current_ppdu <= '0;
-      marked_seen = 0;
     end else begin
       if (ap_tvalid && ap_tready) meter.take_apriori(ap_tuser, ap_tlast);
       meter.sample(cycle, data_tvalid && data_tready, data_tuser[DU_START], data_tlast, {
@@ -190,15 +174,12 @@ module tb_scoreboard
                    }, ap_tvalid && ap_tready, llr_tvalid, llr_tready, phase_name, received);
       foreach (meter.results[index]) check(meter.results[index].ok, meter.results[index].what);
       meter.results.delete();
-      if (data_tvalid && data_tready && data_tuser[DU_START] && data_tuser[DU_MARK]) begin
-        marked_seen  = 1;
-        marked_cycle = cycle;
-      end
+      check(meter.slice_count() <= 1, $sformatf(
+            "%s: data beat accepted in cycle %0d while the data head stays", phase_name, cycle));
       time_out_end <= active && meter.time_out_next(cycle);
-      slice_full <= meter.slice_count() >= 2;
+      head_waits <= meter.head_waits_next(cycle);
       start_left <= meter.start_left;
       ppdu_left <= meter.start_left && meter.start_left_fields[PPDU_NUM_W+SYMCNT_W];
-      behind_swap <= tone_behind_swap();
       if (meter.start_left) current_ppdu <= PPDU_NUM_W'(meter.start_left_fields >> SYMCNT_W);
 
       if (llr_tvalid && llr_tready) begin

@@ -12,13 +12,13 @@ module tb_wait
     input logic            data_tready,
     input logic            llr_tvalid,
     input logic            llr_tready,
-    input logic            slice_full
+    input logic            head_waits
 );
 
-  // register slice, QR input register, QR, pair buffer, bank port taken by the reads of two tones in the data
-  // slice and two behind it, written count register, readiness register
+  // register slice, QR input register, QR, pair buffer, bank port taken by the reads of the data head and two
+  // tones behind it, written count register, readiness register
   localparam int SLICE_CYCLES = 2;
-  localparam int PORT_CYCLES = 4;
+  localparam int PORT_CYCLES = 3;
   localparam int WAIT_BOUND = SLICE_CYCLES + 1 + SQR_DEPTH + 1 + PORT_CYCLES + 1 + 1;
 
   string phase_name;
@@ -58,11 +58,11 @@ module tb_wait
   endtask
 
   // A refused cycle counts once the channel beat that completes the needed pair, or ends its set short, has
-  // been accepted, unless the cycle before was an output stall or ended with two tones in the data slice. A
-  // late a priori stream holds the data port only through the data slice.
+  // been accepted, unless the cycle before was an output stall or the data head of the cycle cannot be decided
+  // in it, which is how a late a priori stream holds the data port.
   function automatic bit counts(input int index);
     int needed;
-    if (stall_before || slice_full) return 0;
+    if (stall_before || head_waits) return 0;
     if (index >= needs.size()) return 1;
     needed = needs[index];
     if (needed < 0) return 1;
