@@ -17,10 +17,13 @@ module hsd_ingress_apriori
     input logic i_stall,
     input logic i_stall_r,
 
-    // registers
+    // registers, now and after this cycle's write and commit
     input logic                 i_ap_enable,
     input logic                 i_ap_enable_shadow,
     input logic                 i_commit_pending,
+    input logic                 i_ap_enable_next,
+    input logic                 i_ap_enable_shadow_next,
+    input logic                 i_commit_pending_next,
     input logic [AP_WAIT_W-1:0] i_ap_wait,
     input logic [AP_WAIT_W-1:0] i_ap_wait_shadow,
 
@@ -34,6 +37,16 @@ module hsd_ingress_apriori
     input logic    i_head_cut,
     input logic    i_head_last,
     input ap_tag_t i_head_tag,
+
+    // tone taken at the data port in this cycle, the next head when the head leaves
+    input logic    i_beat_accept,
+    input logic    i_beat_start,
+    input logic    i_beat_ppdu,
+    input logic    i_beat_cut,
+    input ap_tag_t i_beat_tag,
+
+    // the head of the next cycle is decided in that cycle, or there is none
+    output logic o_ready_next,
 
     // the head leaves, with its a priori bytes
     output logic                  o_leave,
@@ -88,6 +101,52 @@ module hsd_ingress_apriori
   logic flushed_ppdu;
   logic flushing;
 
+  // the head of the next cycle and the slice it will see
+  localparam int NEXT_SOURCES = 4;
+  localparam int NEXT_SOURCE_W = 2;
+  localparam logic [NEXT_SOURCE_W-1:0] NEXT_FIRST = 2'd0;
+  localparam logic [NEXT_SOURCE_W-1:0] NEXT_SECOND = 2'd1;
+  localparam logic [NEXT_SOURCE_W-1:0] NEXT_PORT = 2'd2;
+  localparam logic [NEXT_SOURCE_W-1:0] NEXT_LEFT = 2'd3;
+
+  ap_tag_t [NEXT_SOURCES-1:0] next_tag;
+  logic [NEXT_SOURCES-1:0] next_last;
+  logic [NEXT_SOURCES-1:0] head_below;
+  logic [NEXT_SOURCES-1:0] head_below_in_ppdu;
+  logic [NEXT_SOURCES-1:0] head_earlier;
+  logic [NEXT_SOURCES-1:0] head_current;
+  logic [NEXT_SOURCES-1:0] head_old_next;
+  logic [NEXT_SOURCES-1:0] beat_below;
+  logic [NEXT_SOURCES-1:0] beat_below_in_ppdu;
+  logic [NEXT_SOURCES-1:0] beat_earlier;
+  logic [NEXT_SOURCES-1:0] beat_current;
+  logic [NEXT_SOURCES-1:0][PPDU_NUM_W-1:0] beat_ahead_of_head;
+  logic [NEXT_SOURCES-1:0] beat_earlier_other;
+  // the next head is never joined in this cycle, so only the order of the next slice against it counts
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NEXT_SOURCES-1:0] head_equal;
+  logic [NEXT_SOURCES-1:0] beat_equal;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NEXT_SOURCES-1:0] beat_current_other;
+  logic [NEXT_SOURCES-1:0] beat_old_next;
+  logic [NEXT_SOURCES-1:0] next_below;
+  logic [NEXT_SOURCES-1:0] next_below_in_ppdu;
+  logic [NEXT_SOURCES-1:0] next_old;
+  logic [SLICE_COUNT_W-1:0] remaining;
+  logic [SLICE_DEPTH-1:0] next_entry_valid;
+  logic [SLICE_DEPTH-1:0][NEXT_SOURCE_W-1:0] next_source;
+  logic next_left_valid;
+  logic [NEXT_SOURCE_W-1:0] next_left_source;
+  logic [SLICE_DEPTH-1:0] next_drop;
+  logic next_stay;
+  logic next_ended;
+  logic next_valid;
+  logic next_is_head;
+  logic need_next;
+  logic current_moves;
+  logic [PPDU_NUM_W-1:0] current_next;
+  logic flushed_ppdu_next;
+
   // decisions of this cycle
   logic enable;
   logic need;
@@ -131,27 +190,38 @@ module hsd_ingress_apriori
   end
 
   hsd_ingress_pairing u_pairing (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_ap_enable         (i_ap_enable),
-      .i_ap_enable_shadow  (i_ap_enable_shadow),
-      .i_commit_pending    (i_commit_pending),
-      .i_ap_tvalid         (i_ap_tvalid),
-      .i_time_out          (time_out),
-      .i_arm               (i_arm),
-      .o_flushing          (flushing),
-      .o_flushed_ppdu      (flushed_ppdu),
-      .i_head_valid        (i_head_valid),
-      .i_head_start        (i_head_start),
-      .i_head_ppdu         (i_head_ppdu),
-      .i_head_cut          (i_head_cut),
-      .i_head_last         (i_head_last),
-      .i_head_ppdu_number  (i_head_tag.ppdu),
-      .i_head_symbol_number(i_head_tag.symbol),
-      .i_leave             (leave),
-      .o_current           (current_ppdu),
-      .o_enable            (enable),
-      .o_need              (need)
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_ap_enable            (i_ap_enable),
+      .i_ap_enable_shadow     (i_ap_enable_shadow),
+      .i_commit_pending       (i_commit_pending),
+      .i_ap_enable_next       (i_ap_enable_next),
+      .i_ap_enable_shadow_next(i_ap_enable_shadow_next),
+      .i_commit_pending_next  (i_commit_pending_next),
+      .i_ap_tvalid            (i_ap_tvalid),
+      .i_time_out             (time_out),
+      .i_arm                  (i_arm),
+      .o_flushing             (flushing),
+      .o_flushed_ppdu         (flushed_ppdu),
+      .i_head_valid           (i_head_valid),
+      .i_head_start           (i_head_start),
+      .i_head_ppdu            (i_head_ppdu),
+      .i_head_cut             (i_head_cut),
+      .i_head_last            (i_head_last),
+      .i_head_ppdu_number     (i_head_tag.ppdu),
+      .i_head_symbol_number   (i_head_tag.symbol),
+      .i_leave                (leave),
+      .i_next_valid           (next_valid),
+      .i_next_is_head         (next_is_head),
+      .i_next_start           (next_is_head ? i_head_start : i_beat_start),
+      .i_next_ppdu            (next_is_head ? i_head_ppdu : i_beat_ppdu),
+      .i_next_cut             (next_is_head ? i_head_cut : i_beat_cut),
+      .o_current              (current_ppdu),
+      .o_current_next         (current_next),
+      .o_enable               (enable),
+      .o_need                 (need),
+      .o_need_next            (need_next),
+      .o_flushed_ppdu_next    (flushed_ppdu_next)
   );
 
   // both entries and the last beat out are compared at once, each straight from registers
@@ -174,6 +244,102 @@ module hsd_ingress_apriori
         .o_current      (current[source])
     );
   end
+
+  // The head of the next cycle is the head when it stays, or else the beat taken at the port. Both are compared
+  // with every place an entry of the next slice can come from, so the readiness selects single bits.
+  always_comb begin
+    next_tag[NEXT_FIRST] = slice_r[0].tag;
+    next_tag[NEXT_SECOND] = slice_r[1].tag;
+    next_tag[NEXT_PORT] = ap_tag_t'(i_ap_tuser);
+    next_tag[NEXT_LEFT] = left_tag_r;
+    next_last = {left_last_r, i_ap_tlast, slice_r[1].last, slice_r[0].last};
+  end
+
+  for (genvar source = 0; source < NEXT_SOURCES; source++) begin : g_next_compare
+    hsd_ingress_tag_compare u_head_compare (
+        .i_tag          (next_tag[source]),
+        .i_head         (i_head_tag),
+        .i_current      (current_ppdu),
+        .o_below        (head_below[source]),
+        .o_equal        (head_equal[source]),
+        .o_below_in_ppdu(head_below_in_ppdu[source]),
+        .o_earlier      (head_earlier[source]),
+        .o_current      (head_current[source])
+    );
+
+    hsd_ingress_tag_compare u_beat_compare (
+        .i_tag          (next_tag[source]),
+        .i_head         (i_beat_tag),
+        .i_current      (current_ppdu),
+        .o_below        (beat_below[source]),
+        .o_equal        (beat_equal[source]),
+        .o_below_in_ppdu(beat_below_in_ppdu[source]),
+        .o_earlier      (beat_earlier[source]),
+        .o_current      (beat_current[source])
+    );
+
+    // the ppdu field against that of a start that leaves now, which becomes the current ppdu
+    assign beat_ahead_of_head[source] = next_tag[source].ppdu - i_head_tag.ppdu;
+    assign beat_earlier_other[source] = beat_ahead_of_head[source][PPDU_NUM_W-1];
+    assign beat_current_other[source] = beat_ahead_of_head[source] == '0;
+
+    // a head that stays keeps the current ppdu, a start that leaves makes its own ppdu current
+    assign head_old_next[source] = head_earlier[source] || (flushed_ppdu_next && head_current[source]);
+    assign beat_old_next[source] = current_moves ? beat_earlier_other[source] ||
+        (flushed_ppdu_next && beat_current_other[source]) : beat_earlier[source] ||
+        (flushed_ppdu_next && beat_current[source]);
+  end
+
+  assign current_moves = leave && i_head_start;
+  assign next_is_head = i_head_valid && !leave;
+  assign next_valid = next_is_head || i_beat_accept;
+
+  // where the entries of the next slice and the last beat out after this cycle come from
+  always_comb begin
+    remaining = count_r - popped;
+    next_entry_valid = '0;
+    next_source[0] = NEXT_PORT;
+    next_source[1] = NEXT_PORT;
+    if (remaining == '0) begin
+      next_entry_valid[0] = enter;
+    end else begin
+      next_entry_valid[0] = 1'b1;
+      next_source[0] = popped == '0 ? NEXT_FIRST : NEXT_SECOND;
+      next_entry_valid[1] = remaining == SLICE_COUNT_W'(SLICE_DEPTH) || enter;
+      next_source[1] = remaining == SLICE_COUNT_W'(SLICE_DEPTH) ? NEXT_SECOND : NEXT_PORT;
+    end
+    if (popped == SLICE_COUNT_W'(SLICE_DEPTH)) begin
+      next_left_valid  = 1'b1;
+      next_left_source = NEXT_SECOND;
+    end else if (popped != '0) begin
+      next_left_valid  = 1'b1;
+      next_left_source = NEXT_FIRST;
+    end else begin
+      next_left_valid  = left_valid_r;
+      next_left_source = NEXT_LEFT;
+    end
+  end
+
+  // the decision of the next cycle for the next head, by the rules of this one
+  always_comb begin
+    next_below = next_is_head ? head_below : beat_below;
+    next_below_in_ppdu = next_is_head ? head_below_in_ppdu : beat_below_in_ppdu;
+    next_old = next_is_head ? head_old_next : beat_old_next;
+    next_drop[0] = next_entry_valid[0] && (next_old[next_source[0]] || (need_next && next_below[next_source[0]]));
+    next_drop[1] = next_entry_valid[1] && next_drop[0] &&
+        (next_old[next_source[1]] || (need_next && next_below[next_source[1]]));
+    next_stay = next_drop[0] ? next_entry_valid[1] && !next_drop[1] : next_entry_valid[0];
+    if (next_drop[1]) begin
+      next_ended = next_last[next_source[1]] && next_below_in_ppdu[next_source[1]];
+    end else if (next_drop[0]) begin
+      next_ended = next_last[next_source[0]] && next_below_in_ppdu[next_source[0]];
+    end else begin
+      next_ended = next_left_valid && next_last[next_left_source] && next_below_in_ppdu[next_left_source];
+    end
+  end
+
+  // a time-out leaves its head in place with no need for a beat
+  assign o_ready_next = !need_next || next_stay || next_ended || time_out;
 
   // while the current ppdu is flushed, entries of that ppdu are dropped like those of an earlier one
   for (genvar index = 0; index < SLICE_DEPTH; index++) begin : g_old
@@ -388,6 +554,33 @@ module hsd_ingress_apriori
       left_tag_r, i_head_tag
   )))
   else $error("hsd_ingress_apriori: tag %h of the last beat out ordered wrongly", left_tag_r);
+
+  // the readiness of the next head: the head of the next cycle is decided in it, with the foreseen ppdu and need
+  assert property ($past(i_rst_n) && $past(o_ready_next) |-> !i_head_valid || decided)
+  else $error("hsd_ingress_apriori: head %h undecided in the cycle its readiness foresaw", i_head_tag);
+
+  assert property ($past(i_rst_n) && $past(!o_ready_next) |-> i_head_valid && !decided)
+  else $error("hsd_ingress_apriori: head %h decided in a cycle its readiness ruled out", i_head_tag);
+
+  assert property ($past(
+      i_rst_n
+  ) |-> current_ppdu == $past(
+      current_next
+  ) && flushed_ppdu == ($past(
+      flushed_ppdu_next
+  ) || $past(
+      time_out
+  )))
+  else $error("hsd_ingress_apriori: current ppdu or its flushed flag differs from the one foreseen");
+
+  for (genvar source = 0; source < NEXT_SOURCES; source++) begin : g_next_check
+    assert property (!$isunknown(
+        next_tag[source].ppdu
+    ) |-> beat_old_next[source] == entry_old(
+        next_tag[source].ppdu, current_next, flushed_ppdu_next
+    ))
+    else $error("hsd_ingress_apriori: next old flag of source %0d wrong", source);
+  end
 
   // decisions
   assert property (joined |-> (stay_second ? slice_r[1].tag : slice_r[0].tag) == i_head_tag)

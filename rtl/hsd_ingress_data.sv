@@ -67,6 +67,9 @@ module hsd_ingress_data
     input  logic                      i_ap_enable_shadow,
     input  logic      [ GAIN_A_W-1:0] i_ap_gain,
     input  logic                      i_commit_pending,
+    input  logic                      i_ap_enable_next,
+    input  logic                      i_ap_enable_shadow_next,
+    input  logic                      i_commit_pending_next,
     input  logic      [AP_WAIT_W-1:0] i_ap_wait,
     input  logic      [AP_WAIT_W-1:0] i_ap_wait_shadow,
     input  logic                      i_ap_arm,
@@ -93,8 +96,6 @@ module hsd_ingress_data
 );
 
   localparam logic [TONE_W-1:0] LAST_TONE = TONE_W'(TONE_COUNT - 1);
-  localparam int SLICE_DEPTH = 2;
-  localparam int SLICE_COUNT_W = $clog2(SLICE_DEPTH + 1);
 
   // beat decode
   logic start;
@@ -140,16 +141,10 @@ module hsd_ingress_data
   logic [PPDU_NUM_W-1:0] tag_ppdu_r;
   logic [SYMCNT_W-1:0] tag_symbol_r;
 
-  // data slice
-  tone_entry_t [SLICE_DEPTH-1:0] slice_r;
-  tone_entry_t [SLICE_DEPTH-1:0] slice_nxt;
-  logic [SLICE_COUNT_W-1:0] count_r;
-  logic [SLICE_COUNT_W-1:0] count_nxt;
-  logic [SLICE_COUNT_W-1:0] count_popped;
-  logic [SLICE_DEPTH-1:0] entry_valid;
-  logic [SLICE_DEPTH-1:0] reads_other;
+  // data slice of one tone, the head
   tone_entry_t head;
   logic head_valid;
+  logic head_ready_next;
   logic leave;
   logic [AP_TDATA_W-1:0] ap_bytes;
 
@@ -221,8 +216,10 @@ module hsd_ingress_data
     end
   end
 
-  // the backlog term only rises after framing errors, when reads of one bank come faster than every other cycle
-  assign tready_nxt = pair_ready_nxt && count_nxt != SLICE_COUNT_W'(SLICE_DEPTH) && !i_stall && !i_backlog_next;
+  // The head term takes a beat only while the head of the next cycle will be decided in it, so the beat before
+  // leaves by then. The backlog term only rises after framing errors, when reads of one bank come faster than
+  // every other cycle.
+  assign tready_nxt = pair_ready_nxt && head_ready_next && !i_stall && !i_backlog_next;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -236,13 +233,8 @@ module hsd_ingress_data
     end
   end
 
-  // A tone in the slice reads its bank only after it leaves, so a claim must not take a bank that a later swap
-  // made non-active while such a tone still waits.
-  for (genvar index = 0; index < SLICE_DEPTH; index++) begin : g_reads_other
-    assign reads_other[index] = entry_valid[index] && slice_r[index].channel && slice_r[index].bank != i_active_bank;
-  end
-
-  assign o_hold = hold_r || reads_other != '0;
+  // a marked start that waits at the port holds claims, or a set could take the bank it is about to swap in
+  assign o_hold = hold_r || (refused && marked);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -299,63 +291,57 @@ module hsd_ingress_data
   end
 
   // data slice, a tone enters when accepted and leaves once the a priori side decides it
-  assign entry_valid[0] = count_r != '0;
-  assign entry_valid[1] = count_r == SLICE_COUNT_W'(SLICE_DEPTH);
-  assign head = slice_r[0];
-  assign head_valid = entry_valid[0];
-
-  always_comb begin
-    slice_nxt = slice_r;
-    if (leave) begin
-      slice_nxt[0] = slice_r[1];
-    end
-    count_popped = count_r - SLICE_COUNT_W'(leave);
-    if (tone_accept) begin
-      slice_nxt[count_popped[0]] = entry;
-    end
-    count_nxt = count_popped + SLICE_COUNT_W'(tone_accept);
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r <= '0;
+      head_valid <= 1'b0;
     end else begin
-      count_r <= count_nxt;
+      head_valid <= tone_accept || (head_valid && !leave);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    slice_r <= slice_nxt;
+    if (tone_accept) begin
+      head <= entry;
+    end
   end
 
   hsd_ingress_apriori u_apriori (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_ap_tvalid       (i_ap_tvalid),
-      .o_ap_tready       (o_ap_tready),
-      .i_ap_tdata        (i_ap_tdata),
-      .i_ap_tkeep        (i_ap_tkeep),
-      .i_ap_tuser        (i_ap_tuser),
-      .i_ap_tlast        (i_ap_tlast),
-      .i_stall           (i_stall),
-      .i_stall_r         (i_stall_r),
-      .i_ap_enable       (i_ap_enable),
-      .i_ap_enable_shadow(i_ap_enable_shadow),
-      .i_commit_pending  (i_commit_pending),
-      .i_ap_wait         (i_ap_wait),
-      .i_ap_wait_shadow  (i_ap_wait_shadow),
-      .i_arm             (i_ap_arm),
-      .i_head_valid      (head_valid),
-      .i_head_start      (head.start),
-      .i_head_ppdu       (head.ppdu),
-      .i_head_cut        (head.cut),
-      .i_head_last       (head.last_tone),
-      .i_head_tag        (head.tag),
-      .o_leave           (leave),
-      .o_bytes           (ap_bytes),
-      .o_framing_error   (o_ap_framing_error),
-      .o_time_out        (o_ap_time_out),
-      .o_flushing        (o_ap_flushing)
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_ap_tvalid            (i_ap_tvalid),
+      .o_ap_tready            (o_ap_tready),
+      .i_ap_tdata             (i_ap_tdata),
+      .i_ap_tkeep             (i_ap_tkeep),
+      .i_ap_tuser             (i_ap_tuser),
+      .i_ap_tlast             (i_ap_tlast),
+      .i_stall                (i_stall),
+      .i_stall_r              (i_stall_r),
+      .i_ap_enable            (i_ap_enable),
+      .i_ap_enable_shadow     (i_ap_enable_shadow),
+      .i_commit_pending       (i_commit_pending),
+      .i_ap_enable_next       (i_ap_enable_next),
+      .i_ap_enable_shadow_next(i_ap_enable_shadow_next),
+      .i_commit_pending_next  (i_commit_pending_next),
+      .i_ap_wait              (i_ap_wait),
+      .i_ap_wait_shadow       (i_ap_wait_shadow),
+      .i_arm                  (i_ap_arm),
+      .i_head_valid           (head_valid),
+      .i_head_start           (head.start),
+      .i_head_ppdu            (head.ppdu),
+      .i_head_cut             (head.cut),
+      .i_head_last            (head.last_tone),
+      .i_head_tag             (head.tag),
+      .i_beat_accept          (tone_accept),
+      .i_beat_start           (start),
+      .i_beat_ppdu            (ppdu),
+      .i_beat_cut             (entry.cut),
+      .i_beat_tag             (entry.tag),
+      .o_ready_next           (head_ready_next),
+      .o_leave                (leave),
+      .o_bytes                (ap_bytes),
+      .o_framing_error        (o_ap_framing_error),
+      .o_time_out             (o_ap_time_out),
+      .o_flushing             (o_ap_flushing)
   );
 
   // events of the tone that leaves
@@ -425,12 +411,12 @@ module hsd_ingress_data
   assert property (i_write_backlog |-> !o_data_tready)
   else $error("hsd_ingress_data: ready while record pairs wait");
 
-  // data slice: no tone lost or duplicated, in order, and the head leaves only when decided
-  assert property (tone_accept |-> count_popped != SLICE_COUNT_W'(SLICE_DEPTH))
-  else $error("hsd_ingress_data: data slice overflow");
+  // data slice: a tone is taken only when the head leaves or there is none, and the head leaves only when decided
+  assert property (tone_accept |-> !head_valid || leave)
+  else $error("hsd_ingress_data: tone %0d taken while the head %0d stays", tone, head.tone);
 
-  assert property (count_r <= SLICE_COUNT_W'(SLICE_DEPTH))
-  else $error("hsd_ingress_data: data slice count %0d", count_r);
+  assert property (o_data_tready && head_valid |-> leave)
+  else $error("hsd_ingress_data: ready while the head %0d is not leaving", head.tone);
 
   assert property (leave |-> head_valid)
   else $error("hsd_ingress_data: a tone left an empty data slice");
@@ -438,17 +424,8 @@ module hsd_ingress_data
   assert property (head_valid && !leave |=> head_valid && $stable(head))
   else $error("hsd_ingress_data: waiting head lost or changed");
 
-  assert property (entry_valid[1] && leave |=> slice_r[0] == $past(slice_r[1]))
-  else $error("hsd_ingress_data: second tone did not move up when the head left");
-
-  assert property (entry_valid[1] && !leave |=> $stable(slice_r[1]))
-  else $error("hsd_ingress_data: second tone lost behind a waiting head");
-
-  assert property (tone_accept |=> slice_r[count_r-1'b1] == $past(entry))
-  else $error("hsd_ingress_data: accepted tone is not the last entry of the data slice");
-
-  assert property (head_valid && entry_valid[1] && slice_r[1].tone != '0 |-> slice_r[1].tone == head.tone + 1'b1)
-  else $error("hsd_ingress_data: tones %0d and %0d out of order in the data slice", head.tone, slice_r[1].tone);
+  assert property (tone_accept |=> head_valid && head == $past(entry))
+  else $error("hsd_ingress_data: accepted tone is not the head of the next cycle");
 
   // the pair of every tone with channel is written before the tone is taken
   assert property (tone_accept && channel && !tone[0] |-> i_pairs_written[bank] > COUNT_W'(pair))
@@ -457,7 +434,11 @@ module hsd_ingress_data
   assert property (tone_accept && !start && channel |-> bank == i_active_bank)
   else $error("hsd_ingress_data: tone %0d reads a bank other than its symbol's", tone);
 
-  // no claim has restarted the bank of a waiting tone, whose pair was written when the tone was taken
+  // A marked start is taken only when the head leaves, so the head never reads a bank that a later swap made
+  // non-active, and no claim has restarted its bank, whose pair was written when the tone was taken.
+  assert property (head_valid && head.channel |-> head.bank == i_active_bank)
+  else $error("hsd_ingress_data: head %0d waits for bank %0d, which is no longer active", head.tone, head.bank);
+
   assert property (leave && head.channel && !head.tone[0] && i_bank_live[head.bank] |-> i_pairs_written[head.bank] > COUNT_W'(
       head.tone[PAIR_W:1]
   ))
@@ -477,12 +458,12 @@ module hsd_ingress_data
   cover property (o_framing_error);
   cover property (refused && pair_ready_r && !i_stall_r && !i_write_backlog);
   cover property (i_write_backlog);
-  cover property (refused && entry_valid[1] && pair_ready_r);
+  cover property (refused && head_valid && pair_ready_r && !i_stall_r && !i_write_backlog);
   cover property (tone_accept && start && leave);
   cover property (tone_accept && start && head_valid && !leave);
-  cover property (reads_other != '0);
-  cover property (reads_other[1] && !reads_other[0]);
-  cover property (leave && tone_accept && entry_valid[1]);
+  cover property (refused && marked && !hold_r && head_valid);
+  cover property (refused && marked && !hold_r && !head_valid);
+  cover property (leave && tone_accept && head.start);
 `endif
 
 endmodule

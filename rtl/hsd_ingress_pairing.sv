@@ -4,10 +4,13 @@ module hsd_ingress_pairing
     input logic i_clk,
     input logic i_rst_n,
 
-    // registers
+    // registers, now and after this cycle's write and commit
     input logic i_ap_enable,
     input logic i_ap_enable_shadow,
     input logic i_commit_pending,
+    input logic i_ap_enable_next,
+    input logic i_ap_enable_shadow_next,
+    input logic i_commit_pending_next,
 
     // a priori port flushing, and a time-out or an arming write in this cycle
     input  logic i_ap_tvalid,
@@ -26,12 +29,23 @@ module hsd_ingress_pairing
     input logic [  SYMCNT_W-1:0] i_head_symbol_number,
     input logic                  i_leave,
 
-    // current ppdu, the ppdu field of the last start that left
-    output logic [PPDU_NUM_W-1:0] o_current,
+    // the tone at the data head in the next cycle, the head itself when it stays
+    input logic i_next_valid,
+    input logic i_next_is_head,
+    input logic i_next_start,
+    input logic i_next_ppdu,
+    input logic i_next_cut,
 
-    // the enable that applies to the head, and whether the head needs an a priori beat
+    // current ppdu, the ppdu field of the last start that left, now and in the next cycle
+    output logic [PPDU_NUM_W-1:0] o_current,
+    output logic [PPDU_NUM_W-1:0] o_current_next,
+
+    // the enable that applies to the head, and whether the head needs an a priori beat, now and in the next cycle
+    // without this cycle's time-out
     output logic o_enable,
-    output logic o_need
+    output logic o_need,
+    output logic o_need_next,
+    output logic o_flushed_ppdu_next
 );
 
   logic [PPDU_NUM_W-1:0] symbol_ppdu_r;
@@ -46,6 +60,9 @@ module hsd_ingress_pairing
   logic start_enable;
   logic start_flushed;
   logic tone_flushed;
+  logic start_enable_next;
+  logic flushing_kept;
+  logic flushed_ppdu_kept;
 
   // Tones that leave while the port flushes, and later ones of a ppdu that timed out or started in a flush, take
   // zero bytes without the slice. Reset flags no ppdu, so a first stream that runs ahead of its start is kept.
@@ -97,12 +114,31 @@ module hsd_ingress_pairing
   assign cut_ppdu_ahead = i_head_ppdu_number - symbol_ppdu_r;
   assign cut_above = cut_ppdu_ahead == '0 ? i_head_symbol_number > symbol_number_r : !cut_ppdu_ahead[PPDU_NUM_W-1];
 
+  // every start that leaves loads the flag, so a cut-in above it or an ordinary start clears it
   always_comb begin
     mistaken_nxt = mistaken_r;
     if (i_leave) begin
       mistaken_nxt = !i_head_last && (i_head_start ? i_head_cut && !cut_above : mistaken_r);
     end
   end
+
+  // The need of the next head takes the flags after this cycle without its time-out, which leaves the head that
+  // timed out in place and makes its need zero in any case.
+  assign flushing_kept = flushing_r && !flush_end;
+  assign flushed_ppdu_kept = (i_leave && i_head_ppdu) ? flushing_r || timed_out_r : flushed_ppdu_r;
+  assign start_enable_next = (i_next_ppdu && i_commit_pending_next) ? i_ap_enable_shadow_next : i_ap_enable_next;
+
+  always_comb begin
+    if (i_next_start) begin
+      o_need_next = !i_next_cut && start_enable_next && !(flushing_kept || (flushed_ppdu_kept && !i_next_ppdu));
+    end else begin
+      o_need_next = i_ap_enable_next && !mistaken_nxt && !(flushing_kept || flushed_ppdu_kept);
+    end
+    o_need_next = o_need_next && i_next_valid && !(i_next_is_head && timed_out_r);
+  end
+
+  assign o_current_next = (i_leave && i_head_start) ? i_head_ppdu_number : symbol_ppdu_r;
+  assign o_flushed_ppdu_next = flushed_ppdu_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -186,6 +222,30 @@ module hsd_ingress_pairing
 
   assert property (i_arm && !flushing_r |=> !arming_r)
   else $error("hsd_ingress_pairing: arming write outside a flush took effect");
+
+  // The next values of the registers are those of the next cycle. The pending flag only matters where an enable
+  // can be set, so a stand-in with both enables tied low may tie it.
+  assert property ($past(
+      i_rst_n
+  ) |-> {i_ap_enable, i_ap_enable_shadow} == $past(
+      {i_ap_enable_next, i_ap_enable_shadow_next}
+  ))
+  else $error("hsd_ingress_pairing: enables differ from their next values of the cycle before");
+
+  assert property ($past(
+      i_rst_n
+  ) && $past(
+      i_ap_enable_next || i_ap_enable_shadow_next
+  ) |-> i_commit_pending == $past(
+      i_commit_pending_next
+  ))
+  else $error("hsd_ingress_pairing: pending commit differs from its next value of the cycle before");
+
+  assert property ($past(i_rst_n) && $past(!i_time_out) |-> o_need == $past(o_need_next))
+  else $error("hsd_ingress_pairing: the head's need differs from the need foreseen for it");
+
+  assert property (o_current == $past(o_current_next) || !$past(i_rst_n))
+  else $error("hsd_ingress_pairing: current ppdu differs from the one foreseen");
 
   cover property (i_arm && flushing_r && !i_ap_tvalid);
   cover property (i_arm && flushing_r && i_ap_tvalid);

@@ -132,12 +132,9 @@ module hsd_top
   // input-side events and status
   logic                                               symbol_start;
   logic                                               ppdu_start_accept;
-  // the register values after each cycle are no longer read, the ingress decides the a priori side in its own cycle
-  // verilator lint_off UNUSEDSIGNAL
   logic                                               ap_enable_next;
   logic                                               ap_enable_shadow_next;
   logic                                               commit_pending_next;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                               swap_event;
   logic                                               data_framing_error;
   logic                                               channel_framing_error;
@@ -228,6 +225,9 @@ module hsd_top
       .i_ap_enable_shadow     (ap_enable_shadow),
       .i_ap_gain              (ap_gain),
       .i_commit_pending       (commit_pending),
+      .i_ap_enable_next       (ap_enable_next),
+      .i_ap_enable_shadow_next(ap_enable_shadow_next),
+      .i_commit_pending_next  (commit_pending_next),
       .i_ap_wait              (ap_wait),
       .i_ap_wait_shadow       (ap_wait_shadow),
       .i_ap_arm               (ap_arm),

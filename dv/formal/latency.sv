@@ -8,13 +8,14 @@ module formal_latency
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_accept,
+    input logic i_leave,
     input logic i_mark,
     input logic i_llr_tready
 );
 
-  localparam int FRONT_STAGES = INGRESS_DEPTH - 1;
-  localparam int TONE_LATENCY = INGRESS_DEPTH + ROTATE_STAGES + LEVELS * LEVEL_STAGES + LLR_STAGES + EGRESS_DEPTH;
+  // a tone leaves the data slice one cycle after its input cycle at the earliest, so its latency from there is one less
+  localparam int FRONT_STAGES = INGRESS_DEPTH - 2;
+  localparam int TONE_LATENCY = INGRESS_DEPTH - 1 + ROTATE_STAGES + LEVELS * LEVEL_STAGES + LLR_STAGES + EGRESS_DEPTH;
 
   logic                         started = 1'b0;
   logic                         stall;
@@ -24,13 +25,13 @@ module formal_latency
   logic      [      LEVELS-1:0] freeze_tree;
   logic                         freeze_llr;
   logic                         freeze_egress;
-  tone_tag_t                    accepted_tag;
+  tone_tag_t                    leaving_tag;
   logic                         tag_valid;
   tone_tag_t                    tag;
   logic                         llr_tvalid;
   logic      [ LLR_TUSER_W-1:0] llr_tuser;
 
-  // the ingress front: a tone accepted at the port, three stages that never freeze, the boundary register
+  // the ingress front: a tone that leaves the data slice, three stages that never freeze, the boundary register
   logic      [FRONT_STAGES-1:0] front_valid_r;
   tone_tag_t [FRONT_STAGES-1:0] front_tag_r;
   logic                         boundary_valid_r;
@@ -38,8 +39,8 @@ module formal_latency
 
   // a free mark per tone, so a lost, repeated or reordered tone shows for some choice of marks
   always_comb begin
-    accepted_tag = '0;
-    accepted_tag.symbol = SYMCNT_W'(i_mark);
+    leaving_tag = '0;
+    leaving_tag.symbol = SYMCNT_W'(i_mark);
   end
 
   always_ff @(posedge i_clk) begin
@@ -47,13 +48,13 @@ module formal_latency
       front_valid_r <= '0;
       boundary_valid_r <= 1'b0;
     end else begin
-      front_valid_r <= {front_valid_r[FRONT_STAGES-2:0], i_accept};
+      front_valid_r <= {front_valid_r[FRONT_STAGES-2:0], i_leave};
       if (!freeze_ingress) boundary_valid_r <= front_valid_r[FRONT_STAGES-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    front_tag_r <= {front_tag_r[FRONT_STAGES-2:0], accepted_tag};
+    front_tag_r <= {front_tag_r[FRONT_STAGES-2:0], leaving_tag};
     if (!freeze_ingress) boundary_tag_r <= front_tag_r[FRONT_STAGES-1];
   end
 
@@ -114,7 +115,7 @@ module formal_latency
   ) check (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_tone      (i_accept),
+      .i_tone      (i_leave),
       .i_tone_hold (1'b0),
       .i_tone_id   (i_mark),
       .i_llr_tvalid(llr_tvalid),
@@ -133,12 +134,12 @@ module formal_latency
   assert property (@(posedge i_clk) !i_rst_n || freeze_agrees);
   assert property (@(posedge i_clk) !i_rst_n || boundary_safe);
 
-  // the ingress takes no beat in reset or in the cycle after a stall
+  // no tone leaves the data slice in reset or in the cycle after a stall
   always_ff @(posedge i_clk) started <= 1'b1;
 
   always_comb begin
     if (!started) assume (!i_rst_n);
-    assume (!i_accept || (i_rst_n && !stall_r));
+    assume (!i_leave || (i_rst_n && !stall_r));
   end
 
 endmodule
