@@ -7,7 +7,7 @@ module tb;
   localparam int QUEUE_AHEAD = 16;
   localparam int RANDOM_CASES = 4;
   localparam int RANDOM_PPDUS = 48;
-  localparam int DIRECTED_CASES = 44;
+  localparam int DIRECTED_CASES = 45;
   localparam int COUNT_W = $clog2(TONES / 2 + 1);
   localparam int WAIT_UNIT = 1024;
 
@@ -131,6 +131,10 @@ module tb;
   logic [AP_WAIT_W-1:0] shadow_wait_value = '0;
   logic arm;
   logic arm_alone = 1'b0;
+  logic commit_applied;
+  logic ap_enable_next;
+  logic ap_enable_shadow_next;
+  logic commit_pending_next;
 
   // a priori source
   logic ap_tvalid = 1'b0;
@@ -270,6 +274,7 @@ module tb;
   int total_drop_zeros;
   int total_stall_before_ap;
   int total_tail_holds;
+  int total_marked_waits;
 
   int passed;
   int failed;
@@ -392,7 +397,10 @@ module tb;
       .i_ap_enable        (ap_enable),
       .i_ap_enable_shadow (ap_enable_shadow),
       .i_ap_gain          ('0),
-      .i_commit_pending   (commit_pending),
+      .i_commit_pending  (commit_pending),
+      .i_ap_enable_next  (ap_enable_next),
+      .i_ap_enable_shadow_next(ap_enable_shadow_next),
+      .i_commit_pending_next(commit_pending_next),
       .i_ap_wait          (ap_wait),
       .i_ap_wait_shadow   (ap_wait_shadow),
       .i_ap_arm           (arm),
@@ -627,6 +635,13 @@ module tb;
   // the host sets AP_ARM beside every COMMIT it writes, and also writes it alone
   assign arm = (commit_write && !commit_pending) || arm_alone;
 
+  // Register values after this cycle, as the register block gives them. The commit follows the data side's own
+  // ppdu-start event, which the cycle reference checks against the tone it expects to leave.
+  assign commit_applied = ppdu_start_seen && commit_pending;
+  assign commit_pending_next = (commit_write && !commit_pending) || (commit_pending && !commit_applied);
+  assign ap_enable_next = commit_applied ? ap_enable_shadow : ap_enable;
+  assign ap_enable_shadow_next = (shadow_write && !commit_pending) ? shadow_value : ap_enable_shadow;
+
   always @(posedge clk) begin
     bit enable;
     bit need;
@@ -717,8 +732,6 @@ module tb;
       end
 
       // ports and flags of this cycle
-      check(data_tready === expected_data_ready, $sformatf(
-            "data ready %b, expected %b", data_tready, expected_data_ready));
       check(ap_tready === expected_ap_ready, $sformatf("a priori ready %b, expected %b", ap_tready, expected_ap_ready));
       check(!$isunknown({framing_error, time_out_seen, flushing, ap_write, hold}), "unknown event, flush or write");
       check(flushing === ref_flushing, $sformatf("flushing %b, expected %b", flushing, ref_flushing));
@@ -729,13 +742,17 @@ module tb;
         check(ap_write_slot == AP_SLOT_W'(write_slot_expected), $sformatf(
               "slot %0d, expected %0d", ap_write_slot, write_slot_expected));
       end
-      check(slice_model.size() <= 2 && data_slice.size() <= 2, "a slice holds more than two beats");
+      check(slice_model.size() <= 2 && data_slice.size() <= 1, "a priori slice above two beats or data slice above one");
 
       // claims wait while a tone in the data slice has a bank that a later swap made non-active
       expected_hold = 1'b0;
       foreach (data_slice[index]) if (data_slice[index].bank != active_bank) expected_hold = 1'b1;
-      check(hold === expected_hold, $sformatf("claim hold %b, expected %b", hold, expected_hold));
       if (expected_hold) total_tail_holds++;
+      if (data_valid && !accept && beat.start && beat.ppdu) begin
+        expected_hold = 1'b1;
+        total_marked_waits++;
+      end
+      check(hold === expected_hold, $sformatf("claim hold %b, expected %b", hold, expected_hold));
       swap_expected = accept && beat.start && beat.ppdu;
       check(swap_accept === swap_expected, $sformatf("swap %b, expected %b", swap_accept, swap_expected));
 
@@ -765,6 +782,11 @@ module tb;
       slice_decides = stay_valid || ended_below(left_after, tag);
       decided = head_valid && (!need || slice_decides);
       leave = decided && !stall_r;
+
+      // a beat is taken only while the head of this cycle is decided, so the one before it leaves now
+      expected_data_ready = (!head_valid || decided) && !stall_r && !write_backlog;
+      check(data_tready === expected_data_ready, $sformatf(
+            "data ready %b, expected %b", data_tready, expected_data_ready));
       joined = leave && need && stay_valid && tag_order(stay.tag, tag) == 0;
       zero_bytes = leave && enable && !joined;
       expected_event = zero_bytes && (head.beat.start || !cycle_event_done);
@@ -940,7 +962,6 @@ module tb;
         head_decided_seen = 1'b0;
         head_need_changed = 1'b0;
       end
-      expected_data_ready = data_slice.size() < 2 && !stall && !backlog_next;
       expected_ap_ready   = slice_model.size() < 2 && !stall;
 
       // stalls, the backlog stand-in and the store's active bank
@@ -2180,7 +2201,7 @@ module tb;
     run_all_timings("stale_then_above", 3 * TONES - 1, 1, pause_index, 20);
 
     // The a priori beat of the last tone of ppdu 0 is held back, so that tone waits in the data slice while the
-    // marked start of ppdu 1 is taken behind it and swaps the banks. Claims wait until the tone has left.
+    // marked start of ppdu 1 waits at the port. Claims wait with the start, which swaps once the tone leaves.
     new_plan();
     begin_ppdu(C_IDLE);
     release_data_id = next_data_id + TONES - 1;
@@ -2189,9 +2210,24 @@ module tb;
     good_symbols(1);
     begin_ppdu(C_NONE);
     good_symbols(2);
-    holds_before = total_tail_holds;
+    holds_before = total_marked_waits;
     run_all_timings("swap_behind_tail", 3 * TONES, 0);
-    check(total_tail_holds - holds_before > 0, "claims not held while the tail waited behind a swap");
+    check(total_marked_waits - holds_before >= 3 * 10, "claims not held while the marked start waited");
+    check(total_tail_holds == 0, "a tone waited in the data slice for a bank that is no longer active");
+
+    // The start of symbol 1 is sent twice, so the copy cuts in with equal fields and zeroes its symbol. Two tones
+    // later the start of symbol 2 cuts that symbol short. It lies above, so it is joined from tone 1 on.
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    push_data(1'b1, 1'b0, 1'b0, host_ppdu, 1);
+    push_data(1'b1, 1'b0, 1'b0, host_ppdu, 1);
+    push_data(1'b0, 1'b0, 1'b0, host_ppdu, 1);
+    push_data(1'b0, 1'b0, 1'b0, host_ppdu, 1);
+    ap_symbol(A_GOOD, host_ppdu, 1);
+    host_symbol = 2;
+    good_symbols(2);
+    run_all_timings("zeroed_then_above_cut_in", 2 * TONES + 1 + TONES - 1, 2);
 
     run_full_rate();
 
@@ -2216,12 +2252,14 @@ module tb;
     check(total_double_drops > 0, "no cycle dropped both entries of the a priori slice");
     check(total_drop_zeros > 0, "no cycle dropped a stale beat and gave zero bytes from the beat behind it");
     check(total_stall_before_ap > 0, "no a priori beat presented in the cycle after a stall to a waiting head");
+    check(total_marked_waits > 0, "no marked start waited at the data port");
     check(latency_checks > total_tones / 2, $sformatf(
           "decision cycle checked on %0d tones of %0d", latency_checks, total_tones));
     $display("%0d decision cycles checked, %0d drop-and-join, %0d double drops, %0d drop-and-zero cycles",
              latency_checks, total_drop_joins, total_double_drops, total_drop_zeros);
     $display("%0d a priori beats after a stall to a waiting head, %0d cycles of claim hold behind a swap",
              total_stall_before_ap, total_tail_holds);
+    $display("%0d cycles with a marked start waiting at the data port", total_marked_waits);
     wait (&ram_done);
     for (int ram = 0; ram < 3; ram++) begin
       passed += ram_passed[ram];
