@@ -124,8 +124,8 @@ The egress FIFO holds five slots and stores every pipeline slot, empty ones
 included. It pushes a slot in every cycle in which the last pipeline stage is
 not frozen and pops one in every cycle without a stall. An empty head slot is
 popped without raising TVALID. The FIFO therefore preserves the spacing of the
-tones, and each tone leaves ``L`` cycles after acceptance plus the stall
-cycles during its lifetime. The channel path never freezes.
+tones, and each tone leaves ``L - 1`` cycles after it leaves the data slice
+plus the stall cycles from then on. The channel path never freezes.
 
 Channel path
 ------------

@@ -155,11 +155,11 @@ pair at the start of a cycle. Data framing errors can make reads of a bank
 more frequent, because a start beat inside a symbol restarts the tone count
 and tone 0 can then be read in consecutive cycles. To keep the buffer from
 overflowing, the data port's TREADY is held low while two or more pairs wait.
-Tones already accepted still read: up to two in the data slice of the
-ingress and two in the stages behind it. The buffer holds two pairs when
-the term rises and gains at most one pair every other cycle, and it writes
-a pair in every cycle without a read of the same bank, so it never holds
-more than four. This never happens with correct framing, and the testbench
+Tones already accepted still read: the data head of the ingress and two
+tones in the stages behind it. The buffer holds two pairs when the term
+rises and gains at most one pair every other cycle, and it writes a pair in
+every cycle without a read of the same bank, so it never holds more than
+three. This never happens with correct framing, and the testbench
 checks that it only follows a data framing error.
 
 Trailing reads
@@ -179,12 +179,13 @@ active bank and, when the other bank holds a set, pair 0 of that bank too.
 
 A data beat reads its pair two cycles after it leaves the data slice of
 the ingress, which can be long after it was accepted while it waits there
-for its a priori beat. While a tone with channel waits in the data slice
-for a bank that a later marked start has made the non-active bank, the
-claim of a first beat at the channel head is held, so no set takes the bank
-before the tone has read it. A set that claims the bank one cycle after
-such a tone leaves writes its first record a QR depth later, after the
-read.
+for its a priori beat. A marked start is accepted only in a cycle in which
+the tone ahead of it leaves, so no tone waits in the data slice for a bank
+that is no longer active. While a marked start is presented and refused,
+for any reason, the claim of a first beat at the channel head is held, so
+a set cannot take the bank that the start is about to swap in. A set that
+claims the old bank one cycle after the last tone of that bank leaves
+writes its first record a QR depth later, after that tone's read.
 
 While a beat is refused for its pair, the claim of a first beat at the
 channel head is held. The set that the beat waits for therefore keeps its
@@ -250,7 +251,7 @@ The read runs in the front of the data pipeline, whose stages never freeze.
    :header-rows: 1
 
    * - stage
-     - cycle after acceptance
+     - cycle after the tone leaves the data slice
      - work
    * - 1
      - 1
@@ -269,15 +270,15 @@ The read runs in the front of the data pipeline, whose stages never freeze.
 
 The pair is read for the even tone only, and only when that tone has
 channel. The odd half of the macro output is held in a register of the
-front. The odd tone of a pair is always accepted
-after its even tone and before the next even tone, so it finds its record in
-that register however long the gap between them.
+front. The odd tone of a pair always leaves the data slice after its even
+tone and before the next even tone, so it finds its record in that register
+however long the gap between them.
 
 The store's result register is the record field of the boundary register
 and the only register on the read path that freezes. An output stall in
-cycle ``c`` drops the data port's TREADY in ``c + 1`` and freezes the
-boundary in ``c + 4``. The slot refused in ``c + 1`` is exactly the one that
-reaches the boundary in ``c + 4``, so a freeze only ever meets an empty slot
+cycle ``c`` keeps every tone in the data slice in ``c + 1`` and freezes the
+boundary in ``c + 4``. The slot left empty in ``c + 1`` is exactly the one
+that reaches the boundary in ``c + 4``, so a freeze only ever meets an empty slot
 and no read result is lost or repeated. Assertions check that no valid tone
 and no read result reach the boundary in a frozen cycle.
 

@@ -943,3 +943,89 @@ text before the RTL and the model were completed.
      - IRQ_STATUS bit 6 flags a time-out, and the header and chapters
        follow the change.
      - regs testbench (IRQ bit 6), ``ap_timeout`` (IRQ_STATUS bits 5 and 6, STATUS bit 11)
+
+Data slice at full rate
+-----------------------
+
+The data slice that lets start beats pass at one a cycle with a priori
+information in use (*Interface*, *Data port* and *A priori pairing*) was
+given, with the requirements and the specification, to a reviewer who had
+no part in it. Its findings are AP-45 to AP-53, and each was fixed in the
+text and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - AP-45
+     - A marked start refused because the data slice is full does not hold
+       the channel claim, so a set that reaches the channel head in that
+       cycle takes the bank of a ready midamble set, as in AP-21.
+     - medium
+     - A marked start that is presented and refused holds the claim,
+       whatever the reason.
+     - ingress_apriori testbench (claim hold checked in every cycle, case ``swap_behind_tail``)
+   * - AP-46
+     - A tone queued in the data slice behind a tone that waits for its a
+       priori beat leaves later than one cycle after its own input beats, for
+       example a PPDU start whose commit clears AP_ENABLE, or tone 1 behind
+       tone 0 of a one-beat stream that arrives late.
+     - medium
+     - The data TREADY takes a head term: a beat is accepted only while the
+       head of the next cycle will be decided in it. The slice holds one
+       tone, and every tone leaves in the first cycle after its input cycle
+       that does not follow a stall.
+     - ingress_apriori testbench (decision cycle of every head, full-rate run), formal ``latency:prove`` from the leave of the data slice
+   * - AP-47
+     - A PPDU-start head whose need changes by a COMMIT write while it waits
+       has no input cycle, so its presentation cycle cannot be predicted.
+     - medium
+     - Its input cycle is the later of the cycle the write completes and
+       the cycle of the a priori beat that then decides it.
+     - ingress_apriori testbench (leave checked in every cycle, case ``limit_lowered``)
+   * - AP-48
+     - A PPDU start taken at the port while the tone ahead waits applies a
+       COMMIT written after its handshake.
+     - medium
+     - With the head term a start is taken only in a cycle in which the tone
+       ahead leaves, so only a write that completes while it waits at the
+       port, in its accepting cycle or while it waits for its own a priori
+       beat applies to it.
+     - ingress_apriori testbench (commits while idle, before the start, while it waits at the port, at the head and in the cycle it leaves)
+   * - AP-49
+     - A zeroed cut-in symbol cut short by a start above it left the flag
+       set, so the later symbol lost its a priori information.
+     - medium
+     - Every start that leaves loads the flag, and both chapters say so.
+     - ingress_apriori testbench (case ``zeroed_then_above_cut_in``)
+   * - AP-50
+     - An a priori beat accepted in the last cycle of the limit is seen one
+       cycle later and is discarded by the time-out.
+     - medium
+     - The bound is stated as ``h + limit - 2``.
+     - ingress_apriori testbench (cases ``ap_beat_at_limit`` and ``ap_beat_after_limit``)
+   * - AP-51
+     - The latency proof and the verification texts still measured from the
+       acceptance of the data beat.
+     - medium
+     - The latency proof takes the leave of the data slice as its input
+       event. The top-level checks follow the input cycle of each tone.
+     - formal ``latency:prove``, top-level checks not yet covered
+   * - AP-52
+     - Several statements in the changed chapters were stale or false (the
+       drain rate of a surplus stream, the a priori TREADY while flushing,
+       the FIFO paragraph, the read-path table and the tag line depth).
+     - low
+     - The texts follow the design.
+     - specification only
+   * - AP-53
+     - With AP_WAIT 0 a tone that waits for good also stops the channel port
+       through the claim hold, which the text did not say.
+     - low
+     - The misframed-case table says so.
+     - specification only

@@ -61,7 +61,7 @@ Tag delay line
 
 The ingress boundary presents a ``tone_tag_t`` and its valid bit together with
 the tone job. hsd_timing delays both by ``ROTATE_DEPTH + N_LEVEL *
-LEVEL_DEPTH + LLR_DEPTH`` stages (316 in the shipped build), so the tag
+LEVEL_DEPTH + LLR_DEPTH`` stages (354 in the shipped build), so the tag
 reaches hsd_egress in the same cycle as the tone's LLR beat from hsd_llr. The
 line is split into one segment per unit, and each segment has its own freeze
 copy. Its stages hold under the same freeze as the data path. The valid bits
@@ -206,13 +206,12 @@ boundary.
 Data slice
 ^^^^^^^^^^
 
-Every beat accepted inside a symbol is written into the data slice with its
-samples and the results of the port: tone index, start, PPDU start, cut-in
-start (a start inside an open symbol), last tone, output symbol count,
-phase and slope, bank, channel, the tag of the pairing, and the data
-framing error, missing-channel and swap flags. The head is the first entry,
-a register, so the pairing compares it with the a priori slice without any
-logic in front.
+Every beat accepted inside a symbol is written into the data head register
+with its samples and the results of the port: tone index, start, PPDU start,
+cut-in start (a start inside an open symbol), last tone, output symbol
+count, phase and slope, bank, channel, the tag of the pairing, and the data
+framing error, missing-channel and swap flags. The head is a register, so
+the pairing compares it with the a priori slice without logic in front.
 
 .. list-table::
    :header-rows: 1
@@ -222,15 +221,14 @@ logic in front.
    * - leave
      - head valid, ``o_stall_r`` low, and the head decided
    * - ``o_data_tready`` register
-     - fewer than two entries after ``c``, no stall, no backlog, and the
-       data readiness
+     - no stall, no backlog, the data readiness, and the head term
    * - claim hold
-     - the refused-for-pair hold of ``c - 1``, or an entry whose channel is
-       set and whose bank is not the active bank
+     - the refused-for-pair hold of ``c - 1``, or a marked start presented
+       and refused in ``c``
 
 The data readiness is the registered channel-pair readiness of the data
-port, unchanged. The a priori side does not reach the data TREADY register
-at all.
+port, unchanged. The head term comes from hsd_ingress_apriori as
+``o_ready_next``, described below.
 
 A priori slice
 ^^^^^^^^^^^^^^
@@ -304,16 +302,45 @@ and the event is raised at the first tone of a symbol that leaves with zero
 bytes and sets it.
 
 When a start leaves, hsd_ingress_pairing takes its PPDU and symbol fields,
-and its PPDU field becomes the current PPDU. A cut-in start whose fields are
-not above the held ones sets a flag that zeroes its symbol, and the flag
-clears when a last tone leaves.
+and its PPDU field becomes the current PPDU. Every start that leaves also
+loads the flag of a zeroed cut-in symbol: it is set for a cut-in start whose
+fields are not above the held ones and cleared for any other start. A last
+tone that leaves clears it too.
 
-The longest path starts at the data head and the a priori entries, all
-registers, runs through the compares and the drop and stay selection, and
-ends at the leave signal, which is ANDed with ``o_stall_r`` and drives the
-pop of both slices and the load of the first front stage. The leave signal
-does not reach a TREADY register in the same cycle, except through the
-count of the slices.
+The decision of the cycle starts at the data head and the a priori
+entries, all registers, runs through the compares and the drop and stay
+selection, and ends at the leave signal, which is ANDed with ``o_stall_r``
+and drives the pops of both slices and the load of the first front stage.
+
+Head term
+^^^^^^^^^
+
+The head term decides in cycle ``c`` whether the head of ``c + 1`` will be
+decided in ``c + 1``. That head is the head of ``c`` when it does not leave,
+or else the tone accepted at the port in ``c``, whose tag is that of the
+port's start fields or of the open symbol with the port's tone count. Both
+candidates are compared in parallel, each against every place an entry of
+the next a priori slice can come from: the two entries, the beat at the a
+priori port and the last beat to leave. The current PPDU of ``c + 1`` is
+the head's PPDU field when a start leaves in ``c``, and the PPDU fields of
+those places are also compared with it. The entries of the next slice
+follow from the count, the pops and the push of ``c``, and they select
+single bits of the compares, so the rules of *Decisions* are applied a
+cycle ahead without a compare behind a multiplexer.
+
+hsd_regs gives the register values after cycle ``c`` as
+``o_ap_enable_next``, ``o_ap_enable_shadow_next`` and
+``o_commit_pending_next``, which are combinational from its inputs of ``c``
+(``i_ppdu_start_accept`` among them) and its registers. The need of the
+next head is computed from them and from the flushing, flushed-PPDU,
+zeroed cut-in and timed-out flags after ``c`` without its time-out. A
+time-out in ``c`` leaves its head in place with no need for a beat, so the
+time-out is ORed into the term. The longest path to the data TREADY
+register runs from the leave of ``c`` through the candidate and entry
+selection to the decision of the next head. ``i_data_tuser``,
+``i_ap_tuser`` and ``i_ap_tlast`` reach it through the compares, but no
+output. Assertions check in every cycle that the term matches the decision
+of the next cycle, both ways.
 
 Wait limit and flushing
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -408,64 +435,78 @@ is written again 512 tones later, which is after its tone has left.
      - bytes of the slot read in the cycle before, to ``i_ap_read_data`` of
        hsd_llr
 
-The testbench ``dv/tb/ingress_apriori`` drives hsd_ingress_apriori behind a
-stand-in of the data framing with a registered data readiness, and a
-stand-in of the register rules that gives the next register values. It has
-two references of its own, both written from the *Interface* chapter. A
-cycle reference keeps the slice, the last beat to leave it and the data
-side's fields and checks in every cycle the join, the bytes, the event, the
-readiness for the next cycle and ``o_ap_tready``. An order reference names,
-for every accepted data beat, the a priori beat it joins or zero bytes and
-the event, from the order of the two streams alone. Each directed case is
-run three times from reset, with the a priori source early, level and late,
-and the three runs must give the same list of outcomes, which must also
-match the joins and events worked out by hand for the case. The cases are
-well-framed PPDUs, every row of the misframed cases (missing, repeated,
-earlier, swapped, passed and extra a priori beats, PPDU streams shorter
-than their data with and without TLAST and longer than their data, a data
-symbol without its start bit, runs outside a symbol, stray starts with and
-without TLAST and with mark and ppdu, a short data symbol cut by the next
-start, early and missing TLAST, a one-beat PPDU-start symbol), six PPDUs with
-the enable clear while the next enabled PPDU's beats wait seven PPDUs ahead,
-beats of a disabled PPDU, the rest of a long stream dropped with the enable
-clear, a start whose PPDU field lies before the current PPDU, enables
-switched at PPDU starts by commits made while idle, in the cycle before the
-start is presented and while it waits, and twenty PPDUs past PPDU field 15.
-The testbench's register stand-in also carries AP_WAIT, and its host sets
-AP_ARM with every COMMIT it writes and, in one case, alone. The cycle
-reference keeps the flushing, arming and flushed-PPDU flags, the wait count
-and the beat that timed out, and checks ``o_time_out`` and ``o_flushing`` in
-every cycle. The a priori source of every case holds its beats until the
+The testbench ``dv/tb/ingress_apriori`` drives hsd_ingress_data at 8 tones
+a symbol, with both channel banks holding a set so that every tone has
+channel and every PPDU start swaps, a stand-in of the register rules that
+gives the next register values, output stalls and a backlog stand-in that
+refuses beats at random. It has two references of its own, both written
+from the *Interface* chapter. A cycle reference keeps the data head, the a
+priori slice, the last beat to leave it and the pairing state, and checks
+in every cycle both TREADYs, the claim hold, the swap, the leave (through
+the a priori buffer write one cycle later), the bytes and slot of the tone
+that left, the symbol, PPDU-start, swap and a priori framing events,
+``o_time_out`` and ``o_flushing``. It also checks that every head is
+decided in the first cycle in which it is the head and the a priori beat
+that decides it is in the slice, or in the cycle after its time-out. An
+order reference names, for every data beat, the a priori beat it joins or
+zero bytes and the event, from the order of the two streams alone. Each
+directed case is run three times from reset, with the a priori source
+early, level and late, and with output stalls in the level and late runs
+where the case does not time a beat to a cycle. The three runs must give
+the same list of outcomes, which must also match the joins and events
+worked out by hand for the case. The cases are well-framed PPDUs, every row
+of the misframed cases (missing, repeated, earlier, swapped, passed and
+extra a priori beats, PPDU streams shorter than their data with and without
+TLAST and longer than their data, a data symbol without its start bit, runs
+outside a symbol, stray starts with and without TLAST and with mark and
+ppdu, a short data symbol cut by the next start, early and missing TLAST, a
+one-beat PPDU-start symbol), six PPDUs with the enable clear while the next
+enabled PPDU's beats wait seven PPDUs ahead, beats of a disabled PPDU, the
+rest of a long stream dropped with the enable clear, a start whose PPDU
+field lies before the current PPDU, enables switched at PPDU starts by
+commits made while idle, in the cycle before the start is presented, while
+it waits at the port and in the cycle it leaves, and twenty PPDUs past PPDU
+field 15. Four cases cover the decision of one cycle: a stale beat ahead of
+the own beat, two stale beats, a stale beat ahead of a beat above the head,
+and a zeroed cut-in symbol cut short by a start above it. One case holds
+back the a priori beat of the last tone of a PPDU, so the marked start of
+the next PPDU waits at the port and holds the claims. A full-rate run with
+the a priori source ahead and a data beat in every cycle checks that no
+start is refused, that symbols start every 8 cycles and that tones leave
+one a cycle. The host sets AP_ARM with every COMMIT it writes and, in one
+case, alone. The a priori source of every case holds its beats until the
 flush has ended, as software does when it waits for STATUS bit 11. Fifteen
 directed cases cover the wait limit and the flush: a PPDU without a priori
-beats that times out after 1,024 cycles with AP_WAIT 1 and after 2,048
-cycles with AP_WAIT 2, a start that applies a commit and takes AP_WAIT 1
-from the shadow register, a stream that stops without TLAST inside a
-symbol, a wait in which the data port is also held for 1,500 cycles, the
-start's own a priori beat taken in the last cycle before the limit (no
-time-out) and one cycle later (time-out), a wait of 5,000 cycles with
-AP_WAIT 0 that ends in a join, a commit that lowers the limit below the
-count of a waiting start, a wait in which 1,300 surplus beats of the
-previous PPDU are dropped as heads (the slice is not empty while the count
-steps, a time-out empties it with a beat taken in the same cycle, and the
-rest of the stream delays the end of the flush), a timed-out start held by
-a stall across an AP_ARM write whose PPDU's beats are then dropped as heads
-of the flushed PPDU, a stream cut by the reset that is presented and
-discarded before the arming write, a PPDU start accepted in the cycle of
-the arming write, an arming write in the cycle of a time-out, and a symbol
-start that times out after an old stream has kept the port busy across the
-first arming write. Each checks the number of time-outs and, except for the
-lowered limit, the cycles from the start's first presentation to the
-time-out, and every other case checks that no time-out happens. The run
-fails unless at least one time-out takes a beat in its own cycle and at
-least one arming write waits for the port to go idle. Four random mixes of 48 PPDUs follow,
-each in the three timings. Two runs
-reset the block in PPDU 10 or 11 while both ports present a beat, check
-that both beats are taken in the first cycle after reset, the a priori beat
+beats that times out after 1,024 head cycles with AP_WAIT 1 and after 2,048
+with AP_WAIT 2, a start that applies a commit and takes AP_WAIT 1 from the
+shadow register, a stream that stops without TLAST inside a symbol, a wait
+in which output stalls hold the head for 1,500 cycles, the start's own a
+priori beat taken in cycle ``h + limit - 2`` (no time-out) and in
+``h + limit - 1`` (time-out), a wait of 5,000 cycles with AP_WAIT 0 that ends
+in a join, a commit written while a start waits 1,500 cycles at the head
+that lowers the limit below the count, a wait in which 1,300 surplus beats
+of the previous PPDU are dropped (a time-out empties the slice with a beat
+taken in the same cycle, and the rest of the stream delays the end of the
+flush), a timed-out start held by stalls across an AP_ARM write whose
+PPDU's beats are then dropped as heads of the flushed PPDU, a stream cut by
+the reset that is presented and discarded before the arming write, a PPDU
+start that leaves in the cycle of the arming write, an arming write in the
+cycle of a time-out, and a symbol start that times out after an old stream
+has kept the port busy across the first arming write. Each checks the
+number of time-outs and, except for the lowered limit, the head cycles up
+to the time-out, and every other case checks that no time-out happens. The
+run fails unless a time-out takes a beat in its own cycle, an arming write
+waits for the port to go idle, a cycle drops a stale beat and joins the own
+beat, a cycle drops both entries, a cycle drops a beat and gives zero bytes
+from the one behind it, an a priori beat is presented in the cycle after a
+stall to a waiting head, and a marked start waits at the data port. Four
+random mixes of 48 PPDUs follow, each in the three timings. Two runs reset
+the block in PPDU 10 or 11 while both ports present a beat, check that both
+beats are taken in the first cycle after reset, the a priori beat
 discarded, and then expect the rest of the cut stream to be dropped after
-the arming write and a new stream to join. A last run resets the block after a stream that
-ended with TLAST and checks that a later symbol of the same PPDU field
-waits for its own beats. Beside it, the RAM wrapper alone at 512 x 384,
+the arming write and a new stream to join. A last run resets the block
+after a stream that ended with TLAST and checks that a later symbol of the
+same PPDU field waits for its own beats. Beside it, the RAM wrapper alone at 512 x 384,
 512 x 64 and 300 x 100 takes random reads and writes of different words in
 one cycle against a shadow copy, with the next address already applied when
 a read result is checked, and checks that the output is not held through a

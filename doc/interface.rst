@@ -320,30 +320,22 @@ Every tone has an input cycle ``x``. It is the later of the cycle in which
 its data beat is accepted and the cycle in which the a priori beat that
 decides it is accepted (the beat it is joined with, or the beat that gives
 it zero bytes, see *A priori pairing*). For a tone that needs no a priori
-beat, ``x`` is the cycle of its data beat, and for a tone whose wait ends in
-a time-out it is the cycle of the time-out. The tone enters detection in the
-cycle ``e`` in which it leaves the data slice (see *Data port*), and ``e`` is
-the first cycle after both ``x`` and the cycle in which the tone before it
-left that does not follow an output stall. Its LLR beat is presented in
-cycle ``e + L - 1 + S``, where ``L`` is the latency register value and ``S``
-is the number of output stall cycles from ``e`` on.
+beat, ``x`` is the cycle of its data beat. There are two exceptions:
 
-When the tone before it has left by cycle ``x``, which is the normal case,
-the LLR beat is therefore presented in cycle ``x + L + S`` with ``S``
-counted from ``x``. This holds because no beat is accepted in a cycle that
-follows a stall, and because both input streams keep the tone order. A
-tone leaves later than ``x + 1`` plus the stalls only when the tone before
-it was decided in or after ``x``, which happens in these cases:
+* for a tone whose wait ends in a time-out, ``x`` is the cycle of the
+  time-out,
+* for a PPDU-start tone whose need for an a priori beat is changed by a
+  COMMIT write that completes while it waits at the data head (see *A
+  priori port*), ``x`` is the later of the cycle in which the write
+  completes and the cycle of the a priori beat that then decides it.
 
-* the a priori beat that decides it also decided the tone before it (an a
-  priori beat above both tones after missing beats, or the TLAST beat of a
-  stream shorter than its data),
-* it needs no a priori beat and follows a tone that waited for one, for
-  example the PPDU start of a commit that clears AP_ENABLE behind the
-  previous PPDU's last tone, the first tone of a cut-in symbol, and the
-  tones after a time-out.
-
-Tones keep their order and never leave closer than one cycle apart.
+The tone leaves the data slice in the first cycle after ``x`` that does not
+follow an output stall (see *Data port*), and its LLR beat is presented in
+cycle ``x + L + S``. ``L`` is the latency register value and ``S`` is the
+number of output stall cycles from ``x`` on. This holds for every tone,
+because a data beat is accepted only in a cycle in which the tone ahead of
+it leaves, and no beat is accepted at either slave port in a cycle that
+follows a stall.
 
 ``o_ch_tready``, ``o_data_tready``, ``o_ap_tready`` and ``o_llr_tvalid`` are
 registers ANDed with ``i_rst_n``. Their value in cycle ``c + 1`` is decided
@@ -377,9 +369,8 @@ these holds:
 * a data beat was presented and refused in ``c - 1`` while the data readiness
   that applied in ``c - 1`` (below, decided in ``c - 2``) was false, whatever
   the stall, backlog and slice terms were,
-* at the start of ``c`` the data slice holds a tone with channel whose bank
-  is not the active bank. Such a tone was accepted before a swap and has not
-  yet read its pair.
+* a start beat with mark set is presented and refused in ``c``, whatever the
+  reason.
 
 The events of a channel beat fall in these cycles:
 
@@ -412,32 +403,39 @@ QR depth of the channel path is therefore the slice, one input register and
 Data port
 ^^^^^^^^^
 
-Accepted data beats that belong to a symbol enter a data slice of two
-entries. A beat outside any symbol is dropped at the port and does not enter
-it. The beat in the first entry is the head.
+Accepted data beats that belong to a symbol enter a data slice of one
+entry, the data head. A beat outside any symbol is dropped at the port and
+does not enter it.
 
-* A beat accepted in cycle ``a`` is the head from cycle ``a + 1`` if the slice
-  was empty, or from the cycle after the beat before it leaves.
-* The head leaves in a cycle ``c`` in which it is the head, ``c`` does not
-  follow an output stall, and the head needs no a priori beat or the a
-  priori slice decides it in ``c`` (see *A priori pairing*). The decision
-  takes the head and the a priori slice as they are at the start of ``c``,
-  so a head is decided in the first cycle in which it is the head and the a
-  priori beat that decides it is in the a priori slice.
+* A beat accepted in cycle ``a`` is the data head from cycle ``a + 1``.
+* The head leaves in a cycle ``c`` that does not follow an output stall and
+  in which it needs no a priori beat or the a priori slice decides it (see
+  *A priori pairing*). The decision takes the head and the a priori slice as
+  they are at the start of ``c``, so a head is decided in the first cycle in
+  which the a priori beat that decides it is in the a priori slice.
 * ``o_data_tready`` is high in cycle ``c + 1`` exactly when ``i_rst_n`` is high
   in ``c + 1`` and all of these hold in cycle ``c``:
 
-  * fewer than two beats are in the data slice at the end of ``c``,
   * ``c`` is not an output stall,
   * fewer than two completed record pairs wait to be written into the channel
     store at the end of ``c`` (possible only after data framing errors, which
     can make reads of one bank more frequent than every other cycle),
-  * the data readiness is true.
+  * the data readiness is true,
+  * the head term is true: the tone that is the data head in ``c + 1`` is
+    decided in ``c + 1``, or there is none. That tone is the head of ``c``
+    when it does not leave in ``c``, or else the tone accepted in ``c``. The
+    term takes the a priori slice, the enables, the pending commit, the
+    flushing state and the current PPDU as they are at the start of
+    ``c + 1``.
 
-A head that leaves in every cycle keeps the slice at one beat, so a port
-that sends at one beat per cycle is never refused while the a priori stream
-keeps up. The a priori port has no part in ``o_data_tready``. A late a
-priori stream fills the data slice, and only then holds the data port.
+A beat is therefore accepted only in a cycle in which the head, if there is
+one, leaves, and the slice never holds more than one tone. The head term is
+decided ahead only for a tone that is already known, the head or the beat
+accepted at the port, so no readiness is ever predicted for a tag that has
+not been presented. With the a priori stream ahead of the data or level
+with it, every beat is accepted in its first cycle, start beats included,
+and consecutive symbols take 4,096 cycles. A late a priori stream holds the
+data port as a slow data source would.
 
 The work on a data beat is split between the cycle in which it is accepted
 and the cycle in which it leaves the slice. Everything that decides whether
@@ -466,15 +464,16 @@ results travel with the beat.
 
 Because commits, register values and events all take effect when a tone
 leaves, and tones leave in order, a commit applied by a PPDU start never
-reaches a tone of the previous PPDU still in the slice, and a tone of the
-new PPDU never takes the values of the old one.
+reaches a tone of the previous PPDU, and a tone of the new PPDU never takes
+the values of the old one. A marked start is accepted only in a cycle in
+which the tone ahead of it leaves, so the data head always reads the
+active bank.
 
-While the backlog term is high no beat is accepted, but up to two beats
-already in the data slice and two in the stages behind it still read the
-channel store. The pair buffer holds four pairs. It holds two when the term
-rises, takes at most one pair every other cycle and writes one in every
-cycle without a read of the same bank, so it holds at most four pairs and
-never overflows.
+While the backlog term is high no beat is accepted, but the data head and
+the two tones in the stages behind it still read the channel store. The
+pair buffer holds two pairs when the term rises, takes at most one pair
+every other cycle and writes one in every cycle without a read of the same
+bank, so it holds at most three of its four pairs.
 
 The data readiness is decided from the state after the events of cycle
 ``c``: the active bank, the bank states, the written pairs, and the symbol
@@ -521,9 +520,9 @@ A data beat presented from cycle ``P`` is accepted no later than cycle
   beat waits for: the odd beat ``2p + 1`` of the set whose pair ``p`` it needs,
   or the first beat or early TLAST beat that ends that set short,
 * ``X`` is the number of cycles of the wait with an output stall in the cycle
-  before, with two or more pairs waiting to be written, or with two beats
-  in the data slice,
-* ``W = D + 10``.
+  before, with two or more pairs waiting to be written, or with the head
+  term false,
+* ``W = D + 9``.
 
 .. list-table::
    :header-rows: 1
@@ -538,9 +537,9 @@ A data beat presented from cycle ``P`` is accepted no later than cycle
      - ``D``
    * - pair buffer
      - 1
-   * - bank port taken by reads of tones accepted before the wait (two in
-       the data slice, two behind it)
-     - 4
+   * - bank port taken by reads of tones accepted before the wait (the data
+       head and two tones behind it)
+     - 3
    * - written count register
      - 1
    * - data readiness register
@@ -550,7 +549,7 @@ A waiting data beat holds every claim at the channel head, so the set it
 waits for keeps its bank until the pair is written or the set is cut short.
 A set cut short is discarded when the cutting beat is the head, and a beat
 waiting on it is accepted one cycle later as a tone without channel. With
-``D`` of 122 and 134, ``W`` is 132 and 144 cycles. The channel store
+``D`` of 122 and 134, ``W`` is 131 and 143 cycles. The channel store
 testbench measured at most ``D + 4`` at QR depths of 41 and 301 cycles. A channel source that
 pauses inside a set delays only the data beats that need records of that
 set, which is an upstream stall and not a fault.
@@ -566,7 +565,8 @@ beat in the first entry is the head.
 * A beat leaves when it is joined with the data head that leaves in that
   cycle, or when it is dropped (see *A priori pairing*). Both entries can
   leave in one cycle, when the first is dropped and the second is dropped
-  or joined.
+  or joined. The port takes at most one beat a cycle, so a stream of
+  surplus beats drains at one beat a cycle.
 * ``o_ap_tready`` is high in cycle ``c + 1`` exactly when ``i_rst_n`` is high
   in ``c + 1``, fewer than two beats are in the slice at the end of cycle
   ``c``, and ``c`` is not an output stall. The enables play no part in it.
@@ -580,8 +580,8 @@ delayed, and its latency would no longer follow from its input cycle.
 
 While AP_ENABLE is clear and the port is not flushing, beats still enter
 the slice. Heads of a PPDU earlier than the current PPDU are dropped, as in
-every cycle, so the rest of a stream that ran past its data drains at up to
-two beats a cycle once the next PPDU has started. A head of the current or
+every cycle, so the rest of a stream that ran past its data drains once
+the next PPDU has started. A head of the current or
 a later PPDU stays, so the slice fills and the port then waits until the
 enable is set again.
 
@@ -591,14 +591,14 @@ streams*), and it is not a tone that *A priori pairing*, *Wait limit* or
 *Flushing and arming* gives zero bytes without looking at the slice. The
 enables, the pending commit and the flushing state are taken as they are in
 ``c``. A COMMIT write that completes in cycle ``c`` therefore applies to a
-PPDU-start head from ``c + 1`` on, also when that head has waited in the
-data slice since before ``c``. A sender that writes COMMIT while a
-PPDU-start beat may be in the data slice must expect either outcome.
-
-No readiness is decided ahead for a tone that is not yet known, so a start
-beat is accepted in its first cycle whenever the data slice has room, and
-consecutive symbols take 4,096 cycles with the a priori stream ahead of the
-data.
+PPDU-start tone that leaves after ``c``. A PPDU-start beat is accepted only
+in a cycle in which the tone ahead of it leaves, and it leaves itself in
+the next cycle unless it waits for its own a priori beat or a stall. A
+COMMIT write that completes while the beat waits at the data port, or in
+its accepting cycle, therefore applies to it, and one that completes later
+applies only while the tone still waits at the head. A sender that writes
+COMMIT while a PPDU-start beat may be waiting at the data port or at the
+data head must expect either outcome.
 
 Symbol framing
 --------------
@@ -782,9 +782,9 @@ that follow are joined with their own a priori beats.
      - dropped when a data head above them needs an a priori beat, no
        event
    * - a priori stream of a PPDU longer than its data
-     - the rest is dropped, up to two beats a cycle, from the cycle after
-       the next PPDU's first start tone leaves the data slice, whatever the
-       enable
+     - the rest is dropped, one beat a cycle, from the cycle after the next
+       PPDU's first start tone leaves the data slice, whatever the enable,
+       or earlier as beats below that start while it waits at the head
    * - data symbol without its start bit
      - its beats are dropped by the data framing, and its a priori beats are
        dropped when the next symbol's first tone is the data head
@@ -806,8 +806,9 @@ that follow are joined with their own a priori beats.
      - with AP_WAIT set, a time-out after the wait limit, then zero bytes
        to the end of the PPDU and of every later PPDU whose start leaves
        the data slice before the port is armed again, one event a symbol.
-       With AP_WAIT 0 the data head waits for good, and the data port
-       stops once the data slice is full
+       With AP_WAIT 0 the data head waits for good and the data port stops.
+       A marked start that then waits at the data port holds every claim,
+       so the channel port stops too once its slice is full
 
 A sender sends no beat of a PPDU after that PPDU's TLAST beat, because a
 tone that the empty slice has already decided would not see it. A short a
@@ -846,9 +847,12 @@ for a slow data source. A sender that breaks the rules above may never send
 the beat that decides it, so the ingress can bound the wait. AP_WAIT in APRIORI bits
 11:8 sets the limit. AP_WAIT 0, the reset value, sets no limit. AP_WAIT
 ``n`` from 1 to 15 sets a limit of 2^(n + 9) cycles, from 1,024 (1.9 us)
-to 16,777,216 (31 ms). With a limit set, every a priori beat that decides a
-tone must arrive within the limit of that tone's first cycle as the data
-head, counting the cycles given below.
+to 16,777,216 (31 ms). With a limit set, the a priori beat that decides a
+tone must be accepted no later than cycle ``h + limit - 2``, where ``h`` is
+the tone's first cycle as the data head and nothing else holds the head. A
+beat accepted in ``h + limit - 1`` is seen by the slice only from the next
+cycle, so the head times out in ``h + limit - 1`` and the beat is
+discarded.
 
 The wait count is 0 after reset and after every cycle in which a tone
 leaves the data slice. It increases by one at the end of any other cycle
@@ -883,7 +887,8 @@ Flushing and arming
 
 Reset and a time-out set the port flushing, and STATUS bit 11 reads 1 while
 it is. While the port is flushing, the slice is empty, so ``o_ap_tready``
-stays high, and every accepted a priori beat is discarded. No data beat
+is high in every cycle that does not follow an output stall, and every
+accepted a priori beat is discarded. No data beat
 needs an a priori beat. The current PPDU is flushed from a time-out, or from
 its PPDU-start tone when that tone leaves the data slice while the port is
 flushing, up to the first PPDU-start tone that leaves after the flush has
@@ -960,9 +965,9 @@ that set claimed the bank.
 A data beat takes its bank and its channel from the state at the start of its
 accepting cycle, before that cycle's claim, discard and swap, except that a
 marked start that swaps already uses the new bank. It reads the pair two
-cycles after it leaves the data slice. The claim holds given in *Timing at
-the ports* keep a set from claiming the bank of a tone that waits in the
-data slice, and a tone accepted before a discard keeps its record.
+cycles after it leaves the data slice. A marked start is accepted only in a
+cycle in which the tone ahead of it leaves, so the data head always reads
+the active bank, and a tone accepted before a discard keeps its record.
 
 Because a claim happens when the first beat leaves the head, a first beat accepted at the channel port
 in cycle ``m - 1`` does not claim in time for a marked start accepted in cycle
@@ -1306,9 +1311,9 @@ Requests that meet
        in the cycle before
      - a set cut short by the first beat is discarded now, the claim waits
        until no beat is refused for its pair
-   * - a first beat at the channel head and a tone in the data slice whose
-       bank is no longer active
-     - the claim waits until that tone has left the data slice
+   * - a first beat at the channel head and a marked start refused at the
+       data port for any reason (stall, backlog, pair or head term)
+     - the claim is held in that cycle, as for a beat refused for its pair
    * - a first beat at the head that cuts short a set in the bank it claims
      - the claim replaces the set, the bank stays writing, and the framing
        error is raised
@@ -1339,6 +1344,11 @@ Requests that meet
      - the entry is dropped, the data head waits
    * - a stale a priori entry ahead of the data head's own beat
      - the stale entry is dropped and the own beat joined in one cycle
+   * - a COMMIT write that clears AP_ENABLE and a PPDU start that follows a
+       tone waiting for its a priori beat
+     - the start is refused until the tone ahead of it is decided, and
+       leaves without a priori information in the cycle after it is
+       accepted
    * - a time-out and the cycle in which a flush would end
      - the port goes on flushing, and a later cycle without an a priori
        beat ends it
