@@ -444,7 +444,8 @@ from the *Interface* chapter. A cycle reference keeps the data head, the a
 priori slice, the last beat to leave it and the pairing state, and checks
 in every cycle both TREADYs, the claim hold, the swap, the leave (through
 the a priori buffer write one cycle later), the bytes and slot of the tone
-that left, the symbol, PPDU-start, swap and a priori framing events,
+that left, the pair read of every even tone two cycles after it leaves, the
+symbol, PPDU-start, swap and a priori framing events,
 ``o_time_out`` and ``o_flushing``. It also checks that every head is
 decided in the first cycle in which it is the head and the a priori beat
 that decides it is in the slice, or in the cycle after its time-out. An

@@ -205,6 +205,8 @@ module tb;
   logic active_bank = 1'b0;
   logic active_next;
   logic hold;
+  logic read_enable;
+  bit [1:0] read_line;
   logic swap_request;
   logic swap_accept;
 
@@ -351,73 +353,73 @@ module tb;
   hsd_ingress_data #(
       .TONE_COUNT(TONES)
   ) u_dut (
-      .i_clk              (clk),
-      .i_rst_n            (rst_n),
-      .i_data_tvalid      (data_valid),
-      .o_data_tready      (data_tready),
-      .i_data_tdata       (data_tdata),
-      .i_data_tuser       (data_tuser),
-      .i_data_tlast       (beat.last),
-      .i_ap_tvalid        (ap_tvalid),
-      .o_ap_tready        (ap_tready),
-      .i_ap_tdata         (ap_tdata),
-      .i_ap_tkeep         (ap_tkeep),
-      .i_ap_tuser         (ap_tuser),
-      .i_ap_tlast         (ap_tlast),
-      .i_stall            (stall),
-      .i_stall_r          (stall_r),
-      .i_freeze           (freeze_line[FREEZE_DELAY-1]),
-      .i_active_bank      (active_bank),
-      .i_bank_live        (2'b11),
-      .i_pairs_written    ({2{COUNT_W'(TONES / 2)}}),
-      .i_write_backlog    (write_backlog),
-      .i_active_next      (active_next),
-      .i_live_next        (2'b11),
-      .i_pairs_next       ({2{COUNT_W'(TONES / 2)}}),
-      .i_backlog_next     (backlog_next),
-      .o_hold             (hold),
-      .o_swap_request     (swap_request),
-      .o_swap_accept      (swap_accept),
-      .o_read_enable      (),
-      .o_read_bank        (),
-      .o_read_pair        (),
-      .o_read_enable_next (),
-      .o_read_bank_next   (),
-      .o_read_pair_next   (),
-      .o_result_take      (),
-      .o_result_odd       (),
-      .i_record           ('0),
-      .o_ru_read_enable   (),
-      .o_ru_read_address  (),
-      .i_ru_read_data     ('0),
-      .i_ru_head          ('0),
-      .i_ru_copy_valid    (1'b0),
-      .i_gain             ('0),
-      .i_clip             ('0),
-      .i_ap_enable        (ap_enable),
-      .i_ap_enable_shadow (ap_enable_shadow),
-      .i_ap_gain          ('0),
-      .i_commit_pending  (commit_pending),
-      .i_ap_enable_next  (ap_enable_next),
+      .i_clk                  (clk),
+      .i_rst_n                (rst_n),
+      .i_data_tvalid          (data_valid),
+      .o_data_tready          (data_tready),
+      .i_data_tdata           (data_tdata),
+      .i_data_tuser           (data_tuser),
+      .i_data_tlast           (beat.last),
+      .i_ap_tvalid            (ap_tvalid),
+      .o_ap_tready            (ap_tready),
+      .i_ap_tdata             (ap_tdata),
+      .i_ap_tkeep             (ap_tkeep),
+      .i_ap_tuser             (ap_tuser),
+      .i_ap_tlast             (ap_tlast),
+      .i_stall                (stall),
+      .i_stall_r              (stall_r),
+      .i_freeze               (freeze_line[FREEZE_DELAY-1]),
+      .i_active_bank          (active_bank),
+      .i_bank_live            (2'b11),
+      .i_pairs_written        ({2{COUNT_W'(TONES / 2)}}),
+      .i_write_backlog        (write_backlog),
+      .i_active_next          (active_next),
+      .i_live_next            (2'b11),
+      .i_pairs_next           ({2{COUNT_W'(TONES / 2)}}),
+      .i_backlog_next         (backlog_next),
+      .o_hold                 (hold),
+      .o_swap_request         (swap_request),
+      .o_swap_accept          (swap_accept),
+      .o_read_enable          (read_enable),
+      .o_read_bank            (),
+      .o_read_pair            (),
+      .o_read_enable_next     (),
+      .o_read_bank_next       (),
+      .o_read_pair_next       (),
+      .o_result_take          (),
+      .o_result_odd           (),
+      .i_record               ('0),
+      .o_ru_read_enable       (),
+      .o_ru_read_address      (),
+      .i_ru_read_data         ('0),
+      .i_ru_head              ('0),
+      .i_ru_copy_valid        (1'b0),
+      .i_gain                 ('0),
+      .i_clip                 ('0),
+      .i_ap_enable            (ap_enable),
+      .i_ap_enable_shadow     (ap_enable_shadow),
+      .i_ap_gain              ('0),
+      .i_commit_pending       (commit_pending),
+      .i_ap_enable_next       (ap_enable_next),
       .i_ap_enable_shadow_next(ap_enable_shadow_next),
-      .i_commit_pending_next(commit_pending_next),
-      .i_ap_wait          (ap_wait),
-      .i_ap_wait_shadow   (ap_wait_shadow),
-      .i_ap_arm           (arm),
-      .o_ap_flushing      (flushing),
-      .o_symbol_start     (symbol_start_seen),
-      .o_ppdu_start_accept(ppdu_start_seen),
-      .o_swap_event       (swap_event_seen),
-      .o_framing_error    (),
-      .o_missing_channel  (),
-      .o_ap_framing_error (framing_error),
-      .o_ap_time_out      (time_out_seen),
-      .o_ap_write         (ap_write),
-      .o_ap_write_slot    (ap_write_slot),
-      .o_ap_write_data    (ap_write_data),
-      .o_job_valid        (),
-      .o_job              (),
-      .o_tag              ()
+      .i_commit_pending_next  (commit_pending_next),
+      .i_ap_wait              (ap_wait),
+      .i_ap_wait_shadow       (ap_wait_shadow),
+      .i_ap_arm               (arm),
+      .o_ap_flushing          (flushing),
+      .o_symbol_start         (symbol_start_seen),
+      .o_ppdu_start_accept    (ppdu_start_seen),
+      .o_swap_event           (swap_event_seen),
+      .o_framing_error        (),
+      .o_missing_channel      (),
+      .o_ap_framing_error     (framing_error),
+      .o_ap_time_out          (time_out_seen),
+      .o_ap_write             (ap_write),
+      .o_ap_write_slot        (ap_write_slot),
+      .o_ap_write_data        (ap_write_data),
+      .o_job_valid            (),
+      .o_job                  (),
+      .o_tag                  ()
   );
 
   function automatic void check(input bit ok, input string what);
@@ -713,6 +715,7 @@ module tb;
       backlog_next <= 1'b0;
       write_backlog <= 1'b0;
       active_bank <= 1'b0;
+      read_line = '0;
       if (sources_off) begin
         data_valid <= 1'b0;
         ap_tvalid  <= 1'b0;
@@ -742,7 +745,8 @@ module tb;
         check(ap_write_slot == AP_SLOT_W'(write_slot_expected), $sformatf(
               "slot %0d, expected %0d", ap_write_slot, write_slot_expected));
       end
-      check(slice_model.size() <= 2 && data_slice.size() <= 1, "a priori slice above two beats or data slice above one");
+      check(slice_model.size() <= 2 && data_slice.size() <= 1,
+            "a priori slice above two beats or data slice above one");
 
       // claims wait while a tone in the data slice has a bank that a later swap made non-active
       expected_hold = 1'b0;
@@ -755,6 +759,9 @@ module tb;
       check(hold === expected_hold, $sformatf("claim hold %b, expected %b", hold, expected_hold));
       swap_expected = accept && beat.start && beat.ppdu;
       check(swap_accept === swap_expected, $sformatf("swap %b, expected %b", swap_accept, swap_expected));
+
+      // every even tone reads its pair two cycles after it leaves, since every tone has channel
+      check(read_enable === read_line[1], $sformatf("pair read %b, expected %b", read_enable, read_line[1]));
 
       // both entries of the a priori slice against the head, in order
       left_after = left_model;
@@ -862,6 +869,7 @@ module tb;
         end
       end
       run_drops += drops;
+      read_line = {read_line[0], leave && head.tag.tone % 2 == 0};
 
       // the slice after this cycle
       repeat (drops) void'(slice_model.pop_front());
@@ -962,7 +970,7 @@ module tb;
         head_decided_seen = 1'b0;
         head_need_changed = 1'b0;
       end
-      expected_ap_ready   = slice_model.size() < 2 && !stall;
+      expected_ap_ready = slice_model.size() < 2 && !stall;
 
       // stalls, the backlog stand-in and the store's active bank
       stall_r <= stall;
