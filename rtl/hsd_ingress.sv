@@ -90,9 +90,10 @@ module hsd_ingress
     output tone_job_t o_job,
     output tone_tag_t o_tag,
 
-    // events and status
+    // events and status, data events in the cycle the tone leaves the data slice
     output logic o_symbol_start,
     output logic o_ppdu_start_accept,
+    output logic o_swap_event,
     output logic o_data_framing_error,
     output logic o_channel_framing_error,
     output logic o_set_done,
@@ -191,6 +192,7 @@ module hsd_ingress
       .o_ap_flushing          (o_ap_flushing),
       .o_symbol_start         (o_symbol_start),
       .o_ppdu_start_accept    (o_ppdu_start_accept),
+      .o_swap_event           (o_swap_event),
       .o_framing_error        (o_data_framing_error),
       .o_missing_channel      (o_missing_channel),
       .o_ap_framing_error     (o_ap_framing_error),

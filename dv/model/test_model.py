@@ -62,12 +62,12 @@ def package_tables_match():
         "N_RX", "N_STREAM", "K_BEST", "N_TONE", "R_W", "NV_W",
         "PM_W", "GAIN_A_W", "GAIN_A_FRAC", "AP_PRODUCT_W", "AP_MAG_MAX", "WEIGHT_W", "WEIGHT_SHIFT", "APEN_W",
         "AP_SLOTS", "AP_SLOT_W", "AP_TDATA_W", "AP_TKEEP_W", "AP_TUSER_W", "AU_TONE", "AU_SYMBOL", "AU_PPDU", "PPDU_NUM_W",
-        "ENUM_DEPTH", "KBEST_DEPTH", "LLR_DEPTH", "STORE_MACRO_BUDGET",
+        "INGRESS_DEPTH", "ENUM_DEPTH", "KBEST_DEPTH", "LLR_DEPTH", "STORE_MACRO_BUDGET",
     ):
         assert pkg.eval_package_int(params, name) == getattr(pkg, name), name
     assert pkg.eval_package_int(params, "SQR_DEPTH") == qr.SQR_DEPTH
     assert -(-2 * REC_W // 39) * -(-N_TONE // 2 // 2048) <= pkg.eval_package_int(params, "STORE_MACRO_BUDGET")
-    assert pkg.LATENCY == (200 if pkg.REDUCED_BUILD else 360)
+    assert pkg.LATENCY == (201 if pkg.REDUCED_BUILD else 361)
     assert (pkg.PM_SAT, pkg.PD_SAT) == ((1 << 50) - 1, (1 << 40) - 1) and pkg.APEN_W == 49 and pkg.WEIGHT_W == 46
     assert pkg.AP_PRODUCT_W == 31 and pkg.AP_SLOT_W == 9 and pkg.AP_TDATA_W == (64 if pkg.REDUCED_BUILD else 384)
 
@@ -1402,7 +1402,7 @@ def registers_and_errors():
     block = hm.Block()
     assert block.read(hm.A_ID) == (0x48534401, False)
     assert block.read(hm.A_LATENCY) == (pkg.LATENCY | pkg.CHAINS_CODE << 16, False)
-    assert (pkg.LATENCY == 360 or pkg.REDUCED_BUILD) and pkg.CHAINS_CODE == {2: 2, 4: 0, 8: 1}[N_RX]
+    assert (pkg.LATENCY == 361 or pkg.REDUCED_BUILD) and pkg.CHAINS_CODE == {2: 2, 4: 0, 8: 1}[N_RX]
     assert block.read(hm.A_GAIN) == (0x400, False) and block.read(hm.A_CLIP) == (0x7F, False)
     assert block.read(hm.A_STATUS) == (1 << hm.STATUS_FLUSHING, False)
     for address in (0x018, 0x01C, 0x030, 0x128, 0x168, 0x7FC):
@@ -1777,8 +1777,8 @@ def deadline_bits_left_to_the_testbench():
 def deadline_scenario_edges():
     scenario = scenarios.deadline(1)
     values = scenario.model.symbol_deadlines
-    assert values[:6] == [pkg.N_TONE - 1 + pkg.LATENCY + scenarios.STRETCH_MARGIN] * 6
-    assert values[6:] == [scenarios.EDGE_TONES - 1 + pkg.LATENCY] * 11
+    assert values[:6] == [pkg.N_TONE - 2 + pkg.LATENCY + scenarios.STRETCH_MARGIN] * 6
+    assert values[6:] == [scenarios.EDGE_TONES - 2 + pkg.LATENCY] * 11
     lengths = [int(line.split()[1]) for line in scenario.commands if line.startswith("data")]
     assert lengths == [pkg.N_TONE] * 6 + [scenarios.EDGE_TONES - 1, scenarios.EDGE_TONES, scenarios.EDGE_TONES + 1, 7, 3]
     assert sum(line.endswith(" 1") for line in scenario.commands if line.startswith("read")) == 15
@@ -2242,12 +2242,10 @@ def pairing_long_stream_through_disabled_ppdus():
 def ap_framing_scenario_cases():
     scenario = scenarios.ap_framing(1)
     model = scenario.model
-    # a beat outside a symbol takes two cycles and a start beat one more while the enable is set, and a dropped
-    # a priori beat one while a data beat waits for it
+    # every data beat takes a cycle, and a dropped a priori beat about one more while a data head waits for it,
+    # because the a priori port takes one beat a cycle
     data = sum(len(beats) for beats in scenario.data_beats)
-    outside = data - sum(len(out) for out in scenario.llr_beats)
-    starts = sum(int(beats.start.sum()) for beats in scenario.data_beats)
-    cycles = data + outside + starts + model.apriori_pairing.dropped
+    cycles = data + model.apriori_pairing.dropped
     print(f"    {data} data beats, {model.apriori_pairing.dropped} a priori beats dropped, "
           f"{model.apriori_pairing.joined} joined, about {cycles / N_TONE:.1f} symbols of cycles")
     # only the shipped builds run the scenario, and its short PPDUs of fixed length weigh more at 256 tones
