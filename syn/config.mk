@@ -41,7 +41,10 @@ export HSD_KEPT_UNITS = hsd_ingress hsd_chstore hsd_sqr hsd_rotate hsd_sincos_ta
 # proved with its stage hints and then paired register by register with the
 # unit in the full netlist. The QR's rotations have no parameters, so each is
 # one module in the netlist, and the QR's own job boxes them.
-export HSD_CHAINED_UNITS = hsd_rotate hsd_sqr_rot_complex hsd_sqr_rot_noise
+# The enumerator's list unit is chained too. Its job against the rtl held the
+# top, the tree and all four enumerators around it, and gave no answer in
+# 1,500 s, while the list alone with its stage hints takes about a minute.
+export HSD_CHAINED_UNITS = hsd_rotate hsd_sqr_rot_complex hsd_sqr_rot_noise hsd_enum_list
 
 # floorplan and placement
 export CORE_UTILIZATION = 40

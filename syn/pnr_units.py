@@ -82,14 +82,65 @@ def plan(arguments):
         holders = {other for other in units if unit in inside[other]}
         if unit in chained or holders & chained:
             # The unit is proved on its own, since a chained holder has no job
-            # against the rtl with the top. Its reference takes the parameters'
-            # defaults, so the netlist must hold it under its plain name.
+            # against the rtl with the top. Its reference takes the one set of
+            # parameters that the design gives it, under the plain name.
             if unit not in modules:
-                sys.exit(f"units: {unit} has parameters other than its defaults")
+                sys.exit(f"units: {unit} has several sets of parameters in the netlist")
             print(unit, unit, *[other for other in units if other in inside[unit]])
         else:
             boxed = [other for other in units if other != unit and other not in holders]
             print(unit, arguments.top, *boxed)
+
+
+def outside(arguments):
+    """Kept units that neither are the unit nor hold it, to be boxed around it."""
+    modules = read_modules(arguments.netlist)
+    units = arguments.units.split()
+    inside = children(modules, units)
+    print(*[other for other in units if other != arguments.unit and arguments.unit not in inside[other]])
+
+
+def literal_value(text):
+    """An integer from a Verilog literal such as 32'sh0000000a or 7."""
+    text = text.replace("_", "")
+    match = re.fullmatch(r"(\d+)'(s?)([bodh])([0-9a-fA-F]+)", text)
+    if not match:
+        if re.fullmatch(r"-?\d+", text):
+            return int(text)
+        return None
+    width, signed, base, digits = match.groups()
+    value = int(digits, {"b": 2, "o": 8, "d": 10, "h": 16}[base])
+    if signed and value >> (int(width) - 1):
+        value -= 1 << int(width)
+    return value
+
+
+def parameters(arguments):
+    """The unit's parameters as NAME=VALUE, one a line, from the comments of a boxes file."""
+    header_re = re.compile(r"^//\s*(\S+):\s*(\S+)\s*#\((.*)\)\s*$")
+    setting_re = re.compile(r"\.(\w+)\(([^()]*)\)")
+    sets = set()
+    plain = False
+    with open(arguments.boxes) as handle:
+        for line in handle:
+            match = header_re.match(line)
+            if match and match.group(2) == arguments.unit:
+                sets.add(match.group(3))
+                continue
+            match = MODULE_RE.match(line)
+            if match and match.group(1) == arguments.unit:
+                plain = True
+    if len(sets) > 1:
+        sys.exit(f"units: the design gives {arguments.unit} {len(sets)} sets of parameters")
+    if not sets:
+        if not plain:
+            sys.exit(f"units: no box of {arguments.unit} in {arguments.boxes}")
+        return
+    for name, value in setting_re.findall(sets.pop()):
+        number = literal_value(value.strip())
+        if number is None:
+            sys.exit(f"units: parameter {name} of {arguments.unit} is no integer ({value})")
+        print(f"{name}={number}")
 
 
 def cut(arguments):
@@ -208,6 +259,13 @@ def main():
     plan_parser.add_argument("--top", required=True)
     plan_parser.add_argument("--units", required=True)
     plan_parser.add_argument("--chained", default="")
+    outside_parser = commands.add_parser("outside")
+    outside_parser.add_argument("--netlist", required=True)
+    outside_parser.add_argument("--units", required=True)
+    outside_parser.add_argument("--unit", required=True)
+    parameters_parser = commands.add_parser("parameters")
+    parameters_parser.add_argument("--boxes", required=True)
+    parameters_parser.add_argument("--unit", required=True)
     cut_parser = commands.add_parser("cut")
     cut_parser.add_argument("--netlist", required=True)
     cut_parser.add_argument("--drop", required=True)
@@ -217,10 +275,7 @@ def main():
     cut_parser.add_argument("--reference", help="flat reference whose box instances name the kept units with parameters")
     cut_parser.add_argument("--top", help="top of the netlist, with --reference")
     arguments = parser.parse_args()
-    if arguments.command == "plan":
-        plan(arguments)
-    else:
-        cut(arguments)
+    {"plan": plan, "outside": outside, "parameters": parameters, "cut": cut}[arguments.command](arguments)
 
 
 if __name__ == "__main__":
