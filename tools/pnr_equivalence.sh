@@ -75,20 +75,47 @@ while read -r unit top boxed; do
     job=$work/$unit
     selected "$unit" || continue
     rm -rf "$job"
-    mkdir -p "$job/synthesis" "$job/rtl/in" "$job/netlist/in"
+    mkdir -p "$job/parameters" "$job/synthesis" "$job/rtl/in" "$job/netlist/in"
+
+    # The unit alone takes the parameters that the design gives it, read off
+    # the box of a reference of the top, since its defaults may differ.
+    if ! outside=$(python3 syn/pnr_units.py outside --netlist "$synth" --units "$units" --unit "$unit"); then
+      echo "equivalence $unit: FAILED, no units to box around it"
+      exit 1
+    fi
+    outside_boxes=()
+    for box in $outside; do
+      outside_boxes+=(--blackbox "$box")
+    done
+    if ! gatesyn ref --top "$DESIGN_NAME" --ignore-assertions "${reference_libs[@]}" "${outside_boxes[@]}" \
+      --blackbox "$unit" --boxes-by-parameters -o "$job/parameters/ref.v" -f "$file_list" \
+      >"$job/parameters/reference.log" 2>&1; then
+      echo "equivalence $unit: FAILED, no reference of its parameters (see $job/parameters/reference.log)"
+      exit 1
+    fi
+    if ! python3 syn/pnr_units.py parameters --boxes "$job/parameters/ref.v.boxes" --unit "$unit" \
+      >"$job/parameters/values.txt"; then
+      echo "equivalence $unit: FAILED, no single set of parameters"
+      exit 1
+    fi
+    settings=()
+    while read -r setting; do
+      settings+=(-G "$setting")
+    done <"$job/parameters/values.txt"
+
     choices=$REPORTS_DIR/synth_choices.txt
     if [ ! -f "$choices" ]; then
       echo "equivalence $unit: FAILED, no operator choices of the layout's synthesis ($choices)"
       exit 1
     fi
-    if ! TMPDIR=/tmp gatesyn --top "$unit" "${reference_libs[@]}" --sdc "$SDC_FILE" -f "$file_list" \
+    if ! TMPDIR=/tmp gatesyn --top "$unit" "${settings[@]}" "${reference_libs[@]}" --sdc "$SDC_FILE" -f "$file_list" \
       "${dont_use[@]}" --same-polarity --keep-macros --reset-gates --gates-where-needed "${boxes[@]}" \
       --threads "$threads" --like "$choices" --stages "$job/rtl/in/stages" \
       -o "$job/synthesis/net.v" >"$job/synthesis/gatesyn.log" 2>&1; then
       echo "equivalence $unit: FAILED, no unit synthesis (see $job/synthesis/gatesyn.log)"
       exit 1
     fi
-    if ! gatesyn ref --top "$unit" --ignore-assertions "${reference_libs[@]}" "${boxes[@]}" \
+    if ! gatesyn ref --top "$unit" "${settings[@]}" --ignore-assertions "${reference_libs[@]}" "${boxes[@]}" \
       --findings "$job/rtl/in/ref.found" -o "$job/rtl/in/ref.v" -f "$file_list" >"$job/rtl/reference.log" 2>&1; then
       echo "equivalence $unit: FAILED, no reference (see $job/rtl/reference.log)"
       exit 1
