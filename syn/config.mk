@@ -44,7 +44,9 @@ export HSD_KEPT_UNITS = hsd_ingress hsd_chstore hsd_sqr hsd_rotate hsd_sincos_ta
 # The enumerator's list unit is chained too. Its job against the rtl held the
 # top, the tree and all four enumerators around it, and gave no answer in
 # 1,500 s, while the list alone with its stage hints takes about a minute.
-export HSD_CHAINED_UNITS = hsd_rotate hsd_sqr_rot_complex hsd_sqr_rot_noise hsd_enum_list
+# The rotate setup took 1,114 s of the 1,500 s on one thread against the rtl,
+# and about 30 s through its own synthesis.
+export HSD_CHAINED_UNITS = hsd_rotate hsd_sqr_rot_complex hsd_sqr_rot_noise hsd_enum_list hsd_rotate_setup
 
 # floorplan and placement
 export CORE_UTILIZATION = 40
