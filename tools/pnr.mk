@@ -14,8 +14,11 @@ pnr_synthesis = (PRESERVE_PATHS=1 $(PNR_FLOW) vars >/dev/null && \
   source $(PNR_OBJECTS)/vars.sh && TMPDIR=/tmp SYNTH_GATESYN_FIGURES='aim $(SYNTH_AIM)' gatesyn --orfs)
 
 
-# equivalence of the routed netlist with the reduced rtl, through gatesyn's netlist
-pnr_equivalence = tools/pnr_equivalence.sh $(PNR_OBJECTS)/vars.sh $(PNR_RESULTS)/1_2_yosys.v \
+# Equivalence of the routed netlist with the reduced rtl, through gatesyn's netlist. The flow's variables
+# are written again first, so that a change of the chained units since the layout holds; a change of the
+# kept units fails in the plan, since the netlist no longer fits it.
+pnr_equivalence = PRESERVE_PATHS=1 $(PNR_FLOW) vars >/dev/null && \
+  tools/pnr_equivalence.sh $(PNR_OBJECTS)/vars.sh $(PNR_RESULTS)/1_2_yosys.v \
   $(PNR_RESULTS)/6_final.v $(PNR_BUILD)/equivalence $(REDUCED_LIST)
 
 # gate-level four-state run of a testbench: file list, seed
