@@ -2,6 +2,7 @@ module hsd_apriori_buffer
   import hsd_pkg::*;
 (
     input  logic                  i_clk,
+    input  logic                  i_rst_n,
     input  logic                  i_write,
     input  logic [ AP_SLOT_W-1:0] i_write_slot,
     input  logic [AP_TDATA_W-1:0] i_write_data,
@@ -26,6 +27,7 @@ module hsd_apriori_buffer
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
+  default disable iff (!i_rst_n);
 
   assert property (i_write |-> !$isunknown({i_write_slot, i_write_data}))
   else $error("hsd_apriori_buffer: write of slot %0d with unknown slot or data", i_write_slot);

@@ -254,6 +254,7 @@ module hsd_top
 
   hsd_apriori_buffer u_apriori_buffer (
       .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
       .i_write     (ap_write),
       .i_write_slot(ap_write_slot),
       .i_write_data(ap_write_data),

@@ -77,8 +77,11 @@ module tb;
     if (!rst_n) begin
       meter.clear();
     end else begin
-      meter.sample(cycle, data_tvalid && data_tready, data_tuser[DU_START], data_tlast, llr_tvalid, llr_tready,
-                   "accuracy", captured);
+      meter.sample(cycle, data_tvalid && data_tready, data_tuser[DU_START], data_tlast, {
+                   data_tuser[DU_MARK] && data_tuser[DU_PPDU],
+                   data_tuser[DU_PPDU_NUM+:PPDU_NUM_W],
+                   data_tuser[DU_SYMBOL+:SYMCNT_W]
+                   }, ap_tvalid && ap_tready, llr_tvalid, llr_tready, "accuracy", captured);
       foreach (meter.results[index]) check(meter.results[index].ok, meter.results[index].what);
       meter.results.delete();
     end
