@@ -106,7 +106,8 @@ check-tools:
 	verilator --version | grep -q '^Verilator $(VERILATOR_VERSION) ' || { echo "verilator is not $(VERILATOR_VERSION)"; missing=1; }
 	exit $$missing
 
-# the macro models only declare the macros, so their own warnings are waived here and in the waiver file
+# The macro models only declare the macros, so their own warnings are waived here and in the waiver file. Lint also
+# fails on any RTL or testbench file that the formatter would change.
 lint:
 	mkdir -p $(BUILD)/lint
 	if ! grep -qx 'rtl/hsd_top.sv' $(RTL_LIST); then
@@ -132,6 +133,11 @@ lint:
 	    fi
 	  done
 	done
+	if $(FORMAT) --verify --inplace $(FORMAT_FILES) >$(BUILD)/lint/format.log 2>&1; then
+	  echo "lint format: clean"
+	else
+	  cat $(BUILD)/lint/format.log; echo "lint format: FAILED"; failed=1
+	fi
 	exit $$failed
 
 elab:
@@ -379,9 +385,10 @@ endef
 # A group whose Verilator run is split runs its parts side by side on the same build, so that on many cores its
 # longest run does not set the wall time. Each part but the last names its scenarios, and the last takes the rest.
 VERILATOR_PARTS_top := backpressure,midamble_swap_frozen,commit_midamble,idle_tables,qam64,framing \
-  deadline,ppdu_boundary,random_mix,full_scale_columns ap_framing,ap_late_reset ap_late,ap_enable_switch,ap_zero
+  deadline,ppdu_boundary,random_mix,full_scale_columns ap_framing,ap_late_reset \
+  ap_late,ap_enable_switch,ap_zero,ap_fullrate
 VERILATOR_PARTS_top_rx8 := backpressure_rx8,midamble_swap_frozen_rx8,full_scale_columns random_mix_rx8,reset \
-  ap_framing,ap_late_reset ap_late,ap_enable_switch,ap_zero
+  ap_framing,ap_late_reset ap_late,ap_enable_switch,ap_zero,ap_fullrate
 
 $(VERILATOR_STATUS): $(BUILD)/test/%/verilator.status: $(BUILD)/test/%/vectors.status $(BUILD)/test/$$(call build_of,$$*)/build.status
 	rm -rf $@ $(@D)/coverage.dat $(@D)/part*
