@@ -142,8 +142,9 @@ module hsd_ingress_front
     s3_r            <= s2_r;
   end
 
-  // the a priori bits of every tone, zero when not joined, are written one cycle after it leaves
-  assign o_ap_write = valid_r[1];
+  // The a priori bits of every tone, zero when not joined, are written one cycle after it leaves. The write is
+  // gated by reset because the stage's valid bit holds any value before the first reset edge.
+  assign o_ap_write = valid_r[1] && i_rst_n;
   assign o_ap_write_slot = s1_r.ap_slot;
   assign o_ap_write_data = s1_r.ap_llr;
 
