@@ -9,6 +9,7 @@ rtl/hsd_ingress_pkg.sv
 rtl/hsd_ingress_tag_compare.sv
 rtl/hsd_ingress_pairing.sv
 rtl/hsd_ingress_apriori.sv
+rtl/hsd_ingress_front.sv
 rtl/hsd_ingress_data.sv
 rtl/hsd_ingress.sv
 dv/models/fakeram7_2048x39.sv
