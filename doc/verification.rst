@@ -2029,11 +2029,13 @@ time-out loses the a priori information of the rest of its PPDU. Which PPDU
 is the first to be joined after an AP_ARM write depends on whether its
 start beat is accepted before the flush has ended.
 
-With a priori information enabled and the port not flushing, every start
-beat that opens a symbol is refused in its first cycle, because its tag is
-not known before it is presented. Consecutive symbols then take 4,097
-cycles each, and beats outside a symbol are taken at one every second cycle
-(see *Interface*, *Timing at the ports*).
+A tone leaves exactly ``L`` cycles after its later input beat, plus the
+output stalls, except in two cases that a sender can avoid: a tone whose
+wait at the data head ends in a time-out counts from the time-out, and a
+PPDU-start tone whose need for an a priori beat a COMMIT write changes
+while it waits counts from that write (see *Interface*, *Timing at the
+ports*). No top-level scenario completes a COMMIT while a PPDU-start tone
+waits at the data head.
 
 The symbol field of the LLR port counts start beats since the last PPDU
 start or reset, as in release 1.1. After a data framing error it can differ
@@ -2179,12 +2181,3 @@ loops. It also never counts the taken side of an ``if`` whose body is a
 ``return``, so both clamps of the enumerator's distance saturation
 (``usat_wide`` in ``rtl/hsd_enum_list.sv``), which the ``enum`` testbench
 reaches, are excluded from branch coverage with that reason.
-
-``make format-check`` fails on 16 files that were left unformatted: ten
-RTL files (``hsd_enum``, ``hsd_enum_list``, ``hsd_ingress_apriori``,
-``hsd_kbest``, ``hsd_kbest_pkg``, ``hsd_kbest_step``, ``hsd_list_advance``,
-``hsd_llr``, ``hsd_regs`` and ``hsd_tree``) and the testbenches of
-``enum``, ``ingress_apriori``, ``kbest``, ``tree`` and the top level
-(``tb_port_checks.sv`` and ``tb_wait.sv``). Formatting them moves the lines
-that the mutant table and the coverage exclusions name, which must then
-follow.
