@@ -149,6 +149,9 @@ module chstore_env
       .i_ap_enable_next       (1'b0),
       .i_ap_enable_shadow_next(1'b0),
       .i_commit_pending_next  (1'b0),
+      .i_ap_wait              ('0),
+      .i_ap_wait_shadow       ('0),
+      .i_ap_arm               (1'b0),
       .i_stall                (stall_now),
       .i_stall_r              (stall_r),
       .i_freeze               (freeze),
@@ -564,6 +567,18 @@ module chstore_env
   } expect_t;
 
   expect_t expected[$];
+
+  // the tone in the data slice, with the events it raises when it leaves
+  typedef struct {
+    expect_t entry;
+    longint  accepted;
+    bit      start;
+    bit      ppdu;
+    bit      missing;
+    bit      data_error;
+  } pending_t;
+
+  pending_t pending[$];
   longint unsigned seed_offset;
 
   longint mark_presented;
@@ -670,6 +685,7 @@ module chstore_env
     symbol_next = '0;
     ap_slot = '0;
     ap_write_due = 1'b0;
+    pending.delete();
     expected.delete();
     forwarded.delete();
     for (int slot = 0; slot < QR_DELAY; slot++) begin
@@ -712,6 +728,11 @@ module chstore_env
     logic [CLIP_W-1:0] tone_clip;
     bit expect_missing;
     bit expect_data_error;
+    bit expect_start;
+    bit expect_ppdu;
+    bit leave;
+    pending_t left_tone;
+    pending_t waiting;
     bit expect_channel_error;
     bit expect_set_done;
     bit first;
@@ -758,8 +779,9 @@ module chstore_env
             "a priori write %b slot %0d, expected %b slot %0d", ap_write, ap_write_slot, ap_write_due, ap_write_due_slot
             ));
       else pass();
-      // no a priori beat is ever presented, so the slice stays empty and the port ready
-      if (ap_tready !== 1'b1 || ap_framing_error !== 1'b0) fail("a priori port not ready while its slice is empty");
+      // no a priori beat is ever presented, so the slice stays empty and the port ready but after a stall
+      if (ap_tready !== !stall_r || ap_framing_error !== 1'b0)
+        fail("a priori port readiness differs from an empty slice outside the cycle after a stall");
       else pass();
       ap_write_due = 1'b0;
       backlog = write_backlog;
@@ -803,8 +825,10 @@ module chstore_env
       if (ch_tready !== (model_slice_count != 2))
         fail($sformatf("channel ready %0d with %0d beats in the slice", ch_tready, model_slice_count));
       else pass();
-      hold_now = refused_before && !pair_ready_before;
-      if (u_dut.hold !== hold_now) fail("claim hold differs from a beat refused for its pair");
+      hold_now = refused_before && !pair_ready_before ||
+          data_tvalid && !data_accept && data_tuser[DU_START] && data_tuser[DU_MARK];
+      if (u_dut.hold !== hold_now)
+        fail("claim hold differs from a beat refused for its pair or a refused marked start");
       else pass();
 
       // data beat as the specification sees it
@@ -854,19 +878,58 @@ module chstore_env
       if (data_tvalid && marked && mark_presented < 0) mark_presented = cycle;
       if (data_accept && start && data_in_symbol && model_live[bank] && !channel) starts_unwritten++;
 
-      // commit seen by the tone accepted now
-      apply = ppdu_start_accept && commit_pending && commit_cycle < cycle;
+      // The tone in the data slice leaves in the first cycle after its acceptance that does not follow a stall,
+      // and a beat is taken only in a cycle in which the tone ahead leaves. Commits, the RU walk, the captured
+      // registers and the tone's events belong to that cycle.
+      leave = pending.size() > 0 && pending[0].accepted < cycle && !stall_r;
+      if (data_accept && pending.size() > 0 && !leave) fail("data beat taken while the tone ahead stays");
+      else pass();
+      apply = leave && pending[0].ppdu && commit_pending && commit_cycle < cycle;
       copy = apply ? !ru_active : ru_active;
       copy_valid = apply ? 1'b1 : ru_valid[ru_active];
       tone_gain = apply ? gain_shadow : gain;
       tone_clip = apply ? clip_shadow : clip;
-
+      expect_start = 1'b0;
+      expect_ppdu = 1'b0;
       expect_missing = 1'b0;
       expect_data_error = 1'b0;
+      if (leave) begin
+        left_tone = pending.pop_front();
+        entry = left_tone.entry;
+        expect_start = left_tone.start;
+        expect_ppdu = left_tone.ppdu;
+        expect_missing = left_tone.missing;
+        expect_data_error = left_tone.data_error;
+        if (left_tone.start) walk_index = 0;
+        // a tone that moved on every beat of its symbol, followed at once by the next start
+        if (left_tone.start && expected.size() > 0 && expected[$].accepted == cycle - 2 &&
+            longint'(expected[$].walk) == cycle - 1 - symbol_accept) begin
+          tight_walks++;
+          if (apply) tight_commits++;
+        end
+        if (left_tone.start) symbol_accept = cycle - 1;
+        if (!ru_table[copy][walk_index].last && walk_index != RU_ENTRIES - 1 &&
+            int'(entry.job.tone) >= int'(ru_table[copy][walk_index+1].first_tone)) begin
+          walk_index++;
+        end
+        // the boundary takes the tone as one accepted in the cycle before it left
+        entry.accepted = cycle - 1;
+        entry.job.clip = tone_clip;
+        entry.job.gain = tone_gain;
+        entry.job.ap_gain = tone_gain[GAIN_A_W-1:0];
+        entry.job.ap_slot = ap_slot;
+        ap_write_due = 1'b1;
+        ap_write_due_slot = ap_slot;
+        ap_slot++;
+        entry.walk = walk_index;
+        entry.copy = copy;
+        entry.copy_valid = copy_valid;
+        set_ru_fields(entry);
+        expected.push_back(entry);
+        if (copy_valid && walk_index == RU_ENTRIES - 1) walk_end_tones++;
+      end
+
       if (data_accept) begin
-        expect_missing = marked && !do_swap || is_tone && !channel;
-        expect_data_error = start && data_in_symbol || is_tone && data_tlast != (tone == TONES - 1);
-        if (expect_data_error) recent_data_error = cycle;
         if (marked) begin
           if (do_swap) begin
             last_swap_wait = int'(cycle - mark_presented);
@@ -881,55 +944,36 @@ module chstore_env
           model_active = !model_active;
         end
         if (is_tone) begin
+          waiting = '{default: '0};
+          waiting.accepted = cycle;
+          waiting.start = start;
+          waiting.ppdu = ppdu;
+          waiting.missing = marked && !do_swap || !channel;
+          waiting.data_error = start && data_in_symbol || data_tlast != (tone == TONES - 1);
+          if (waiting.data_error) recent_data_error = cycle;
           if (start) begin
             symbol_number = ppdu ? '0 : symbol_next;
-            symbol_next = symbol_number + 1'b1;
-            symbol_phase = data_tuser[DU_PHASE+:PHASE_W];
-            symbol_slope = data_tuser[DU_SLOPE+:SLOPE_W];
-            walk_index = 0;
+            symbol_next   = symbol_number + 1'b1;
+            symbol_phase  = data_tuser[DU_PHASE+:PHASE_W];
+            symbol_slope  = data_tuser[DU_SLOPE+:SLOPE_W];
           end
-          // a tone that moved on every beat of its symbol, followed at once by the next start
-          if (start && expected.size() > 0 && expected[$].accepted == cycle - 1 &&
-              longint'(expected[$].walk) == cycle - symbol_accept) begin
-            tight_walks++;
-            if (apply) tight_commits++;
-          end
-          if (start) symbol_accept = cycle;
-          if (!ru_table[copy][walk_index].last && walk_index != RU_ENTRIES - 1 &&
-              tone >= int'(ru_table[copy][walk_index+1].first_tone)) begin
-            walk_index++;
-          end
-
-          entry.accepted = cycle;
-          entry.job.record = channel ? qr_record(set_beats[set_id][tone]) : '0;
-          entry.job.no_channel = !channel;
-          entry.job.clip = tone_clip;
-          entry.job.gain = tone_gain;
-          entry.job.slope = symbol_slope;
-          entry.job.phase = symbol_phase;
-          entry.job.tone = TONE_W'(tone);
-          entry.job.y = data_tdata;
-          entry.job.ap_llr = '0;
-          entry.job.ap_gain = tone_gain[GAIN_A_W-1:0];
-          entry.job.ap_slot = ap_slot;
-          ap_write_due = 1'b1;
-          ap_write_due_slot = ap_slot;
-          ap_slot++;
-          entry.tag.no_channel = !channel;
-          entry.tag.ppdu_start = ppdu;
-          entry.tag.symbol = symbol_number;
-          entry.tag.tone = TONE_W'(tone);
-          entry.tag.last_tone = data_tlast || tone == TONES - 1;
-          entry.tag.skip = data_tuser[DU_SKIP];
-          entry.walk = walk_index;
-          entry.copy = copy;
-          entry.copy_valid = copy_valid;
-          set_ru_fields(entry);
-          expected.push_back(entry);
-          if (copy_valid && walk_index == RU_ENTRIES - 1) walk_end_tones++;
+          waiting.entry.job.record = channel ? qr_record(set_beats[set_id][tone]) : '0;
+          waiting.entry.job.no_channel = !channel;
+          waiting.entry.job.slope = symbol_slope;
+          waiting.entry.job.phase = symbol_phase;
+          waiting.entry.job.tone = TONE_W'(tone);
+          waiting.entry.job.y = data_tdata;
+          waiting.entry.job.ap_llr = '0;
+          waiting.entry.tag.no_channel = !channel;
+          waiting.entry.tag.ppdu_start = ppdu;
+          waiting.entry.tag.symbol = symbol_number;
+          waiting.entry.tag.tone = TONE_W'(tone);
+          waiting.entry.tag.last_tone = data_tlast || tone == TONES - 1;
+          waiting.entry.tag.skip = data_tuser[DU_SKIP];
+          pending.push_back(waiting);
           if (!channel) no_channel_tones++;
           if (tone % 2 == 0) even_channel = channel;
-          data_in_symbol = !entry.tag.last_tone;
+          data_in_symbol = !waiting.entry.tag.last_tone;
           data_tone = tone + 1;
         end
       end
@@ -1033,11 +1077,11 @@ module chstore_env
       pair_ready_before = pair_ready;
 
       // events
-      if (symbol_start !== (data_accept && start)) fail("symbol start event");
+      if (symbol_start !== expect_start) fail("symbol start event");
       else pass();
-      if (ppdu_start_accept !== (data_accept && ppdu)) fail("ppdu start event");
+      if (ppdu_start_accept !== expect_ppdu) fail("ppdu start event");
       else pass();
-      if (swap !== (data_accept && do_swap)) fail("swap event");
+      if (swap !== (data_accept && do_swap)) fail("bank swap");
       else pass();
       if (missing_channel !== expect_missing) fail("missing channel event");
       else pass();
