@@ -43,9 +43,9 @@ export HSD_KEPT_UNITS = hsd_ingress hsd_chstore hsd_sqr hsd_rotate hsd_sincos_ta
 # one module in the netlist, and the QR's own job boxes them.
 # The enumerator's list unit is chained too. Its job against the rtl held the
 # top, the tree and all four enumerators around it, and gave no answer in
-# 1,500 s, while the list alone with its stage hints takes about a minute.
-# The rotate setup took 1,114 s of the 1,500 s on one thread against the rtl,
-# and about 30 s through its own synthesis.
+# 1,500 s, while the list alone with its stage hints answers in 17 s.
+# The rotate setup took 1,114 s of its 1,500 s against the rtl on one thread,
+# and answers in 8 s through its own synthesis.
 export HSD_CHAINED_UNITS = hsd_rotate hsd_sqr_rot_complex hsd_sqr_rot_noise hsd_enum_list hsd_rotate_setup
 
 # floorplan and placement
