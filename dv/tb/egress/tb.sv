@@ -80,7 +80,7 @@ module tb;
   logic                        symbol_last_out;
   logic                        data_tready;
 
-  // stand-in ingress front and boundary
+  // stand-in ingress data slice, front and boundary
   logic      [ FRONT_STAGES:1] front_valid;
   int                          front_id                   [FRONT_STAGES+1];
   tone_tag_t                   front_tag                  [FRONT_STAGES+1];
@@ -168,15 +168,18 @@ module tb;
       boundary_valid <= 1'b0;
       pipe_valid <= '0;
     end else begin
-      front_valid <= {front_valid[FRONT_STAGES-1:1], accept};
+      // stage 1 is the data slice, whose tone stays there in the cycle after a stall
+      front_valid <= {front_valid[FRONT_STAGES-1:2], front_valid[1] && !stall_r, accept || (front_valid[1] && stall_r)};
       if (!freeze_ingress) boundary_valid <= front_valid[FRONT_STAGES];
       if (!pipe_freeze[0]) pipe_valid[0] <= boundary_valid;
       for (int stage = 1; stage < PIPE_STAGES; stage++) begin
         if (!pipe_freeze[stage]) pipe_valid[stage] <= pipe_valid[stage-1];
       end
     end
-    front_id[1]  <= source_id;
-    front_tag[1] <= source_tag;
+    if (accept) begin
+      front_id[1]  <= source_id;
+      front_tag[1] <= source_tag;
+    end
     for (int stage = 2; stage <= FRONT_STAGES; stage++) begin
       front_id[stage]  <= front_id[stage-1];
       front_tag[stage] <= front_tag[stage-1];
