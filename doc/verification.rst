@@ -1926,17 +1926,15 @@ loosely.
 Layout build
 ^^^^^^^^^^^^
 
-``make pnr`` last ran on the RTL before the wait limit, which changed the
-ingress and the register block only. In that run the routed netlist was
-proved equal to the synthesized one, and the synthesized netlist equal to
-the RTL in the jobs of ``hsd_tree``, ``hsd_enum`` and ``hsd_kbest``. The
-other unit jobs and the gate-level runs did not end, because the run was
-stopped before them. The job of ``hsd_enum_list`` had given no answer
-within its budget of 1,500 s in the run before. The equivalence of the
-whole layout build with its RTL is therefore not shown for this version,
-and the gate-level runs of its netlist were not made.
+``make pnr`` last ran on the RTL before the data slice, which changed the
+ingress only. Every one of its 22 equivalence jobs answered equal, and the
+synthesized netlist passed the reset run and both scenarios from X. The
+enumerator's list unit and the rotate setup are proved through a synthesis
+of their own with the parameters that the design gives them, then paired
+register by register with their modules in the layout's netlist (see
+*Tools*). No layout of this RTL's ingress has been made.
 
-The synthesis of the layout build misses the clock by 77 ps by the layout
+The synthesis of the layout build misses the clock by 92 ps by the layout
 estimate, on an 18x18 product of the noise column's reciprocal square root,
 while the routed layout meets it at both corners. The product stays in one
 stage because splitting it would add a stage to every QR column.
@@ -1947,7 +1945,7 @@ percent of the period, against the insertion delay of the clock tree, and
 at the slow corner they take most of the slack of those paths. Setup repair
 therefore keeps a margin of 80 ps (``SETUP_SLACK_MARGIN`` in
 ``syn/config.mk``), where a margin of 30 ps left -31.2 ps. The fast-corner
-hold slack of the routed layout is +5.3 ps, less than the 10 ps margin of
+hold slack of the routed layout is +5.0 ps, less than the 10 ps margin of
 hold repair.
 
 The register-file macros of the a priori buffer have their pins as 0.024 um
@@ -2106,6 +2104,15 @@ model cannot see cycles, so a scenario names each time-out that it expects
 (``ap_timeouts.txt``), and a time-out that no scenario names is found in
 simulation only.
 
+The accuracy testbench times every tone from its data beat. Since the data
+slice, a tone whose a priori beat is accepted after its data beat leaves
+from that a priori beat, so the two a priori cases of ``make accuracy``
+measure 361 to 362 cycles from the data beat and fail the run, although
+every LLR beat equals the model and both meet their bit error targets. The
+top-level testbench times the same tones from the later input beat. The
+8-chain run of ``make accuracy`` on this RTL gave no result, and its
+figures in the README come from the RTL before the data slice.
+
 ``make accuracy`` takes about 20 minutes a build and does not run in CI,
 nor does the random soak of ``dv/tb/top/soak.py``. The soak never places the
 first beat of a set one cycle before a marked start, nor a start inside a
@@ -2160,15 +2167,9 @@ simulation:
 Simulators and tools
 ^^^^^^^^^^^^^^^^^^^^
 
-The last clean-clone ``.ci/run`` pinned to two cores (``taskset -c 0,1``)
-ran on the RTL before the wait limit and is described in *CI run time*. A
-clean-clone ``.ci/run`` of this version, with an empty ``HOME`` and an empty
-compiler cache on eight cores, passed in 28 minutes 15 seconds: lint,
-elaboration, 23 tests in both simulators, four proofs, coverage of 99.3
-percent of lines and 97.6 percent of branches with all 99 RTL and 81
-testbench cover points hit, and 43 mutant rows killed with one waived. Its
-CPU time was not measured, so the two-core run time of this version is not
-known.
+No clean-clone ``.ci/run`` of this RTL was pinned to two cores, so its
+two-core run time is not known. The last pinned run, on the RTL before the
+wait limit, is described in *CI run time*.
 
 The top-level, enumerator, tree and merge testbenches are verilated with
 ``--unroll-count 4`` (see *CI run time*). A loop kept rolled loses

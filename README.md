@@ -4,7 +4,7 @@ Hoyos-SD is a soft-output MIMO detector for the 320 MHz Wi-Fi 7 radio of an
 access-point SoC. It takes one tone per clock at 533 MHz on ASAP7 and
 combines a sorted MMSE QR of the channel, a K-best tree search with K = 16
 over eight real levels, and max-log LLR generation for BPSK to 4096-QAM on
-one to four streams, with one fixed latency of 360 cycles. An a priori input
+one to four streams, with one fixed latency of 361 cycles. An a priori input
 takes the decoder's LLRs of the same bits for iterative detection and
 decoding, and the LLR port then carries extrinsic LLRs. Two builds of the
 same RTL ship, the 4-chain build (`rtl/hsd.f`) and the 8-chain build, whose
@@ -87,22 +87,22 @@ This version adds the a priori LLR input to both builds and is not a release.
 
 ## Measured results
 
-The figures of `make test` come from a clean-clone `.ci/run` pinned to two
-cores, on this RTL before the wait limit, which changed the ingress and the
-register block only. A clean-clone `.ci/run` of this RTL on eight cores
-passed every target.
+The figures of `make test` come from the top-level and unit runs of this
+RTL, and the CI figures from a clean-clone `.ci/run` of this RTL on eight
+cores.
 
 | figure | build | result | requirement | make target |
 | --- | --- | --- | --- | --- |
-| latency, every tone of every top-level phase, a priori enabled or not | 4-chain and 8-chain | 360 cycles, on 408,910 and 221,490 tones in Verilator and 90,768 and 73,354 in the four-state simulator | one value, at most 400 | `test` (top, top_rx8) |
-| 4,096-tone symbols with TREADY high, 4096-QAM among them | 4-chain and 8-chain | 4,096 + 360 cycles, 46 and 27 symbols | 4,096 + L | `test` (top, top_rx8) |
+| latency, every tone of every top-level phase, a priori enabled or not | 4-chain and 8-chain | 361 cycles from the later input beat, on 422,075 and 234,206 tones in Verilator and 90,772 and 73,346 in the four-state simulator | one value, at most 400 | `test` (top, top_rx8) |
+| 4,096-tone symbols with TREADY high, 4096-QAM among them | 4-chain and 8-chain | 4,096 + 361 cycles, 48 and 29 symbols | 4,096 + L | `test` (top, top_rx8) |
+| three back-to-back 4,096-tone 4096-QAM symbols with a priori information, the a priori stream ahead, TREADY held high | 4-chain and 8-chain | 12,649 cycles (3 x 4,096 + 361), data TREADY never low, no start beat refused | n x 4,096 + L | `test` (top, top_rx8, `ap_fullrate`) |
 | LLR beats of the a priori scenarios against the model | 4-chain and 8-chain | bit for bit, 0 failed checks | model matches RTL | `test` (top, top_rx8) |
 | a priori enabled with every byte 0 against a priori disabled | 4-chain and 8-chain | equal on every beat of `ap_zero` | equal | `test` (top, top_rx8) |
 | QR depth, and full refresh of 4,096 tones in consecutive cycles | 4-chain and 8-chain | 122 and 134 cycles, refresh in 4,218 and 4,230 cycles | refresh in 4,096 + QR depth | `test` (sqr, sqr_rx8) |
 | QR accuracy against NumPy, 1,000 random channels with condition number up to 100 and 21 corner cases | 4-chain and 8-chain | worst -74.4 and -73.9 dB, mean -82.7 and -84.2 dB | below -50 dB | `test` (sqr, sqr_rx8) |
 | two identical full-scale columns (every coefficient -2048 - 2048j) | 4-chain and 8-chain | no QR overflow, no saturation counted | no overflow on legal input | `test` (sqr, sqr_rx8, top, top_rx8) |
-| data wait behind a channel set, QR depth D | 4-chain | at most D + 4 at D = 41 and 301 | W = D + 8 | `test` (chstore) |
-| reduced build against the model at its own sizes | reduced | pass, latency 200 | pass | `test` (top_reduced, regs_reduced, model_reduced) |
+| data wait behind a channel set, QR depth D | 4-chain | at most D + 4 at D = 41 and 301 | W = D + 9 | `test` (chstore) |
+| reduced build against the model at its own sizes | reduced | pass, latency 201 | pass | `test` (top_reduced, regs_reduced, model_reduced) |
 | line and branch coverage of the RTL, after the exclusions in `dv/coverage/exclusions.txt` | all three | 99.3 and 97.6 percent, all 99 RTL and 81 testbench cover points hit (this RTL) | 90 percent, every cover point | `coverage` |
 | mutant rows of `dv/mutants/table.tsv` | all three | 44 rows, 43 caught, one waived with its reason (this RTL) | at most two waived | `mutants` |
 | CI wall time, clean clone, empty HOME | all three | 51 min 43 s pinned to two cores (103.2 CPU-minutes, 4.5 GB), 28 min 15 s on eight cores (this RTL) | 75 min target, 120 min limit, on two cores | `.ci/run` |
@@ -118,14 +118,17 @@ were measured beside other work.
 | K-selection: each step emits the least current head, no child lost or repeated, and with sorted lists the survivors are the K least | hsd_kbest, K = 4, small a priori weights | bounded, 24 cycles | 299 s | `formal` |
 | every child list gives each child once, in non-decreasing order without a priori information | hsd_enum, 2 streams, K = 4, PAM 4, free a priori bytes | bounded, 22 cycles | 296 s | `formal` |
 | the head and next child of every list are each the least open front | hsd_enum as above | bounded, 22 cycles | 524 s | `formal FORMAL_PROOFS=enum:order` |
-| every accepted tone leaves exactly L non-stall cycles later, in order | hsd_timing and hsd_egress, segments of 2 stages | unbounded | 7 s | `formal` |
+| every tone that leaves the data slice is presented exactly L - 1 non-stall cycles later, in order | hsd_timing and hsd_egress, segments of 2 stages | unbounded | 7 s | `formal` |
 | a tone gets the whole record of its bank's current set | hsd_chstore, 4 tones | unbounded | 21 s | `formal` |
 
-Detection accuracy was measured on this RTL before the a priori readiness
-and cut-in changes and the wait limit, which changed the ingress and the
-register block only. Every LLR beat of the nine cases (20,480 each) matched the model and
-every tone gave 360 cycles. An a priori case counts a zero a posteriori sum
-as half an error (see *Verification*, *Detection accuracy*).
+The 4-chain figures below were measured on this RTL, where every LLR beat
+of the five cases (20,480 each) matched the model. The three cases without a
+priori information passed, and the two a priori cases met their bit error
+targets but failed the accuracy testbench's latency check (see *Known
+issues*). The 8-chain figures come from the RTL before the data slice,
+because the 8-chain run on this RTL gave no result. An a priori case counts
+a zero a posteriori sum as half an error (see *Verification*, *Detection
+accuracy*).
 
 | figure | build | result | requirement | make target |
 | --- | --- | --- | --- | --- |
@@ -141,19 +144,18 @@ as half an error (see *Verification*, *Detection accuracy*).
 
 Synthesis runs at the ASAP7 slow corner (1,876 ps). Slack is given by the
 synthesis layout estimate, with the figure under ideal clocks in
-parentheses. The rest-of-top jobs
-ran on this RTL before the last change of the flushed-PPDU flag, a few gates
-of the ingress. The 8-chain build takes the tree job of the 4-chain build,
+parentheses. The rest-of-top jobs ran on this RTL before the reset gate of
+the a priori buffer's write strobe, one gate of the ingress. The 8-chain build takes the tree job of the 4-chain build,
 whose tree elaborates to the same text. Every job's report and both joint
 reports passed.
 
 | figure | build | result | requirement | make target |
 | --- | --- | --- | --- | --- |
-| whole design, worst setup slack of any job | 4-chain | +26 ps in the tree (-373 ps), 9,850,498 cells, 1,903,874 flip-flops, 1.689 mm2 with 84 + 4 RAM and 24 register-file macros | 533 MHz, about 1.2 million flip-flops | `synth-split` |
-| whole design, worst setup slack of any job | 8-chain | +26 ps in the tree (-373 ps), 11,526,735 cells, 2,215,597 flip-flops, 2.139 mm2 with 138 + 4 RAM and 24 register-file macros | 533 MHz, about 8 million cells | `synth-rx8` |
+| whole design, worst setup slack of any job | 4-chain | +26 ps in the tree (-373 ps), 9,854,620 cells, 1,904,080 flip-flops, 1.689 mm2 with 84 + 4 RAM and 24 register-file macros | 533 MHz, about 1.2 million flip-flops | `synth-split` |
+| whole design, worst setup slack of any job | 8-chain | +26 ps in the tree (-373 ps), 11,519,255 cells, 2,215,899 flip-flops, 2.139 mm2 with 138 + 4 RAM and 24 register-file macros | 533 MHz, about 8 million cells | `synth-rx8` |
 | QR alone | 4-chain and 8-chain | +183 and +152 ps (-201 and -299 ps), 798,635 and 2,371,211 cells, 0.132 and 0.387 mm2 | 533 MHz | `synth-split`, `synth-rx8` |
 | tree alone, for both builds | 4-chain and 8-chain | +26 ps (-373 ps), 8,317,983 cells, 1.165 mm2, 6.3 GB | 533 MHz | `synth-split` |
-| rest of the top, QR and tree as boxes | 4-chain and 8-chain | +86 and +78 ps (-133 and -124 ps), 733,880 and 837,541 cells, 417 and 612 s, 2.1 and 2.4 GB | 533 MHz | `synth-split`, `synth-rx8` |
+| rest of the top, QR and tree as boxes | 4-chain and 8-chain | +115 and +120 ps (-123 and -213 ps), 738,002 and 830,061 cells, 172 and 194 s, 2.2 and 2.4 GB | 533 MHz | `synth-split`, `synth-rx8` |
 | worst box pin on the top's side, and joined across the boundary | 4-chain and 8-chain | QR `o_tag` +174 and +340 ps, +414 ps joined at the tree's `i_freeze` | 533 MHz | `synth-split`, `synth-rx8` |
 | paths from an input port to an output port | 4-chain and 8-chain | APB only (PADDR to PSLVERR, PWRITE to PREADY), besides the reset gate | stream outputs from registers | `synth-split`, `synth-rx8` |
 
@@ -165,21 +167,22 @@ reports passed.
 | hsd_timing | 27,117 | 27,117 |
 | hsd_rotate | 25,303 | 34,403 |
 | hsd_chstore | 9,146 | 15,058 |
-| hsd_ingress | 4,930 | 6,466 |
+| hsd_ingress | 5,136 | 6,768 |
 | hsd_egress | 3,072 | 3,072 |
 | hsd_regs | 1,026 | 1,026 |
-| total | 1,903,874 | 2,215,597 |
+| total | 1,904,080 | 2,215,899 |
 
-The reduced build was laid out on this RTL before the wait limit, with four
-cores on a shared machine (37.9 minutes, at most 9.5 GB in detailed routing).
+The reduced build was laid out on this RTL before the data slice, which
+changed the ingress only, with five cores on a shared machine (40 minutes
+for the whole `make pnr`, at most 9.8 GB in the router).
 
 | figure | build | result | requirement | make target |
 | --- | --- | --- | --- | --- |
-| synthesis of the layout build | reduced | 932,354 cells, 234,289 flip-flops, clock missed by 77 ps by the layout estimate | 533 MHz | `pnr` |
-| layout at 533 MHz, slow and fast corners | reduced | setup +28.1 and +645.5 ps, hold +18.6 and +5.3 ps | no negative slack | `pnr` |
-| detailed routing | reduced | no router DRC violation, no unrouted net (997,565 nets), 940,657 cells without fill and taps, 605 x 605 um | no violation | `pnr` |
-| routed netlist against the synthesized one, register by register | reduced | equal, 73 s, 2.7 GB | equal | `pnr` |
-| synthesized netlist against the RTL, jobs of hsd_tree, hsd_enum and hsd_kbest | reduced | equal, 20 s, 498 s and 129 s | equal | `pnr` (`EQCHECK_ONLY`) |
+| synthesis of the layout build | reduced | 932,446 cells, 234,327 flip-flops, clock missed by 92 ps by the layout estimate | 533 MHz | `pnr` |
+| layout at 533 MHz, slow and fast corners | reduced | setup +62.6 and +690.7 ps, hold +22.6 and +5.0 ps | no negative slack | `pnr` |
+| detailed routing | reduced | no router DRC violation, no unrouted net (1,003,113 nets), 946,308 cells without fill and taps, 605 x 605 um | no violation | `pnr` |
+| equivalence, 22 jobs (each kept unit against the RTL, the routed netlist against the synthesized one register by register) | reduced | every job equal, 541 s | equal | `pnr` |
+| synthesized netlist from X in the four-state simulator | reduced | reset, `reduced_ppdu` and `ap_missing_tail_reduced` pass | pass | `pnr` |
 
 ## Known issues
 
@@ -188,9 +191,9 @@ Each line is explained in *Verification*, *Known issues*.
 - The 4-chain build holds 1.90 million flip-flops against about 1.2 million planned, and the 8-chain build 11.5 million cells against about 8 million, because the a priori input nearly doubles the state of the tree's lists and delay lines.
 - No synthesis of a whole shipped build runs as one job, because a flat run needs more than the machine's 23 GB, so paths across the QR and tree boxes are bounded in two halves rather than timed as one.
 - Every synthesis job meets the clock by the layout estimate but misses it under ideal clocks (the tree by 373 ps on a level-7 enumerator product), so a layout of a shipped build would have to close those paths.
-- `make pnr` last ran on the RTL before the wait limit, and the equivalence of the layout build with its RTL is not shown, because `hsd_enum_list` gave no answer within 1,500 s and the other unit jobs and the gate-level runs of that layout did not end.
-- The synthesis of the layout build misses the clock by 77 ps by the layout estimate on an 18x18 product of the QR's reciprocal square root, which the routed layout meets, because splitting it would add a stage to every QR column.
-- The fast-corner hold slack of the layout is +5.3 ps, below the 10 ps margin of hold repair, and setup repair keeps 80 ps of margin because the hold buffers on the APB input paths take most of their slack at the slow corner.
+- `make pnr` last ran on the RTL before the data slice, so the layout figures do not cover this ingress, because the run on this RTL did not fit the time of the change.
+- The synthesis of the layout build misses the clock by 92 ps by the layout estimate on an 18x18 product of the QR's reciprocal square root, which the routed layout meets, because splitting it would add a stage to every QR column.
+- The fast-corner hold slack of the layout is +5.0 ps, below the 10 ps margin of hold repair, and setup repair keeps 80 ps of margin because the hold buffers on the APB input paths take most of their slack at the slow corner.
 - The a priori buffer's register-file macros are placed in a fixed row by `syn/pnr_macros.tcl` to keep their M4 pins clear of router DRC violations, so a change of the ingress or the LLR unit may need a new row.
 - Keeping units apart costs the layout build cells and die area (19 percent more cells for the tree's units alone), because the equivalence check proves the synthesized netlist one unit at a time and the tree gave no answer as one unit.
 - The QR's `o_valid`, `o_tag` and `o_overflow` pass a few gates on the top's side before a register, because the QR already drives them from registers.
@@ -198,7 +201,9 @@ Each line is explained in *Verification*, *Known issues*.
 - The pairing by tag relies on the sender keeping the rules of *Interface*, *A priori pairing*, and a sender that breaks them holds the data port for good with AP_WAIT 0, the reset value that the requirement for a late stream asks for.
 - A TLAST on every a priori symbol gives outcomes that depend on when the beats arrive and raises no event, because the pairing rules take a TLAST as the end of the PPDU's stream.
 - With a wait limit set, a time-out loses the a priori information of the rest of its PPDU, and which PPDU is joined first after AP_ARM depends on when its start beat is accepted.
-- With a priori information enabled, consecutive symbols take 4,097 cycles, because every start beat is refused in its first cycle while its tag is not yet known.
+- A tone whose wait at the data head ends in a time-out, or whose need for an a priori beat a COMMIT changes while it waits, leaves L cycles after that event rather than after an input beat, because neither is an input beat.
+- `make accuracy` fails its latency check on the two a priori cases, because its testbench still times every tone from its data beat while a tone whose a priori beat arrives later leaves from that beat, so those cases' bit error rates are measured but the run does not pass.
+- The 8-chain accuracy run on this RTL gave no result, so its figures come from the RTL before the data slice.
 - The LLR port's symbol field counts start beats as in release 1.1, so after a data framing error it can differ from the data port's symbol field.
 - Without a priori information the LLRs differ from release 1.1 only where it saturated a path distance at 2^40 - 1, because the path metric is now 50 bits wide.
 - A consistent a priori gain fits the Q3.12 AP_GAIN field only for LLR gains of 1/8 and above, because the field is below 8.
@@ -217,8 +222,7 @@ Each line is explained in *Verification*, *Known issues*.
 - Exhaustive max-log in `make accuracy` is an exact search bounded by a beam candidate, because a visit of every candidate would take about 50 minutes a case at 64-QAM.
 - The K-selection and enumerator proofs are bounded over narrowed value ranges, the enumerator order task runs outside CI, and on the 8-chain package only the channel-store proof was run again, to keep solver time short.
 - No proof covers the a priori join, the ingress's choice of bank and tone or the data wait bound W, which are checked in simulation only.
-- The two-core run time of this RTL's CI is not known, because the last pinned run was made before the wait limit and the CPU time of the eight-core run was not measured.
+- The two-core run time of this RTL's CI is not known, because no pinned run was made of it.
 - Verilator 5.052 takes `$past` inside a generate loop from the loop's first pass, so the QR's checks keep `$past` outside generate loops.
 - Verilator 5.052 never counts the taken side of an `if` whose body is a `return`, so both clamps of `usat_wide` are excluded from branch coverage.
 - `--unroll-count 4` loses non-blocking writes in the QR testbench, so a new testbench that takes it must be checked against a run without it.
-- `make format-check` fails on 16 files, which were left unformatted to keep the lines that mutant rows and coverage exclusions name.
