@@ -701,7 +701,8 @@ module hsd_ingress_apriori
   cover property (joined && i_head_ppdu && i_commit_pending && !i_ap_enable);
   cover property (leave && i_head_ppdu && i_commit_pending && i_ap_enable && !i_ap_enable_shadow);
   cover property (count_r == SLICE_COUNT_W'(SLICE_DEPTH));
-  cover property (push && popped == SLICE_COUNT_W'(2));
+  assert property (popped == SLICE_COUNT_W'(2) |-> !push)
+  else $error("hsd_ingress_apriori: beat taken while full");
 `endif
 
 endmodule

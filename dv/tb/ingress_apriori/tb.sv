@@ -7,7 +7,7 @@ module tb;
   localparam int QUEUE_AHEAD = 16;
   localparam int RANDOM_CASES = 4;
   localparam int RANDOM_PPDUS = 48;
-  localparam int DIRECTED_CASES = 45;
+  localparam int DIRECTED_CASES = 46;
   localparam int COUNT_W = $clog2(TONES / 2 + 1);
   localparam int WAIT_UNIT = 1024;
 
@@ -1964,6 +1964,18 @@ module tb;
     data_symbol_of(D_FULL, 0, host_ppdu - 1, 0);
     ap_symbol(A_GOOD, host_ppdu - 1, 0);
     run_all_timings("earlier_ppdu_cut_in", TONES + 4, 1);
+
+    // A short symbol 1 with one a priori beat past its data, cut by the start of the next ppdu's symbol 0, whose
+    // own tone 0 beat is missing. The cut-in start takes zero bytes without the slice and makes the next ppdu
+    // current, so its tone 1 drops the stale beat as earlier and joins the beat behind it in one cycle.
+    new_plan();
+    begin_ppdu(C_IDLE);
+    good_symbols(1);
+    data_symbol_of(D_SHORT, 4, host_ppdu, 1);
+    ap_symbol(A_SHORT, host_ppdu, 1, 5);
+    data_symbol_of(D_FULL, 0, host_ppdu + 1, 0);
+    ap_symbol(A_LOST, host_ppdu + 1, 0, 0);
+    run_all_timings("next_ppdu_cut_in_behind_stale", 2 * TONES + 3, 1);
 
     // A stream that ends with tlast after symbol 0, then a symbol 1 without a priori beats. Its start and tones
     // find the slice empty after that tlast and take zero bytes, with one event. The closing beat is held back,
