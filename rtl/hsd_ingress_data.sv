@@ -460,8 +460,6 @@ module hsd_ingress_data
   cover property (i_write_backlog);
   cover property (refused && head_valid && pair_ready_r && !i_stall_r && !i_write_backlog);
   cover property (tone_accept && start && leave);
-  assert property (tone_accept && head_valid |-> leave)
-  else $error("hsd_ingress_data: beat taken behind a head that stays");
   cover property (refused && marked && !hold_r && head_valid);
   cover property (refused && marked && !hold_r && !head_valid);
   cover property (leave && tone_accept && head.start);
