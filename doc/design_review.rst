@@ -87,7 +87,7 @@ each was fixed in the change before the RTL.
      - high
      - Detection reads a bank still being written, behind the write
        pointer, with two records per word.
-     - chstore testbench (set starting with its marked symbol, the stall after a swap at most the QR depth plus 11 cycles and every data wait at most the bound W = D + 8 of *Interface*)
+     - chstore testbench (set starting with its marked symbol, the stall after a swap at most the QR depth plus 11 cycles and every data wait at most the bound W = D + 9 of *Interface*)
    * - DR-10
      - Explicit child lists and an unscalable QR give about 1.8 million
        flip-flops and no layout size.
@@ -148,7 +148,7 @@ each was fixed in the change before the RTL.
      - high
      - A data beat refused for its record pair holds every channel claim, a set
        cut short is discarded when the cutting first beat reaches the slice
-       head, and the wait is bounded by W = D + 8 cycles (Interface, Timing at
+       head, and the wait is bounded by W = D + 9 cycles (Interface, Timing at
        the ports).
      - chstore testbench (short sets at full rate, every wait measured against
        W), top_ingress scenario short_sets_wait
@@ -203,7 +203,7 @@ each was fixed in the change before the RTL.
    * - DR-24
      - A wait bound of the QR depth plus a guessed margin can be exceeded.
      - low
-     - W is the named sum of the stages, D + 8, and the worst wait measured is
+     - W is the named sum of the stages, D + 9, and the worst wait measured is
        D + 4 at QR depths of 41 and 301.
      - chstore testbench
    * - DR-25
