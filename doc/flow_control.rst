@@ -131,13 +131,15 @@ timer never stops another symbol's timer.
    * - the symbol ends in cycle ``t0 + D`` or earlier
      - no event, the timer is freed
    * - the symbol has not ended by cycle ``t0 + D``
-     - ``o_deadline_miss`` is high in cycle ``t0 + D + 2``, the timer stays
-       until the symbol ends
+     - ``o_deadline_miss`` is high in cycle ``t0 + D + 2``, or in the cycle
+       after the last pulse of earlier misses while those are still due, and
+       the timer stays until the symbol ends
    * - four timed symbols are still in flight when a symbol claims a timer
      - ``o_timer_overflow`` is high in cycle ``t0 + 2``, the symbol is not
        timed
    * - several deadlines pass in one cycle
-     - one ``o_deadline_miss`` pulse per deadline, in consecutive cycles
+     - one ``o_deadline_miss`` pulse per deadline, in consecutive cycles from
+       cycle ``t0 + D + 2`` when no pulse of an earlier miss is still due
 
 A symbol that ends in cycle ``t0`` frees its timer in time for a symbol that
 starts in that cycle. With framed traffic at most two symbols are in flight,

@@ -37,9 +37,10 @@ Ports
      - in, out
      - channel-estimate handshake
    * - ``i_ch_tdata``
-     - 400 (4 chains), 784 (8 chains)
+     - 400 (4 chains), 784 (8 chains), 112 (reduced build)
      - in
-     - ``4 N_RX`` coefficients and the noise-variance code
+     - ``4 N_RX`` coefficients (``2 N_RX`` in the reduced build) and the
+       noise-variance code
    * - ``i_ch_tuser``
      - 1
      - in
@@ -53,7 +54,7 @@ Ports
      - in, out
      - data handshake
    * - ``i_data_tdata``
-     - 96 (4 chains), 192 (8 chains)
+     - 96 (4 chains), 192 (8 chains), 48 (reduced build)
      - in
      - ``N_RX`` complex samples
    * - ``i_data_tuser``
@@ -147,12 +148,16 @@ the coefficients.
    * - field
      - 4-chain build
      - 8-chain build
-   * - ``H[r][c]``, ``c`` from 0 to 3
-     - bits ``24*(4r + c) + 23 : 24*(4r + c)``, ``r`` from 0 to 3
-     - bits ``24*(4r + c) + 23 : 24*(4r + c)``, ``r`` from 0 to 7
+     - reduced build
+   * - ``H[r][c]``
+     - bits ``24*(4r + c) + 23 : 24*(4r + c)``, ``r`` and ``c`` from 0 to 3
+     - bits ``24*(4r + c) + 23 : 24*(4r + c)``, ``r`` from 0 to 7, ``c``
+       from 0 to 3
+     - bits ``24*(2r + c) + 23 : 24*(2r + c)``, ``r`` and ``c`` from 0 to 1
    * - noise-variance code
      - bits 399:384
      - bits 783:768
+     - bits 111:96
 
 A channel set is 4,096 beats in tone order. ``i_ch_tuser`` is set on its
 first beat and ``i_ch_tlast`` on its 4,096th.
@@ -161,7 +166,8 @@ Data port
 ^^^^^^^^^
 
 Sample ``r`` occupies bits ``24r + 23 : 24r``, real part low, for ``r``
-from 0 to 3 on the 4-chain build and from 0 to 7 on the 8-chain build. A
+from 0 to 3 on the 4-chain build, from 0 to 7 on the 8-chain build and from
+0 to 1 on the reduced build. A
 symbol is 4,096 beats in ascending tone order, tone 0 first. The TUSER
 fields are:
 
@@ -231,7 +237,8 @@ are given in the *Numerics* chapter, section *LLRs*.
      - 39:24
      - user
      - user ID of lane ``t`` in bits ``28 + 8t + 7 : 28 + 8t`` (``24 + 8t +
-       7 : 24 + 8t`` in the reduced build)
+       7 : 24 + 8t`` in the reduced build). Every lane carries the user ID of
+       stream ``t`` of the tone's RU entry, whether the lane is valid or not
    * - 63:60
      - 41:40
      - lane valid
@@ -385,8 +392,9 @@ The events of a channel beat fall in these cycles:
      - the first beat's first cycle at the head
    * - claim, and the beat sent to the QR
      - the cycle the beat leaves the head
-   * - discard of a set ended by a wrong TLAST, including a one-beat set
-     - the cycle the TLAST beat leaves the head
+   * - discard of a set ended by a wrong TLAST (a one-beat set included) or
+       by a 4,096th beat without TLAST
+     - the cycle that beat leaves the head
    * - channel set done
      - the cycle the 4,096th beat leaves the head
 
@@ -396,7 +404,8 @@ and the bank stays writing. The framing error is raised in either case.
 
 Every beat that leaves the head inside a set enters the QR one cycle later
 and its record leaves the QR ``D`` cycles after that (``D`` is 122 on the
-4-chain build and 134 on the 8-chain build, see *Architecture*, *QR*). The
+4-chain build, 134 on the 8-chain build and 58 on the reduced build, see
+*Architecture*, *QR*). The
 QR depth of the channel path is therefore the slice, one input register and
 ``D``.
 
@@ -549,7 +558,7 @@ A waiting data beat holds every claim at the channel head, so the set it
 waits for keeps its bank until the pair is written or the set is cut short.
 A set cut short is discarded when the cutting beat is the head, and a beat
 waiting on it is accepted one cycle later as a tone without channel. With
-``D`` of 122 and 134, ``W`` is 131 and 143 cycles. The channel store
+``D`` of 122, 134 and 58, ``W`` is 131, 143 and 67 cycles. The channel store
 testbench measured at most ``D + 4`` at QR depths of 41 and 301 cycles. A channel source that
 pauses inside a set delays only the data beats that need records of that
 set, which is an upstream stall and not a fault.
@@ -625,8 +634,9 @@ A channel set with TLAST before its 4,096th beat, a new first beat before its
 4,096th beat, or no TLAST on its 4,096th beat is discarded. Its bank becomes
 invalid and the framing-error flag is set. When the new first beat claims the
 same bank in the cycle it cuts the set short, the new set takes the bank
-instead and the bank stays writing. Beats after a discarded set are dropped
-until the next first beat.
+instead and the bank stays writing. Beats after a complete or a discarded
+set, or after reset, are dropped without a framing error until the next first
+beat.
 
 Joining the two streams
 -----------------------
@@ -991,8 +1001,9 @@ Between symbols and in a wait the data readiness guarantees that pair 0 is
 readable, so a start without channel in a bank that holds a set can only be a
 start inside a symbol that is accepted in its first cycle. Its odd partner
 then also has no channel, and the tones from tone 2 on wait for their pairs as
-usual. A tone without channel is emitted with zero LLRs and the no-channel
-bit, and raises one missing-channel event. A marked start without a set to
+usual. A tone without channel, skipped and inactive tones included, is
+emitted with zero LLRs and the no-channel bit, and raises one missing-channel
+event. A marked start without a set to
 swap in raises one missing-channel event, also when its tone has no channel.
 
 RU table

@@ -48,7 +48,8 @@ for BPSK (real axis only, the imaginary axis has ``n = 0``), 1 for QPSK, and
 The normalized symbol is ``kmod * s`` with ``kmod = 1 / sqrt(Es)`` and ``Es``
 equal to 1 for BPSK and ``2 * (M^2 - 1) / 3`` for the square QAMs. The
 package holds ``kmod`` as unsigned Q1.17 (``KMOD_TABLE``) and ``sqrt(Es)`` as
-unsigned Q6.10 (``IKMOD_TABLE``). The reserved code 7 decodes as 4096-QAM.
+unsigned Q6.10 (``IKMOD_TABLE``), each rounded to the nearest integer. The
+reserved code 7 decodes as 4096-QAM.
 
 Gray labels
 -----------
@@ -447,5 +448,5 @@ the a priori information that the tree applied.
 LLR ``j`` of stream ``t`` is byte ``j`` of lane ``t``. Bytes beyond ``2n`` of
 a lane, all bytes of a lane beyond the stream count, and every byte of a
 skipped or inactive tone are 0 with their TKEEP bits low. A
-tone detected with no valid channel bank has its used lanes' TKEEP bits high
-and all LLRs 0, and its no-channel TUSER bit set.
+tone detected with no valid channel bank has the TKEEP bits of the LLRs that
+its used lanes carry high, all LLRs 0 and its no-channel TUSER bit set.
