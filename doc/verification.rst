@@ -2092,7 +2092,10 @@ The data wait check of the top-level testbench cannot leave out cycles in
 which two record pairs wait to be written, because they are not visible at
 the ports (see *Checks*). A channel source that pauses inside a set delays
 the data beats that need that set, so the bound ``W`` is checked while the
-set arrives at one beat per cycle. ``W`` is measured, not proved.
+set arrives at one beat per cycle. ``W`` is measured, not proved. On the
+reduced build the check takes ``D`` from the package constant
+``SQR_DEPTH``, which is 122 there as an upper bound of the QR depth of 58,
+so its waits are checked against 131 cycles rather than its own ``W`` of 67.
 
 The scenario ``ap_enable_switch`` runs without output stalls so that a
 COMMIT can complete in the cycle before its PPDU start. The a priori joins
@@ -2118,10 +2121,8 @@ nor does the random soak of ``dv/tb/top/soak.py``. The soak never places the
 first beat of a set one cycle before a marked start, nor a start inside a
 symbol on a set whose first pair may not be written yet, because their
 outcome depends on the length of a gap. The directed scenarios
-``claim_meets_swap`` and ``start_inside_fresh`` cover those two cases. The
-accuracy figures come from the RTL before the a priori readiness and cut-in
-changes and the wait limit, which changed the ingress and the register
-block only. Exhaustive max-log is an exact search bounded by a beam
+``claim_meets_swap`` and ``start_inside_fresh`` cover those two cases.
+Exhaustive max-log is an exact search bounded by a beam
 candidate (see *Exhaustive max-log*), because a visit of every candidate
 would take about 50 minutes a case at 64-QAM, extrapolated from 32 tones.
 Each run therefore compares it with brute-force max-log on the first 500
