@@ -112,7 +112,7 @@ FIFO, because symbols leave in the order in which they arrive.
 
 A symbol starts when its first tone leaves the data slice in cycle ``t0``
 (``i_symbol_start``). One cycle later hsd_timing samples ``i_deadline``, which
-is the active deadline from hsd_regs. This is the value that applies to a
+is the active deadline ``D`` from hsd_regs. This is the value that applies to a
 tone that leaves in ``t0``, including a commit applied by that same tone. A deadline
 of 0 takes no timer. Otherwise the symbol claims the next free timer, which
 stores its expiry cycle ``t0 + D``.
@@ -131,15 +131,15 @@ timer never stops another symbol's timer.
    * - the symbol ends in cycle ``t0 + D`` or earlier
      - no event, the timer is freed
    * - the symbol has not ended by cycle ``t0 + D``
-     - ``o_deadline_miss`` is high in cycle ``t0 + D + 2``, or in the cycle
-       after the last pulse of earlier misses while those are still due, and
-       the timer stays until the symbol ends
+     - ``o_deadline_miss`` is high in cycle ``t0 + D + 2``, or, while pulses
+       of earlier misses are still due then, in the cycle after the last of
+       them, and the timer stays until the symbol ends
    * - four timed symbols are still in flight when a symbol claims a timer
      - ``o_timer_overflow`` is high in cycle ``t0 + 2``, the symbol is not
        timed
    * - several deadlines pass in one cycle
-     - one ``o_deadline_miss`` pulse per deadline, in consecutive cycles from
-       cycle ``t0 + D + 2`` when no pulse of an earlier miss is still due
+     - one ``o_deadline_miss`` pulse per deadline, the first in the cycle
+       given above and each further one a cycle later
 
 A symbol that ends in cycle ``t0`` frees its timer in time for a symbol that
 starts in that cycle. With framed traffic at most two symbols are in flight,

@@ -167,9 +167,8 @@ Data port
 
 Sample ``r`` occupies bits ``24r + 23 : 24r``, real part low, for ``r``
 from 0 to 3 on the 4-chain build, from 0 to 7 on the 8-chain build and from
-0 to 1 on the reduced build. A
-symbol is 4,096 beats in ascending tone order, tone 0 first. The TUSER
-fields are:
+0 to 1 on the reduced build. A symbol is 4,096 beats in ascending tone
+order, tone 0 first. The TUSER fields are:
 
 .. list-table::
    :header-rows: 1
@@ -238,7 +237,7 @@ are given in the *Numerics* chapter, section *LLRs*.
      - user
      - user ID of lane ``t`` in bits ``28 + 8t + 7 : 28 + 8t`` (``24 + 8t +
        7 : 24 + 8t`` in the reduced build). Every lane carries the user ID of
-       stream ``t`` of the tone's RU entry, whether the lane is valid or not
+       stream ``t`` of the tone's RU entry, whether the lane is valid or not.
    * - 63:60
      - 41:40
      - lane valid
@@ -254,7 +253,7 @@ are given in the *Numerics* chapter, section *LLRs*.
    * - 73
      - 51
      - no channel
-     - the tone was detected without a valid channel bank
+     - the tone had no channel (see *Channel banks*)
 
 ``o_llr_tlast`` is set on tone 4,095 and on the last tone of a symbol cut
 short by TLAST before tone 4,095. A symbol cut short by a new start beat has
@@ -395,7 +394,7 @@ The events of a channel beat fall in these cycles:
    * - discard of a set ended by a wrong TLAST (a one-beat set included) or
        by a 4,096th beat without TLAST
      - the cycle that beat leaves the head
-   * - channel set done
+   * - channel set done (TLAST on the 4,096th beat)
      - the cycle the 4,096th beat leaves the head
 
 A first beat that cuts a set short discards that set's bank, except when the
@@ -405,9 +404,8 @@ and the bank stays writing. The framing error is raised in either case.
 Every beat that leaves the head inside a set enters the QR one cycle later
 and its record leaves the QR ``D`` cycles after that (``D`` is 122 on the
 4-chain build, 134 on the 8-chain build and 58 on the reduced build, see
-*Architecture*, *QR*). The
-QR depth of the channel path is therefore the slice, one input register and
-``D``.
+*QR arithmetic*, *Ports and timing*). The QR depth of the channel path is
+therefore the slice, one input register and ``D``.
 
 Data port
 ^^^^^^^^^
@@ -1003,8 +1001,8 @@ start inside a symbol that is accepted in its first cycle. Its odd partner
 then also has no channel, and the tones from tone 2 on wait for their pairs as
 usual. A tone without channel, skipped and inactive tones included, is
 emitted with zero LLRs and the no-channel bit, and raises one missing-channel
-event. A marked start without a set to
-swap in raises one missing-channel event, also when its tone has no channel.
+event. A marked start without a set to swap in raises one missing-channel
+event, also when its tone has no channel.
 
 RU table
 --------
@@ -1218,8 +1216,8 @@ The counters are 32 bits wide and saturate. Counter ``k`` is at
        the same cycle
    * - 5
      - missing channel
-     - a mark without a set to swap in, or a tone detected without a bank,
-       counted once for a beat that is both
+     - a mark without a set to swap in, or a tone without channel (see
+       *Channel banks*), counted once for a beat that is both
    * - 6
      - deadline misses
      - a deadline passing

@@ -1694,7 +1694,7 @@ single latency, which also equals the LATENCY register. Every symbol that
 passed at full rate took ``4096 + L`` cycles. Where two figures are given,
 the first is the four-state simulator's, and they differ because the random
 stall patterns of the two simulators differ. No data wait exceeded the
-bound ``W`` of 126 cycles (138 at eight chains). In the two deadline phases of ``top`` the
+bound of that version, 126 cycles (138 at eight chains). In the two deadline phases of ``top`` the
 design's counter, flags and ``o_irq`` agreed with the testbench's timers in
 both simulators, with 4 timer overflows in each phase and, in the first,
 last LLR beats 1 cycle before, at and 1 cycle after a deadline.
@@ -2094,7 +2094,7 @@ the ports (see *Checks*). A channel source that pauses inside a set delays
 the data beats that need that set, so the bound ``W`` is checked while the
 set arrives at one beat per cycle. ``W`` is measured, not proved. On the
 reduced build the check takes ``D`` from the package constant
-``SQR_DEPTH``, which is 122 there as an upper bound of the QR depth of 58,
+``SQR_DEPTH``, which is 122 there as an upper bound on the QR depth of 58,
 so its waits are checked against 131 cycles rather than its own ``W`` of 67.
 
 The scenario ``ap_enable_switch`` runs without output stalls so that a

@@ -216,7 +216,7 @@ Each line is explained in *Verification*, *Known issues*.
 - The generated constant tables `hsd_rsqrt_table` and `hsd_sincos_table` carry no assertions.
 - The gate-level run of the reduced netlist checks latency at the ports only, because the internal latency checker binds to nets that a flat netlist does not keep.
 - The top-level data wait check counts cycles in which two record pairs wait to be written, because they are not visible at the ports.
-- The reduced build's data wait check uses the bound of 131 cycles rather than its own 67, because the package's QR depth there is 122, an upper bound of its real 58.
+- The reduced build's data wait check uses the bound of 131 cycles rather than its own 67, because the package gives its QR depth as 122, an upper bound on the actual 58.
 - `ap_enable_switch` runs without output stalls, so that a COMMIT can complete in the cycle before its PPDU start.
 - Arming the a priori port while the source presents beats, or while a stall holds a timed-out beat, is tested in `ingress_apriori` only, because the top-level scenarios arm with the source stopped.
 - `make accuracy` and the random soak do not run in CI, because each takes 20 minutes or more.
