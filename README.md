@@ -104,8 +104,8 @@ cores.
 | data wait behind a channel set, QR depth D | 4-chain | at most D + 4 at D = 41 and 301 | W = D + 9 | `test` (chstore) |
 | reduced build against the model at its own sizes | reduced | pass, latency 201 | pass | `test` (top_reduced, regs_reduced, model_reduced) |
 | line and branch coverage of the RTL, after the exclusions in `dv/coverage/exclusions.txt` | all three | 99.3 and 97.7 percent, all 94 RTL and 81 testbench cover points hit | 90 percent, every cover point | `coverage` |
-| mutant rows of `dv/mutants/table.tsv` | all three | 45 rows, 44 caught, one waived with its reason | at most two waived | `mutants` |
-| CI wall time, clean clone, empty HOME | all three | 14 min 46 s on eight cores, passed; no run pinned to two cores | 75 min target, 120 min limit, on two cores | `.ci/run` |
+| mutant rows of `dv/mutants/table.tsv` | all three | 47 rows, 46 caught, one waived with its reason | at most two waived | `mutants` |
+| CI wall time, clean clone, empty HOME | all three | 18 min 0 s on eight cores, passed; no run pinned to two cores | 75 min target, 120 min limit, on two cores | `.ci/run` |
 
 `make formal` proves four properties, each also a concurrent assertion that
 the simulations run (see *Verification*, *Formal proofs*). The proofs read
