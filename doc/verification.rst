@@ -2094,8 +2094,8 @@ the ports (see *Checks*). A channel source that pauses inside a set delays
 the data beats that need that set, so the bound ``W`` is checked while the
 set arrives at one beat per cycle. ``W`` is measured, not proved. On the
 reduced build the check takes ``D`` from the package constant
-``SQR_DEPTH``, which is 122 there as an upper bound on the QR depth of 58,
-so its waits are checked against 131 cycles rather than its own ``W`` of 67.
+``SQR_DEPTH`` (see *QR arithmetic*, *Ports and timing*), so its waits are
+checked against 131 cycles rather than its own ``W`` of 67.
 
 The scenario ``ap_enable_switch`` runs without output stalls so that a
 COMMIT can complete in the cycle before its PPDU start. The a priori joins
