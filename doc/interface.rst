@@ -350,7 +350,10 @@ AXI4-Stream output in the same cycle. The gate with ``i_rst_n`` keeps the slave 
 a transfer, and the LLR port from presenting one, while the logic behind
 them is in reset. It is the only combinational path from an input port to
 an AXI4-Stream output, and the timing constraints give ``i_rst_n`` the same
-input budget as the data ports.
+input budget as the data ports. ``o_llr_tlast`` is low whenever
+``o_llr_tvalid`` is low, reset included. ``o_llr_tdata``, ``o_llr_tkeep``
+and ``o_llr_tuser`` then hold the last beat, or no defined value before the
+first beat after reset.
 
 Channel port
 ^^^^^^^^^^^^

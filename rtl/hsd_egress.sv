@@ -145,7 +145,8 @@ module hsd_egress
   assign o_llr_tdata = out_r.data;
   assign o_llr_tkeep = out_r.keep;
   assign o_llr_tuser = out_r.user;
-  assign o_llr_tlast = out_r.last;
+  // the payload register has no reset, so tlast is gated to stay known
+  assign o_llr_tlast = o_llr_tvalid && out_r.last;
 
   assign accepted = o_llr_tvalid && i_llr_tready;
   assign o_tone_out = accepted;
