@@ -91,13 +91,26 @@ foreach module $keep_modules {
     lappend kept $module
   }
 }
-# SYNTH_KEEP_APART=1 builds each kept unit once, alone, which bounds the memory of a run over many large units
-if {[llength $kept] > 0} {
-  if {[info exists env(SYNTH_KEEP_APART)] && $env(SYNTH_KEEP_APART) eq "1"} {
-    set_keep_hierarchy -ports {*}$kept
+# SYNTH_KEEP_APART=1 builds each kept unit once, alone, which bounds the memory of a run over many large units;
+# SYNTH_APART names the kept units that are built so while the others stay in the whole
+set apart [expr {[info exists env(SYNTH_APART)] ? $env(SYNTH_APART) : ""}]
+if {[info exists env(SYNTH_KEEP_APART)] && $env(SYNTH_KEEP_APART) eq "1"} {
+  set apart $kept
+}
+set apart_kept [list]
+set whole_kept [list]
+foreach module $kept {
+  if {[lsearch -exact $apart $module] >= 0} {
+    lappend apart_kept $module
   } else {
-    set_keep_hierarchy {*}$kept
+    lappend whole_kept $module
   }
+}
+if {[llength $apart_kept] > 0} {
+  set_keep_hierarchy -ports {*}$apart_kept
+}
+if {[llength $whole_kept] > 0} {
+  set_keep_hierarchy {*}$whole_kept
 }
 set_reset_inputs $env(SYNTH_RESET)
 read_rtl {*}$read_options {*}$sources
