@@ -5,15 +5,20 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+CONSTRAINT_CHECKS = ("unconstrained_endpoints", "inputs_without_delay", "outputs_without_delay", "unclocked_pins")
 
 
 def parse_signoff(path):
     slacks = {}
-    figures = {}
+    figures = {"periods": {}, "constraints": {}}
     for line in path.read_text().splitlines():
         words = line.split()
         if len(words) == 6 and words[0] in ("setup", "hold") and words[2] == "worst" and words[4] == "total":
             slacks[(words[0], words[1])] = (float(words[3]), float(words[5]))
+        elif len(words) == 4 and words[0] == "clock" and words[2] == "period":
+            figures["periods"][words[1]] = float(words[3])
+        elif len(words) == 3 and words[0] == "constraints" and words[1] in CONSTRAINT_CHECKS and words[2].isdigit():
+            figures["constraints"][words[1]] = int(words[2])
         elif len(words) == 5 and words[:2] == ["nets", "routed"] and words[3] == "unrouted":
             figures["routed"] = int(words[2])
             figures["unrouted"] = int(words[4])
@@ -68,16 +73,31 @@ def main():
         if key not in figures:
             failures.append(f"{signoff.name} has no {key} figure")
 
-    print(f"{'check':<7}{'corner':<8}{'worst (ps)':>12}{'total (ps)':>14}")
+    # A timed path has less slack than a period, so a larger worst slack is the sentinel of no path.
+    periods = figures["periods"]
+    print("clocks: " + (", ".join(f"{name} {period:g} ps" for name, period in sorted(periods.items())) or "none"))
+    if not periods:
+        failures.append("no clock in the constraints")
+    print(f"{'check':<7}{'corner':<8}{'worst (ps)':>14}{'total (ps)':>14}")
     for check in ("setup", "hold"):
         for corner in CORNERS:
             if (check, corner) not in slacks:
                 failures.append(f"no {check} slack at {corner}")
                 continue
             worst, total = slacks[(check, corner)]
-            print(f"{check:<7}{corner:<8}{worst:>12.2f}{total:>14.2f}")
-            if worst < 0 or total < 0:
+            print(f"{check:<7}{corner:<8}{worst:>14.6g}{total:>14.6g}")
+            if not (worst >= 0 and total >= 0):
                 failures.append(f"negative {check} slack at {corner}")
+            if periods and not worst < min(periods.values()):
+                failures.append(f"no {check} path timed at {corner} (worst slack {worst:g} ps)")
+
+    for name in CONSTRAINT_CHECKS:
+        count = figures["constraints"].get(name)
+        print(f"{name.replace('_', ' ')}: {'missing' if count is None else count}")
+        if count is None:
+            failures.append(f"{signoff.name} has no count of {name.replace('_', ' ')}")
+        elif count:
+            failures.append(f"{count} {name.replace('_', ' ')} (listed in 6_{name}.rpt)")
 
     try:
         violations = count_drc(drc)

@@ -2,11 +2,35 @@
 
 set out [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
+# Slacks are written unrounded, so that a miss of a fraction of a ps still
+# reads as negative. With no timed path the worst slack is a huge sentinel.
 foreach corner $::env(CORNERS) {
   foreach {check side} {setup -max hold -min} {
     set worst [worst_slack $side -corner $corner]
     set total [total_negative_slack $side -corner $corner]
-    puts $out [format "%s %s worst %.2f total %.2f" $check $corner $worst $total]
+    puts $out "$check $corner worst $worst total $total"
+  }
+}
+
+foreach clock [all_clocks] {
+  puts $out "clock [get_full_name $clock] period [get_property $clock period]"
+}
+
+# Each check lists its ports or pins in a report of its own. It prints
+# nothing when it passes, so a count is read only from its warning.
+foreach {name option} {unconstrained_endpoints -unconstrained_endpoints inputs_without_delay -no_input_delay
+                       outputs_without_delay -no_output_delay unclocked_pins -no_clock} {
+  set path $::env(REPORTS_DIR)/6_$name.rpt
+  set clean [check_setup -verbose $option > $path]
+  set handle [open $path]
+  set text [read $handle]
+  close $handle
+  if {[regexp {There (?:is|are) ([0-9]+) } $text -> count]} {
+    puts $out "constraints $name $count"
+  } elseif {$clean == 1 && [string trim $text] eq ""} {
+    puts $out "constraints $name 0"
+  } else {
+    puts $out "constraints $name unread: [string map {"\n" " "} [string trim $text]]"
   }
 }
 
