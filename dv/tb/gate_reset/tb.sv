@@ -10,6 +10,7 @@ module tb;
 
   logic ch_tready;
   logic data_tready;
+  logic ap_tready;
   logic llr_tvalid;
   logic [LLR_TDATA_W-1:0] llr_tdata;
   logic [LLR_TKEEP_W-1:0] llr_tkeep;
@@ -40,7 +41,7 @@ module tb;
       .i_data_tuser('0),
       .i_data_tlast(1'b0),
       .i_ap_tvalid(1'b0),
-      .o_ap_tready(),
+      .o_ap_tready(ap_tready),
       .i_ap_tdata('0),
       .i_ap_tkeep('0),
       .i_ap_tuser('0),
@@ -93,8 +94,10 @@ module tb;
       @(negedge clk);
       check_known("o_ch_tready", cycle, ch_tready);
       check_known("o_data_tready", cycle, data_tready);
+      check_known("o_ap_tready", cycle, ap_tready);
       check_known("o_pready", cycle, pready);
       check_known("o_pslverr", cycle, pslverr);
+      check_known("o_llr_tlast", cycle, llr_tlast);
       check_low("o_llr_tvalid", cycle, llr_tvalid);
       check_low("o_irq", cycle, irq);
     end
