@@ -43,27 +43,35 @@ def bus(name):
     return re.sub(r"\[\d+\]$", "", name)
 
 
+def unit_of(module):
+    return re.split(r"__|\$", module)[0]
+
+
 def first_match(patterns, text):
     return next(((key, match) for key, pattern in patterns.items() if (match := re.match(pattern, text))),
                 (None, None))
 
 
 def read_log(path):
-    log = {"slack": None, "relaxed": [], "latest": "not named in the log"}
-    errors = []
+    log = {"slack": None, "period": None, "relaxed": [], "latest": "not named in the log"}
+    errors, constraints = [], []
     for line in read(path):
         errors += [line] if line.startswith("ERROR") else []
+        constraints += [line] if re.search(r"\[SDC-\d+\]", line) else []
         log["relaxed"] += [line.split("] ", 1)[-1]] if "[FLOW-042]" in line else []
         if match := re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+);", line):
             log["latest"] = f"{re.sub(r'/QN?$', '', match[1])} -> {re.sub(r'/D$', '', match[2])}"
         if "[FLOW-040]" in line:
-            match = re.search(rf"\] \d+ cells, \d+ of them registers, area {NUM}; the clock of \d+ ps is"
+            match = re.search(rf"\] \d+ cells, \d+ of them registers, area {NUM}; the clock of ({NUM}) ps is"
                               rf" (met with|missed by) ({NUM}) ps", line)
             if not match:
                 raise Failed(f"unparsed estimate in {path}: {line}")
-            log["slack"] = float(match[2]) * (1 if match[1] == "met with" else -1)
+            log["period"] = float(match[1])
+            log["slack"] = float(match[3]) * (1 if match[2] == "met with" else -1)
     if errors:
         raise Failed("synthesis errors:\n" + "\n".join(errors))
+    if constraints:
+        raise Failed("the constraints were not read as written:\n" + "\n".join(constraints))
     if log["slack"] is None:
         raise Failed(f"{path} has no layout estimate (FLOW-040), so synthesis did not finish")
     return log
@@ -262,8 +270,12 @@ def read_run(folder, top, freeze=False, boxes=(), edges=False):
     return run
 
 
-def check_run(run, failures):
+def check_run(run, period, failures):
     name, results, total = run["top"], run["results"], run["totals"][run["top"]]
+    # the estimate names the period of the constraints, not the share that synthesis aims at
+    if run["log"]["period"] != period:
+        failures.append(f"{name}: the layout estimate times a clock of {run['log']['period']:g} ps, not the"
+                        f" constraints' {period:g} ps")
     boxed = sum(value for key, value in total.items() if key.startswith("box "))
     if not total["flops"] == run["kept"] == results["registers"]:
         failures.append(f"{name}: flip-flops by module ({total['flops']}) and kept register bits ({run['kept']})"
@@ -296,6 +308,8 @@ def main():
     parser.add_argument("--box-run", action="append", default=[], metavar="MODULE=FOLDER",
                         help="run of a boxed unit alone, whose figures take the place of the box")
     parser.add_argument("--reset", default="i_rst_n")
+    parser.add_argument("--period", type=float, required=True, help="clock period of the constraints in ps")
+    parser.add_argument("--units", nargs="*", default=[], help="kept units, each of which must have an instance")
     parser.add_argument("--summary", type=Path, help="summary file (default summary.txt in the folder)")
     args = parser.parse_args()
 
@@ -313,8 +327,13 @@ def main():
     failures, out = [], []
     top, runs = run["top"], [run] + list(box_runs.values())
     for item in runs:
-        check_run(item, failures)
+        check_run(item, args.period, failures)
     box_instances = {name.rsplit("/", 1)[0]: pin["box"] for name, pin in run["pins"].items()}
+
+    # a boxed unit and the units inside it are found in its own job
+    found = {top} | {unit_of(name) for item in runs for name in item["instances"]}
+    found |= {module for module in args.boxes if run["totals"][top]["box " + module]} | set(box_runs)
+    failures += [f"the kept unit {unit} has no instance in cells.rpt" for unit in args.units if unit not in found]
 
     # jobs
     out.append(f"design {top}" + (f" with {' '.join(args.boxes)} as a box" if args.boxes else ""))
@@ -342,7 +361,7 @@ def main():
     # units, each with the units inside it
     rows = Counter()
     for name, count in run["instances"].items():
-        unit = re.split(r"__|\$", name)[0]
+        unit = unit_of(name)
         rows.update({(unit, "instances"): count, **{(unit, key): count * run["totals"][name][key]
                                                     for key in ("cells", "area", "flops")}})
     for module, item in box_runs.items():
