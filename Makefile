@@ -94,7 +94,7 @@ build_of = $(shell set -- $$(cat dv/tb/$(1)/tb.f 2>/dev/null); base=$${2:-}; bas
 BUILD_STATUS :=
 $(foreach dir,$(TEST_DIRS),$(eval BUILD_STATUS += $(filter-out $(BUILD_STATUS),$(BUILD)/test/$(call build_of,$(notdir $(dir)))/build.status)))
 
-.PHONY: all lint test elab format format-check mutants mutant-runs accuracy check-tools clean FORCE test-runs synth synth-split synth-rx8 formal formal-runs pnr
+.PHONY: all lint test elab format format-check mutants mutant-runs accuracy check-tools clean FORCE test-runs synth synth-run synth-split synth-rx8 formal formal-runs pnr
 
 all: lint test elab
 
@@ -450,14 +450,16 @@ $(FOURSTATE_STATUS): $(BUILD)/test/%/fourstate.status: $(BUILD)/test/%/vectors.s
 	$(call classify_run,$(call fourstate_run,dv/tb/$*/tb.f,$(SEED)) +vecdir=$$vecdir,$(@D)/fourstate)
 	if [ "$$(cat $@)" = fail ] && ! $(call fourstate_simulated,$(@D)/fourstate.log); then echo build-error >$@; fi
 
-# synthesis of the whole design or of one unit (SYNTH_TOP=hsd_llr, SYNTH_PARAMS="LEVEL=7" for a tree level)
+# synthesis of the whole design of every shipped build, or of one unit (SYNTH_TOP=hsd_llr, SYNTH_PARAMS="LEVEL=7"
+# for a tree level) of the 4-chain build or of SYNTH_LIST
 SYNTH_TOP ?= hsd_top
 SYNTH_PARAMS ?=
 SYNTH_THREADS ?= 2
 SYNTH_SDC := syn/hsd.sdc
 
-# file list of the build, each build but the shipped one in a folder of its own
+# file list of one run, each build but the 4-chain one in a folder of its own
 SYNTH_LIST ?= $(RTL_LIST)
+SYNTH_BUILDS ?= $(if $(filter command line,$(origin SYNTH_LIST)),$(SYNTH_LIST),$(if $(filter hsd_top,$(SYNTH_TOP)),$(RTL_LIST) $(SYNTH_RX8_LIST),$(SYNTH_LIST)))
 SYNTH_BUILD_DIR = $(BUILD)/synth$(if $(filter-out $(RTL_LIST),$(SYNTH_LIST)),/$(basename $(notdir $(SYNTH_LIST))))
 
 # units left as black boxes, each pin timed as one register stage
@@ -468,31 +470,45 @@ SYNTH_RESET := i_rst_n
 SYNTH_APB_PORTS := i_psel i_penable i_pwrite i_paddr i_pwdata i_pstrb i_pprot o_prdata o_pready o_pslverr
 SYNTH_UNITS := hsd_ingress hsd_chstore hsd_sqr hsd_rotate hsd_tree hsd_enum hsd_kbest hsd_llr hsd_egress hsd_timing hsd_regs
 SYNTH_TREE_UNITS := hsd_enum hsd_kbest
-SYNTH_KEEP ?= $(if $(filter hsd_top,$(SYNTH_TOP)),$(filter-out $(SYNTH_BOXES) $(if $(filter hsd_tree,$(SYNTH_BOXES)),$(SYNTH_TREE_UNITS)),$(SYNTH_UNITS)),$(if $(filter hsd_tree,$(SYNTH_TOP)),$(SYNTH_TREE_UNITS)))
+
+# A whole shipped build does not fit the machine's memory as one flat run, so
+# the tree's enumerators and merges are built apart, each once, while the rest
+# stays in the whole. A run of that size keeps every port of a kept unit, so
+# hsd_timing and hsd_egress stay in the top's own logic: the valid bits of the
+# tag line, which only assertions of the egress read, would otherwise keep 354
+# flip-flops that no logic reads.
+SYNTH_WHOLE_UNKEPT := hsd_timing hsd_egress
+SYNTH_KEEP ?= $(if $(filter hsd_top,$(SYNTH_TOP)),$(filter-out $(SYNTH_BOXES) $(if $(filter hsd_tree,$(SYNTH_BOXES)),$(SYNTH_TREE_UNITS)) $(if $(strip $(SYNTH_BOXES)),,$(SYNTH_WHOLE_UNKEPT)),$(SYNTH_UNITS)),$(if $(filter hsd_tree,$(SYNTH_TOP)),$(SYNTH_TREE_UNITS)))
+SYNTH_APART ?= $(if $(filter hsd_top hsd_tree,$(SYNTH_TOP)),$(SYNTH_TREE_UNITS))
+SYNTH_PERIOD = $(shell sed -n 's/^set clock_period \([0-9.]*\).*/\1/p' $(SYNTH_SDC))
 
 # freeze copies to report: the replicated registers, or the freeze input of a unit that has one
 SYNTH_UNFROZEN := hsd_sqr hsd_regs
 SYNTH_FREEZE ?= $(if $(filter hsd_top hsd_timing,$(SYNTH_TOP)),*freeze_far_r*,$(if $(filter $(SYNTH_UNFROZEN),$(SYNTH_TOP)),,i_freeze))
 
-# The whole design of either shipped build is too large for one flat run in
-# the memory of the machine. synth-split runs the 4-chain build as jobs, one
-# after the other: each unit of SYNTH_SPLIT_BOXES alone, then the rest of the
-# top with those units as boxes. The tree's units are built apart, which
-# bounds the memory of its job. synth-rx8 runs the 8-chain build's QR and rest,
-# and takes the tree's job from the 4-chain build after checking that the
-# tree elaborates to the same text from both file lists.
+# synth-split runs a build as jobs, one after the other: each unit of
+# SYNTH_SPLIT_BOXES alone, then the rest of the top with those units as boxes.
+# synth-rx8 does the same for the 8-chain build, with a tree job of its own.
 SYNTH_SPLIT_BOXES ?= hsd_sqr hsd_tree
 SYNTH_SPLIT_APART := hsd_tree
 SYNTH_SPLIT_LIST ?= $(RTL_LIST)
-SYNTH_SPLIT_JOBS ?= $(if $(filter $(RTL_LIST),$(SYNTH_SPLIT_LIST)),$(SYNTH_SPLIT_BOXES),hsd_sqr) rest
+SYNTH_SPLIT_JOBS ?= $(SYNTH_SPLIT_BOXES) rest
 SYNTH_SPLIT_DIR = $(BUILD)/synth$(if $(filter-out $(RTL_LIST),$(SYNTH_SPLIT_LIST)),/$(basename $(notdir $(SYNTH_SPLIT_LIST))))
 SYNTH_SPLIT_REST_DIR = $(SYNTH_SPLIT_DIR)/hsd_top-without-$(subst $(space),-,$(strip $(SYNTH_SPLIT_BOXES)))
-SYNTH_BOX_RUN_DIR = $(if $(filter hsd_tree,$(1)),$(BUILD)/synth/hsd_tree,$(SYNTH_SPLIT_DIR)/$(1))
+SYNTH_BOX_RUN_DIR = $(SYNTH_SPLIT_DIR)/$(1)
 SYNTH_RX8_LIST := rtl/hsd_rx8.f
 
 space := $(subst ,, )
 
+# every build of SYNTH_BUILDS runs, and synth fails if any did
 synth:
+	status=0
+	for list in $(SYNTH_BUILDS); do
+	  $(MAKE) --no-print-directory synth-run SYNTH_LIST=$$list || status=1
+	done
+	exit $$status
+
+synth-run:
 	rm -rf $(SYNTH_DIR)
 	mkdir -p $(SYNTH_DIR)
 	echo "synth: $(SYNTH_TOP) $(SYNTH_PARAMS) $(if $(strip $(SYNTH_BOXES)),without $(SYNTH_BOXES) )from $(SYNTH_LIST) into $(SYNTH_DIR)"
@@ -515,15 +531,12 @@ synth-split:
 	    *) echo "synth-split: FAILED, unknown job $$job"; exit 1 ;;
 	  esac
 	  if [ $$job = rest ]; then
-	    $(MAKE) --no-print-directory synth SYNTH_LIST=$(SYNTH_SPLIT_LIST) SYNTH_BOXES="$(SYNTH_SPLIT_BOXES)" || status=1
+	    $(MAKE) --no-print-directory synth-run SYNTH_LIST=$(SYNTH_SPLIT_LIST) SYNTH_BOXES="$(SYNTH_SPLIT_BOXES)" || status=1
 	  else
 	    apart=$$(case " $(SYNTH_SPLIT_APART) " in *" $$job "*) echo 1 ;; esac)
-	    $(MAKE) --no-print-directory synth SYNTH_LIST=$(SYNTH_SPLIT_LIST) SYNTH_TOP=$$job SYNTH_KEEP_APART=$$apart || status=1
+	    $(MAKE) --no-print-directory synth-run SYNTH_LIST=$(SYNTH_SPLIT_LIST) SYNTH_TOP=$$job SYNTH_KEEP_APART=$$apart || status=1
 	  fi
 	done
-	if [ "$(SYNTH_SPLIT_LIST)" != "$(RTL_LIST)" ]; then
-	  $(SYNTH_SAME_TREE_COMMAND) || { echo "synth-split: FAILED, the tree differs between the builds"; status=1; }
-	fi
 	$(SYNTH_JOINT_REPORT_COMMAND) || status=1
 	exit $$status
 
