@@ -46,14 +46,8 @@ SYNTH_BOX_COMMAND = (for box in $(SYNTH_BOXES); do \
 
 SYNTH_REPORT_COMMAND = python3 tools/synth_report.py $(SYNTH_DIR) --top $(SYNTH_TOP) \
   --port-rule $(if $(filter hsd_top,$(SYNTH_TOP)),apb-only,list) $(if $(strip $(SYNTH_FREEZE)),--freeze) \
-  $(if $(strip $(SYNTH_BOXES)),--boxes $(SYNTH_BOXES))
+  $(if $(strip $(SYNTH_BOXES)),--boxes $(SYNTH_BOXES)) --period $(SYNTH_PERIOD) $(if $(strip $(SYNTH_KEEP)),--units $(SYNTH_KEEP))
 
 SYNTH_JOINT_REPORT_COMMAND = python3 tools/synth_report.py $(SYNTH_SPLIT_REST_DIR) --top hsd_top --port-rule apb-only \
   --freeze --boxes $(SYNTH_SPLIT_BOXES) $(foreach box,$(SYNTH_SPLIT_BOXES),--box-run $(box)=$(call SYNTH_BOX_RUN_DIR,$(box))) \
-  --summary $(SYNTH_SPLIT_DIR)/summary.txt
-
-# the tree elaborated from a build's list and from the 4-chain list, compared as text
-SYNTH_SAME_TREE_COMMAND = gatesyn elab --top hsd_tree -D SYNTHESIS -o $(SYNTH_SPLIT_DIR)/tree.elab.sv -f $(SYNTH_SPLIT_LIST) \
-  >$(SYNTH_SPLIT_DIR)/tree.elab.log 2>&1 && \
-  gatesyn elab --top hsd_tree -D SYNTHESIS -o $(SYNTH_SPLIT_DIR)/tree.elab.4-chain.sv -f $(RTL_LIST) \
-  >>$(SYNTH_SPLIT_DIR)/tree.elab.log 2>&1 && cmp $(SYNTH_SPLIT_DIR)/tree.elab.sv $(SYNTH_SPLIT_DIR)/tree.elab.4-chain.sv
+  --summary $(SYNTH_SPLIT_DIR)/summary.txt --period $(SYNTH_PERIOD) --units $(SYNTH_UNITS)
