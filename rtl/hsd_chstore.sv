@@ -328,8 +328,18 @@ module hsd_chstore
   end
 
   assign o_swap = swap;
-  assign o_claim_bank = claim_bank;
-  assign o_active_bank = active_r;
+
+  // The ingress reads the bank from a copy of its own, because the bank
+  // register also drives the bookkeeping and the macro selects of both banks.
+  (* dont_touch = "true" *) logic active_copy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) active_copy_r <= 1'b0;
+    else active_copy_r <= active_nxt;
+  end
+
+  assign o_claim_bank = !active_copy_r;
+  assign o_active_bank = active_copy_r;
   assign o_bank_live = live_r;
   assign o_pairs_written = count_r;
   assign o_active_next = active_nxt;
@@ -398,6 +408,9 @@ module hsd_chstore
         enable_copy_r[bank][0] |-> address_copy_r[bank] == {GROUPS{write_copy_r[bank][0] ? fifo_r[0].pair : i_read_pair}})
     else $error("hsd_chstore: macro address of bank %0d is not this cycle's access", bank);
   end
+
+  assert property (active_copy_r == active_r)
+  else $error("hsd_chstore: the ingress copy of the active bank differs from the bank register");
 
   assert property (i_freeze |-> !read_valid_r)
   else $error("hsd_chstore: read result reached the result register in a frozen cycle");
