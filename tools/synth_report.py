@@ -59,8 +59,9 @@ def read_log(path):
         errors += [line] if line.startswith("ERROR") else []
         constraints += [line] if re.search(r"\[SDC-\d+\]", line) else []
         log["relaxed"] += [line.split("] ", 1)[-1]] if "[FLOW-042]" in line else []
-        if match := re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+);", line):
-            log["latest"] = f"{re.sub(r'/QN?$', '', match[1])} -> {re.sub(r'/D$', '', match[2])}"
+        if match := re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)(?: in module (\S+))?;", line):
+            where = f" in {match[3]}" if match[3] else ""
+            log["latest"] = f"{re.sub(r'/QN?$', '', match[1])} -> {re.sub(r'/D$', '', match[2])}{where}"
         if "[FLOW-040]" in line:
             match = re.search(rf"\] \d+ cells, \d+ of them registers, area {NUM}; the clock of ({NUM}) ps is"
                               rf" (met with|missed by) ({NUM}) ps", line)
