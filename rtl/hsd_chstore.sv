@@ -329,16 +329,24 @@ module hsd_chstore
 
   assign o_swap = swap;
 
-  // The ingress reads the bank from a copy of its own, because the bank
-  // register also drives the bookkeeping and the macro selects of both banks.
-  (* dont_touch = "true" *) logic active_copy_r;
+  // The ingress reads the active and the claimed bank from copies of its
+  // own, one for its data side and one for its channel side, because the
+  // bank register also drives the bookkeeping and the macro selects of both
+  // banks.
+  (* dont_touch = "true" *)logic active_copy_r;
+  (* dont_touch = "true" *)logic claim_copy_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) active_copy_r <= 1'b0;
-    else active_copy_r <= active_nxt;
+    if (!i_rst_n) begin
+      active_copy_r <= 1'b0;
+      claim_copy_r  <= 1'b1;
+    end else begin
+      active_copy_r <= active_nxt;
+      claim_copy_r  <= !active_nxt;
+    end
   end
 
-  assign o_claim_bank = !active_copy_r;
+  assign o_claim_bank = claim_copy_r;
   assign o_active_bank = active_copy_r;
   assign o_bank_live = live_r;
   assign o_pairs_written = count_r;
@@ -409,8 +417,8 @@ module hsd_chstore
     else $error("hsd_chstore: macro address of bank %0d is not this cycle's access", bank);
   end
 
-  assert property (active_copy_r == active_r)
-  else $error("hsd_chstore: the ingress copy of the active bank differs from the bank register");
+  assert property (active_copy_r == active_r && claim_copy_r == claim_bank)
+  else $error("hsd_chstore: an ingress copy of the bank differs from the bank register");
 
   assert property (i_freeze |-> !read_valid_r)
   else $error("hsd_chstore: read result reached the result register in a frozen cycle");
