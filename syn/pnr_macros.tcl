@@ -11,7 +11,7 @@ set master_name fakeregfile_128x64
 
 # row near the die centre, between the ingress and the llr unit, with the pins
 # facing east and a channel of cells before the next macro's back
-set row_centre_x 0.53
+set row_centre_x 0.525
 set row_centre_y 0.74
 set gap [ord::microns_to_dbu 12.0]
 
