@@ -379,6 +379,42 @@ each was fixed in the change before the RTL.
      - low
      - The paths are compared with the case inequality.
      - enum, kbest and tree testbenches
+   * - DR-46
+     - A flat synthesis of the whole 4-chain build needs more than the
+       machine's 24 GB (stopped at 24.4 GB resident after 23 minutes, with
+       two threads), so ``make synth`` could not time the full-size design.
+     - high
+     - Each shipped build is synthesized as a whole, with the tree's
+       enumerator and merge units built apart, each once (13.8 GB at most).
+       ``hsd_timing`` and ``hsd_egress`` stay in the top's own logic, because
+       a run of that size keeps every port of a kept unit, and the tag line's
+       valid bits, read only by assertions, would keep 354 flip-flops.
+     - ``make synth``
+   * - DR-47
+     - In the whole-design synthesis the channel store's bank register drives
+       the bank bookkeeping, the macro selects of both banks and the
+       ingress's bank choice, and its output to the ingress is the latest
+       path, missing the clock by 19 ps by the layout estimate.
+     - medium
+     - The ingress reads copies of its own, the active bank on its data
+       side and the claimed bank on its channel side, kept apart in
+       synthesis and checked against the bank register by an assertion.
+     - ``make synth``, chstore testbench and proof, top testbench
+   * - DR-48
+     - From unknown values, ``o_llr_tlast`` stays unknown after reset while
+       ``o_llr_tvalid`` is low, because the LLR payload register has no
+       reset. The gate-level reset run did not check it, nor ``o_ap_tready``.
+     - medium
+     - TLAST is low while TVALID is low, and the reset run checks every
+       control output of the top.
+     - gate-level reset run of ``make pnr``
+   * - DR-49
+     - With the register-file row at 53 percent across the core, the layout
+       of this netlist leaves 11 router DRC violations, three of them shorts
+       to the supply, at three M4 pins of one register-file macro.
+     - high
+     - The row sits at 52.5 percent across.
+     - layout step of ``make pnr``
 
 Eight receive chains
 --------------------

@@ -1849,66 +1849,35 @@ holds 1.61 million flip-flops and 8.3 million cells, against 0.91 million
 flip-flops without the a priori input (release 1.1), most of them in the
 list state of the enumerators and merges and in the level delay lines. The
 LLR unit grows from 19,953 to 46,950 flip-flops. The 4-chain build comes to
-1.90 million flip-flops against the 1.2 million planned (``make
-synth-split``), and the 8-chain build to 11.5 million cells against the 8
-million planned (``make synth-rx8``).
+1.90 million flip-flops against the 1.2 million planned, and the 8-chain
+build to 11.5 million cells against the 8 million planned (``make synth``).
 
-No synthesis of a whole shipped build runs as one job. A flat run of the
-4-chain build was stopped at 24.1 GB resident after 18 minutes, and a run of
-the tree alone with its units kept as plain modules at 17 GB after 7
-minutes, both on a machine of 23 GB shared with other runs. Each build is
-therefore synthesized as three jobs: the QR alone, the tree alone with its
-enumerator and merge units built apart (6.3 GB), and the rest of the top
-with both as boxes whose pins are timed as registers (see *Tools*, *Split
-synthesis*). A path that crosses a box boundary is timed in two halves, and
-each pin is joined from the worst path on either side. This bounds the path
-but is not one timing of the whole.
+A flat synthesis of the whole 4-chain build needs more than the machine's
+24 GB. It was stopped at 24.4 GB resident after 23 minutes with two
+threads, and a run with six threads ran out of memory after 17 minutes. ``make synth`` therefore
+synthesizes each shipped build as one run in which the tree's enumerator and
+merge units are built apart, each once, and the rest stays in the whole (see
+*Tools*, *Synthesis*). The layout estimate of such a run does not time the
+paths across the borders of those units. Their outputs come from registers
+and each input is timed inside its unit, but no figure bounds the wires
+between two of them.
 
-Every job meets the clock by the layout estimate of synthesis, but the tree
-and the rest of the top leave small margins, and under ideal clocks, which
-do not count the repair of a layout, every job misses it. These are the
-paths that a layout of a shipped build would have to close.
+Both builds meet the clock by the layout estimate. The 4-chain build met it
+by 52 ps, after its first run missed by 19 ps on the channel store's bank
+output to the ingress and a second, with one copy of that bank for the
+ingress, missed by 6 ps on the same output. Each side of the ingress now
+reads a copy of its own. The 8-chain build met it by 22 ps on the RTL before
+those copies.
 
-.. list-table::
-   :header-rows: 1
+Under ideal clocks, which do not count the repair of a layout, both builds
+miss the clock, by 357 ps on the 4-chain build and by 431 ps on the
+8-chain build (on the QR's complex rotation products, and on the paths from
+a level-7 enumerator into its merge). These are the paths that a layout of a
+shipped build would have to close.
 
-   * - job
-     - build
-     - layout estimate (ps)
-     - ideal clocks (ps)
-     - worst path under ideal clocks
-     - make target
-   * - tree
-     - both
-     - +26
-     - -373
-     - a product of the level-7 enumerator
-     - ``synth-split``
-   * - rest of the top
-     - 4-chain
-     - +86
-     - -133
-     - an LLR unit path from the copy of the best candidate to a delta
-       register
-     - ``synth-split``
-   * - rest of the top
-     - 8-chain
-     - +78
-     - -124
-     -
-     - ``synth-rx8``
-   * - QR
-     - 4-chain
-     - +183
-     - -201
-     -
-     - ``synth-split``
-   * - QR
-     - 8-chain
-     - +152
-     - -299
-     -
-     - ``synth-rx8``
+The split jobs (``make synth-split``, ``make synth-rx8``) time the QR and the
+tree alone and the rest of the top with both as boxes whose pins are timed
+as registers. They were not run on this RTL.
 
 The QR's ``o_valid``, ``o_tag`` and ``o_overflow`` reach the write control
 of the channel store and the interrupt logic of the register block through
@@ -1926,27 +1895,31 @@ loosely.
 Layout build
 ^^^^^^^^^^^^
 
-``make pnr`` last ran on the RTL before the data slice, which changed the
-ingress only. Every one of its 22 equivalence jobs answered equal, and the
-synthesized netlist passed the reset run and both scenarios from X. The
-enumerator's list unit and the rotate setup are proved through a synthesis
-of their own with the parameters that the design gives them, then paired
-register by register with their modules in the layout's netlist (see
-*Tools*). No layout of this RTL's ingress has been made.
+``make pnr`` passed on this RTL. Every one of its 22 equivalence jobs
+answered equal, and the synthesized netlist passed the reset run, which
+checks every control output, and both scenarios from X. With the
+register-file row at 53 percent across, the layout of this netlist left 11
+router DRC violations, three of them shorts to the macro's supply, at three
+M4 pins of one register-file macro, so the row now sits at 52.5 percent. The enumerator's list unit and the rotate setup are proved
+through a synthesis of their own with the parameters that the design gives
+them, then paired register by register with their modules in the layout's
+netlist (see *Tools*). The signoff report of the layout also counts the
+unconstrained endpoints, the ports without an input or output delay and the
+register pins without a clock, and the layout fails on any of them. The
+equivalence step passes a job on its exit code alone. The keys that a
+passing verdict names as letting something off are kept in its verdict line
+but not compared with the keys that *Tools* lists for its kind of job.
 
-The synthesis of the layout build misses the clock by 92 ps by the layout
-estimate, on an 18x18 product of the noise column's reciprocal square root,
-while the routed layout meets it at both corners. The product stays in one
-stage because splitting it would add a stage to every QR column.
+The synthesis of the layout build misses the clock by 76 ps by the layout
+estimate, on the rotate unit's product of Q^H and the derotated
+sample, while the routed layout meets it at both corners.
 
 The APB input ports reach their registers through long chains of hold
 buffers. The fast corner needs them because the minimum input delay is 5
 percent of the period, against the insertion delay of the clock tree, and
 at the slow corner they take most of the slack of those paths. Setup repair
 therefore keeps a margin of 80 ps (``SETUP_SLACK_MARGIN`` in
-``syn/config.mk``), where a margin of 30 ps left -31.2 ps. The fast-corner
-hold slack of the routed layout is +5.0 ps, less than the 10 ps margin of
-hold repair.
+``syn/config.mk``), where a margin of 30 ps left -31.2 ps.
 
 The register-file macros of the a priori buffer have their pins as 0.024 um
 squares on M4 at one edge, beside the macro's own M4 supply rails. Where the
@@ -1955,7 +1928,7 @@ through a via whose M4 enclosure broke the spacing to those rails, and every
 router DRC violation of the earlier layouts (1,059 in one run and 407 in
 another, all on M4) lay on such a pin column. The layout therefore places
 the four macros itself (``syn/pnr_macros.tcl``) in a row 12 um apart, at a
-fixed share of the core (53 percent across and 74 percent up), with every
+fixed share of the core (52.5 percent across and 74 percent up), with every
 pin on an M4 track and halfway between two M5 tracks, and it fails if a pin
 is off that grid. The place of the row is not derived from the netlist, so
 a change of the ingress or of the LLR unit may need another.

@@ -74,7 +74,8 @@ These targets run outside CI:
 | target | run |
 | --- | --- |
 | `make accuracy` | 20,000 tones a case through the RTL in Verilator against the model bit for bit, on the 4-chain build or with `ACCURACY_BUILD=rx8` on the 8-chain build, about 20 minutes a build |
-| `make synth-split`, `make synth-rx8` | synthesis of the 4-chain and 8-chain builds as three jobs each (the QR, the tree, which the 8-chain build takes from the 4-chain job, and the rest of the top with both as boxes), because a flat run does not fit the machine's memory |
+| `make synth` | synthesis of the whole 4-chain and 8-chain builds at full size, one run each, with the tree's enumerator and merge units built apart, because a flat run does not fit the machine's memory |
+| `make synth-split`, `make synth-rx8` | synthesis of either build as three jobs (the QR, the tree, and the rest of the top with both as boxes) |
 | `make synth SYNTH_TOP=NAME` | synthesis of one unit |
 | `make pnr` | layout of the reduced build (2 receive chains, 2 streams, K = 4, 256 tones, up to 16-QAM, the same for both shipped builds), because a shipped build is far above the size that the layout flow takes in one piece, then equivalence of the routed netlist and the synthesized netlist run from X in the four-state simulator |
 | `make formal FORMAL_PROOFS=enum:order` | the enumerator order proof |
@@ -105,7 +106,7 @@ cores.
 | reduced build against the model at its own sizes | reduced | pass, latency 201 | pass | `test` (top_reduced, regs_reduced, model_reduced) |
 | line and branch coverage of the RTL, after the exclusions in `dv/coverage/exclusions.txt` | all three | 99.3 and 97.7 percent, all 94 RTL and 81 testbench cover points hit | 90 percent, every cover point | `coverage` |
 | mutant rows of `dv/mutants/table.tsv` | all three | 47 rows, 46 caught, one waived with its reason | at most two waived | `mutants` |
-| CI wall time, clean clone, empty HOME | all three | 18 min 0 s on eight cores, passed; no run pinned to two cores | 75 min target, 120 min limit, on two cores | `.ci/run` |
+| CI wall time, clean clone, empty HOME | all three | 26 min 33 s on eight cores shared with a layout run, passed; no run pinned to two cores | 75 min target, 120 min limit, on two cores | `.ci/run` |
 
 `make formal` proves four properties, each also a concurrent assertion that
 the simulations run (see *Verification*, *Formal proofs*). The proofs read
@@ -142,58 +143,55 @@ accuracy*).
 | 16-QAM a posteriori BER, a priori mutual information 0.5, at 14.75 dB against float K-best 9.84e-4 | 8-chain | 1.005e-3 (exhaustive max-log 9.38e-4) | within 10 percent | `accuracy ACCURACY_BUILD=rx8` |
 | 64-QAM a posteriori BER, a priori mutual information 0.5, at 26.05 dB against float K-best 9.85e-4 | 4-chain | 1.006e-3 (exhaustive max-log 9.46e-4) | within 10 percent | `accuracy` |
 
-Synthesis runs at the ASAP7 slow corner (1,876 ps). Slack is given by the
-synthesis layout estimate, with the figure under ideal clocks in
-parentheses. The rest-of-top jobs ran on this RTL before the reset gate of
-the a priori buffer's write strobe, one gate of the ingress. The 8-chain build takes the tree job of the 4-chain build,
-whose tree elaborates to the same text. Every job's report and both joint
-reports passed.
+Synthesis runs at the ASAP7 slow corner (1,876 ps), one run of the whole
+design for each build (`make synth`). Slack is given by the synthesis layout
+estimate, with the figure under ideal clocks in parentheses. The estimate
+does not time the paths across the borders of the tree's enumerator and
+merge units (see *Known issues*). The 4-chain run was made on this RTL, the
+8-chain run on this RTL before the two bank copies of the channel store (two
+of its registers).
 
 | figure | build | result | requirement | make target |
 | --- | --- | --- | --- | --- |
-| whole design, worst setup slack of any job | 4-chain | +26 ps in the tree (-373 ps), 9,854,620 cells, 1,904,080 flip-flops, 1.689 mm2 with 84 + 4 RAM and 24 register-file macros | 533 MHz, about 1.2 million flip-flops | `synth-split` |
-| whole design, worst setup slack of any job | 8-chain | +26 ps in the tree (-373 ps), 11,519,255 cells, 2,215,899 flip-flops, 2.139 mm2 with 138 + 4 RAM and 24 register-file macros | 533 MHz, about 8 million cells | `synth-rx8` |
-| QR alone | 4-chain and 8-chain | +183 and +152 ps (-201 and -299 ps), 798,635 and 2,371,211 cells, 0.132 and 0.387 mm2 | 533 MHz | `synth-split`, `synth-rx8` |
-| tree alone, for both builds | 4-chain and 8-chain | +26 ps (-373 ps), 8,317,983 cells, 1.165 mm2, 6.3 GB | 533 MHz | `synth-split` |
-| rest of the top, QR and tree as boxes | 4-chain and 8-chain | +115 and +120 ps (-123 and -213 ps), 738,002 and 830,061 cells, 172 and 194 s, 2.2 and 2.4 GB | 533 MHz | `synth-split`, `synth-rx8` |
-| worst box pin on the top's side, and joined across the boundary | 4-chain and 8-chain | QR `o_tag` +174 and +340 ps, +414 ps joined at the tree's `i_freeze` | 533 MHz | `synth-split`, `synth-rx8` |
-| paths from an input port to an output port | 4-chain and 8-chain | APB only (PADDR to PSLVERR, PWRITE to PREADY), besides the reset gate | stream outputs from registers | `synth-split`, `synth-rx8` |
+| whole design, worst setup slack | 4-chain | +52 ps (-357 ps), 9,849,007 cells, 1,904,155 flip-flops, 1.688 mm2 with 84 + 4 RAM and 24 register-file macros, 2,204 s | 533 MHz, about 1.2 million flip-flops | `synth` |
+| whole design, worst setup slack | 8-chain | +22 ps (-431 ps), 11,531,676 cells, 2,216,010 flip-flops, 2.138 mm2 with 138 + 4 RAM and 24 register-file macros, 2,735 s | 533 MHz, about 8 million cells | `synth` |
+| paths from an input port to an output port | 4-chain and 8-chain | APB only (PADDR to PSLVERR, PWRITE to PREADY), besides the reset gate | stream outputs from registers | `synth` |
+| peak resident memory of one run | 4-chain and 8-chain | 11.2 GB and at most 13.8 GB | none, the machine has 24 GB | `synth` |
 
-| flip-flops by unit | 4-chain (`synth-split`) | 8-chain (`synth-rx8`) |
+| flip-flops by unit (`synth`) | 4-chain | 8-chain |
 | --- | --- | --- |
 | hsd_tree (8 levels of hsd_enum and hsd_kbest, and the level delay lines) | 1,607,060 | 1,607,060 |
-| hsd_sqr | 179,268 | 474,443 |
+| hsd_sqr | 179,300 | 474,513 |
 | hsd_llr | 46,950 | 46,950 |
-| hsd_timing | 27,117 | 27,117 |
 | hsd_rotate | 25,303 | 34,403 |
-| hsd_chstore | 9,146 | 15,058 |
+| hsd_chstore | 9,148 | 15,058 |
 | hsd_ingress | 5,136 | 6,768 |
-| hsd_egress | 3,072 | 3,072 |
-| hsd_regs | 1,026 | 1,026 |
-| total | 1,904,080 | 2,215,899 |
+| hsd_regs | 1,067 | 1,067 |
+| hsd_timing, hsd_egress and the top's own registers | 30,191 | 30,191 |
+| total | 1,904,155 | 2,216,010 |
 
-The reduced build was laid out on this RTL before the data slice, which
-changed the ingress only, with five cores on a shared machine (40 minutes
-for the whole `make pnr`, at most 9.8 GB in the router).
+`make pnr` lays out the reduced build, which holds every unit of the design
+at reduced sizes, in one piece (see *Running*). It was run on this RTL with eight cores (36 minutes for the whole `make pnr`, at most 10.1 GB resident).
 
 | figure | build | result | requirement | make target |
 | --- | --- | --- | --- | --- |
-| synthesis of the layout build | reduced | 932,446 cells, 234,327 flip-flops, clock missed by 92 ps by the layout estimate | 533 MHz | `pnr` |
-| layout at 533 MHz, slow and fast corners | reduced | setup +62.6 and +690.7 ps, hold +22.6 and +5.0 ps | no negative slack | `pnr` |
-| detailed routing | reduced | no router DRC violation, no unrouted net (1,003,113 nets), 946,308 cells without fill and taps, 605 x 605 um | no violation | `pnr` |
-| equivalence, 22 jobs (each kept unit against the RTL, the routed netlist against the synthesized one register by register) | reduced | every job equal, 541 s | equal | `pnr` |
-| synthesized netlist from X in the four-state simulator | reduced | reset, `reduced_ppdu` and `ap_missing_tail_reduced` pass | pass | `pnr` |
+| synthesis of the layout build | reduced | 932,135 cells, 234,483 flip-flops, clock missed by 76 ps by the layout estimate | 533 MHz | `pnr` |
+| layout at 533 MHz, slow and fast corners | reduced | setup +15.6 and +659.7 ps, hold +21.5 and +12.9 ps | no negative slack | `pnr` |
+| unconstrained endpoints, ports without a delay, unclocked register pins | reduced | 0, 0 and 0 | none | `pnr` |
+| detailed routing | reduced | no router DRC violation, no unrouted net (1,016,468 nets), 959,835 cells without fill and taps, 605 x 605 um | no violation | `pnr` |
+| equivalence, 22 jobs (each kept unit against the RTL, the routed netlist against the synthesized one register by register) | reduced | every job equal, 986 s | equal | `pnr` |
+| synthesized netlist from X in the four-state simulator | reduced | reset (every control output known), `reduced_ppdu` and `ap_missing_tail_reduced` pass | pass | `pnr` |
 
 ## Known issues
 
 Each line is explained in *Verification*, *Known issues*.
 
 - The 4-chain build holds 1.90 million flip-flops against about 1.2 million planned, and the 8-chain build 11.5 million cells against about 8 million, because the a priori input nearly doubles the state of the tree's lists and delay lines.
-- No synthesis of a whole shipped build runs as one job, because a flat run needs more than the machine's 23 GB, so paths across the QR and tree boxes are bounded in two halves rather than timed as one.
-- Every synthesis job meets the clock by the layout estimate but misses it under ideal clocks (the tree by 373 ps on a level-7 enumerator product), so a layout of a shipped build would have to close those paths.
-- `make pnr` last ran on the RTL before the data slice, so the layout figures do not cover this ingress, because the run on this RTL did not fit the time of the change.
-- The synthesis of the layout build misses the clock by 92 ps by the layout estimate on an 18x18 product of the QR's reciprocal square root, which the routed layout meets, because splitting it would add a stage to every QR column.
-- The fast-corner hold slack of the layout is +5.0 ps, below the 10 ps margin of hold repair, and setup repair keeps 80 ps of margin because the hold buffers on the APB input paths take most of their slack at the slow corner.
+- The synthesis of a whole shipped build builds the tree's enumerator and merge units apart, because a flat run needs more than the machine's 24 GB, so the layout estimate does not time the paths across their borders.
+- Both whole builds miss the clock under ideal clocks (-357 ps and -431 ps, on tree and QR products), which do not count the repair of a layout, so a layout of a shipped build would have to close those paths.
+- The synthesis of the layout build misses the clock by 76 ps by the layout estimate on the rotate unit's Q^H y product, which the routed layout meets at both corners.
+- Setup repair of the layout keeps 80 ps of margin, because the hold buffers on the APB input paths take most of their slack at the slow corner.
+- The equivalence step passes every job on its exit code, and the keys that a passing verdict names as letting something off are recorded but not checked against the keys of its job's kind.
 - The a priori buffer's register-file macros are placed in a fixed row by `syn/pnr_macros.tcl` to keep their M4 pins clear of router DRC violations, so a change of the ingress or the LLR unit may need a new row.
 - Keeping units apart costs the layout build cells and die area (19 percent more cells for the tree's units alone), because the equivalence check proves the synthesized netlist one unit at a time and the tree gave no answer as one unit.
 - The QR's `o_valid`, `o_tag` and `o_overflow` pass a few gates on the top's side before a register, because the QR already drives them from registers.
