@@ -188,7 +188,7 @@ Each line is explained in *Verification*, *Known issues*.
 
 - The 4-chain build holds 1.90 million flip-flops against about 1.2 million planned, and the 8-chain build 11.5 million cells against about 8 million, because the a priori input nearly doubles the state of the tree's lists and delay lines.
 - The synthesis of a whole shipped build builds the tree's enumerator and merge units apart, because a flat run needs more than the machine's 24 GB, so the layout estimate does not time the paths across their borders.
-- Both whole builds miss the clock under ideal clocks (-357 ps and -431 ps, on tree and QR products), which do not count the repair of a layout, so a layout of a shipped build would have to close those paths.
+- Both whole builds miss the clock under ideal clocks (-357 ps from a level-7 enumerator into its merge, -431 ps on QR rotation products), which do not count the repair of a layout, so a layout of a shipped build would have to close those paths.
 - The synthesis of the layout build misses the clock by 76 ps by the layout estimate on the rotate unit's Q^H y product, which the routed layout meets at both corners.
 - Setup repair of the layout keeps 80 ps of margin, because the hold buffers on the APB input paths take most of their slack at the slow corner.
 - The equivalence step passes every job on its exit code, and the keys that a passing verdict names as letting something off are recorded but not checked against the keys of its job's kind.
